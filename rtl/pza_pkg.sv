@@ -393,6 +393,7 @@ package pza_pkg;
     logic vga_enable;
     logic vga_16bit_decode;
     logic ari_forwarding;  // Device Control 2
+    logic [2:0] max_payload_size;  // Device Control, values above 2 act as 512 bytes
   } route_bridge_t;
 
   typedef route_bridge_t [NUM_PORTS-1:0] route_table_t;
