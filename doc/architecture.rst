@@ -1,0 +1,307 @@
+============================
+Piacenza-PCIeSW architecture
+============================
+
+The switch is nine port slices around one fabric. Each slice contains a link
+layer, an ingress transaction layer with its receive buffer, a set of ordering
+queues and an egress transaction layer. The fabric is a distributed request and
+grant scheduler and a 1,024-bit crossbar. Configuration, hot-plug and
+containment, and management are shared units. Everything except the APB side of
+the register block runs on ``clk`` at 533 MHz (1.876 ns).
+
+::
+
+   PHY quads -> link layer -> ingress TL -> ordering queues --+-- request, grant --> scheduler
+                    ^          (receive buffer)                |                     (9 trees)
+                    |              |                           |
+   PHY quads <- link layer <- egress TL <- crossbar output <---+-- crossbar, 9 x 1,024 bits
+                                  ^
+                                  local TLPs: completions, messages, MSI
+   shared: configuration (pza_cfg), hot-plug and containment (pza_hotplug), management (pza_mgmt)
+
+You will find what the ports and registers show in the interface
+specification. This document says how the logic is built.
+
+Slots and quads
+===============
+
+The logic is built as nine slots, one per port. Slot 0 (upstream) and slots 1
+and 2 are 1,024 bits wide because they can be x16, slots 3 and 4 are 512 bits
+wide, and slots 5 to 8 are 256 bits wide. A slot strapped narrower than its
+width uses the low DWs of its datapath, and a slot the strap leaves unused is
+held in reset. The strap is static after reset, so every path from the strap
+register is a false path.
+
+Every memory bank belongs to a lane quad, and a port uses the banks of its
+quads. Buffering is therefore pro-rated to the port width exactly: an x16 port
+has four quads of replay buffer and receive buffer, an x4 port has one.
+
+Rates
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Core clock
+     - 533 MHz, 1.876 ns
+   * - Datapath of an x16 slot
+     - 1,024 bits a cycle, 546 Gb/s
+   * - Gen5 x16 after 128b/130b coding
+     - 504 Gb/s, 8% below the datapath
+   * - PHY beat slots at Gen5
+     - 12 of 13 cycles
+   * - Check and route stage
+     - one header a cycle per slot
+   * - Scheduler
+     - one grant a cycle per egress, one accept a cycle per ingress
+   * - Credit round trip covered
+     - 600 ns at full rate, 37.8 KB
+
+The check stage takes one header a cycle, so a stream of TLPs shorter than a
+beat is limited to one TLP a cycle. For 64-byte writes that is about 75% of the
+x16 wire rate. Longer TLPs and mixed traffic are not limited.
+
+Units
+=====
+
+Link layer (``pza_link``, one per slot)
+---------------------------------------
+
+The receive side takes every beat whole. All DLLPs of a beat are checked in
+parallel and the newest of each kind is kept. The LCRC of every TLP fragment in
+the beat is computed in CRC lanes per 256-bit segment, and the segments are
+combined in a pipeline. The sequence number is compared when the TLP starts, so
+a duplicate is discarded before the ingress sees it and takes no storage. The
+TLP is passed on before its LCRC is known, and the good or bad result follows
+on its end DW. Acks are coalesced within the AckNak latency limit of the trained
+width and rate.
+
+The transmit side assigns sequence numbers, computes the LCRC with an end on
+any DW, packs TLPs and DLLPs into the stream, and writes the replay buffer. The
+replay buffer has one port because a port sends either new TLPs or a replay,
+never both. Purging on an Ack reads the end position of the acknowledged TLP
+from a table indexed by sequence number, so it never walks the buffer.
+REPLAY_NUM rollover raises a retrain request. A replay bypasses the credit
+checks because the replayed TLPs already hold their credits. The link layer
+also runs InitFC, UpdateFC and the Data Link Feature exchange for Scaled Flow
+Control.
+
+Ingress transaction layer (``pza_ingress``, one per slot)
+----------------------------------------------------------
+
+Payload is written at wire rate into 16-byte granules. Granule n of the port's
+stream goes to sub-bank n mod 8 at that sub-bank's next free address, and a
+group table records the addresses of every eight consecutive granules, so a
+reader gets eight granules (1,024 bits) of a TLP in one cycle. A beat completes
+at most nine granules, and a one-granule skid keeps each sub-bank to one write
+a cycle. Headers go to eight interleaved header banks and wait there for the
+check and route stage, which may stall without loss because the header store
+holds every header the credits allow.
+
+The check and route stage classifies each TLP (good, malformed, poisoned or
+unsupported) and routes it with the table that the configuration unit
+broadcasts, the peer-to-peer masks and the port states. A configuration write
+is held at this stage until its good end and committed, and the next header of
+the upstream port waits for the commit. The descriptor (``desc_t``) then joins
+the ordering queue of its egress and class.
+
+Credits are one pool per port with a floor per class. The pool lends to the
+consuming class up to the pool less the other classes' floors, and the credits
+advertised are also bounded by eight times the free rows of the fullest
+sub-bank, so a sub-bank never overflows while the partner holds valid credits.
+Header banks follow the same rule. A TLP that finds no room anyway has its
+writes suppressed and is dropped as a Receiver Overflow.
+
+Ordering queues (``pza_queue``, one per slot)
+---------------------------------------------
+
+Descriptors are linked queues per egress and class, with each head's next
+pointer fetched ahead so that one queue can dequeue every cycle. Posted TLPs
+are a FIFO per egress. NP and CPL entries carry the posted enqueue count of
+their queue pair and leave after the posted TLPs that came before them, except
+where relaxed ordering, ID-based ordering or a completion without data allows
+them to pass. The IDO check uses one record per posted queue of the single
+Requester ID of its TLPs. Broadcast TLPs of the upstream slot sit on one
+broadcast list with a mask of the ports served, ordered against each
+downstream posted queue by enqueue stamps. A header belongs to one list only.
+Requests that fail routing or are drained from a down port wait in a local
+completion queue until their Unsupported Request completion is sent.
+
+Fabric scheduler (``pza_sched``)
+--------------------------------
+
+The scheduler follows the request, clear-to-send and not-clear-to-send
+exchange of the dissertation on a low-power Clos-network PCIe switch fabric
+(Chapter 3.3 and Chapter 5.1). Each cycle an ingress raises a request to each
+egress for which it has an eligible head. An ingress requests only when its
+current transfer ends within the booking lead. Each egress has one tree arbiter
+over nine requesters, the eight other ports and its own local queue. The
+grant goes to one ingress and the others see not-clear-to-send in the same
+cycle. Each ingress accepts one grant with its own tree and
+releases the rest in that cycle, so an egress never waits on a grant it cannot
+use. An accepted grant books the packet to follow the one now crossing.
+
+The trees are built from two-input cells. A cell's preference flag moves only
+when the level above grants it, and only when the side it granted has finished
+its own round, so the tree serves its inputs in cyclic order and a requester
+that holds its request is granted within nine grants. Credit eligibility is
+computed a cycle ahead from registered counts less the bookings not yet
+debited, so each stage holds one carry chain. If the winner's TLP does not fit
+the credits, the egress holds that class for it until it does.
+
+Crossbar (``pza_xbar``)
+-----------------------
+
+Nine inputs by nine outputs of 1,024 data bits, with the header on a sideband
+in a packet's first cycle and registers at input and output. The path is set by
+the booking and held for the whole packet. A packet takes max(1,
+ceil(payload/128 bytes)) cycles. Each output stages 12 rows (slots 0 to 2), 6
+rows (slots 3 and 4) or 4 rows (slots 5 to 8) of 1,024 bits in a two-port RAM
+with two write banks, so two packets to one egress can arrive at once. Rows
+booked but not yet arrived count against the space, and a packet is booked only
+when its rows fit. The output converts to 512 or 256 bits for x8 and x4 ports.
+The smallest staging sets the largest payload, 512 bytes.
+
+Egress transaction layer (``pza_egress``, one per slot)
+-------------------------------------------------------
+
+The egress keeps the partner's credits per class with modular counters
+(infinite and scaled credits included) and publishes per-class eligibility to
+the scheduler. It owns the local queue of its port: Unsupported Request
+completions for its own ingress, configuration completions, switch messages,
+MSI writes and Set_Slot_Power_Limit. On the upstream slot it aggregates INTx
+wires and decides at booking whether an INTx message changes the OR of its
+wire. A message that does not is consumed there without a credit. The egress
+starts a cut-through TLP only when two rows or the whole packet are staged, and
+ends it bad with inverted LCRC when its source ends bad.
+
+On a downstream slot the egress allocates the tracker entry of a non-posted
+request when its header arrives, whether or not the port is down, and releases
+it if it ends the request bad. While the port is down it discards what arrives
+and reports stopped once nothing is booked and its staging is empty.
+
+Configuration (``pza_cfg``)
+---------------------------
+
+Nine virtual PCI-to-PCI bridges with Type 1 headers, PCI Power Management,
+MSI, PCI Express (with Slot registers on downstream ports) and AER. Requests
+are served one at a time in order, because no throughput is asked of them. The
+unit broadcasts the routing table of all bridges (``route_table_t``), logs the
+errors of every port, sends error messages, MSI and the bridges' own INTx, and
+gathers PME_TO_Ack.
+
+Hot-plug and containment (``pza_hotplug``)
+------------------------------------------
+
+One port-down signal per downstream port is the OR of every cause: link not
+DL_Active, Link Disable, Secondary Bus Reset and containment. Containment also
+requests Link Disable from the PHY and Secondary Bus Reset requests a hot
+reset, so a partner cannot replay an old TLP into a new session. Port-down
+drives the queue drain, stops booking to the port and, once the egress has
+stopped, the completer-abort sweep of the tracker. It is held until the link
+has been DL_Inactive and the handling has finished.
+
+Each downstream slot has a 256-entry tracker keyed by Requester ID and 10-bit
+tag. The key match is in flops and the rest of the entry in a two-port RAM.
+Completions free their entry only when they pass the data link checks. The
+completer-abort completions enter the down port's own ordering queues toward
+each requester's port, so they use that port's leaf in every egress tree. Age
+is kept as a coarse time stamp per entry, read by a scan of one entry a cycle.
+
+Management (``pza_mgmt``)
+-------------------------
+
+An APB slave on ``pclk`` with a request and acknowledge handshake crossing into
+``clk``. It holds the strap, the containment controls and status, the
+peer-to-peer masks, the tracker timeout, the interrupt status and the per-port
+counters.
+
+Packet flow and latency
+=======================
+
+A TLP is requested at the scheduler as soon as its header is routed when the
+ingress bandwidth (trained lanes times rate) is at least the egress bandwidth
+(cut-through), and after its good end otherwise (store and forward). The
+budget below is for a 64-byte write from x16 to x16 in an idle switch, from the
+first header beat at the ingress PHY stream to the first beat at the egress PHY
+stream. The target is 40 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Stage
+     - Cycles
+   * - Link layer receive (fragment extraction, sequence check)
+     - 4
+   * - Header store, check, route lookup, descriptor
+     - 5
+   * - Eligibility, grant and accept, booking
+     - 4
+   * - Receive buffer read (group table, granules)
+     - 3
+   * - Crossbar and output staging
+     - 3
+   * - Egress transaction layer
+     - 2
+   * - Link layer transmit (sequence, pack, output register)
+     - 3
+   * - Total
+     - 24
+
+The latency of every TLP is reported split three ways, as the dissertation
+does: cut-through or store-and-forward delay (first beat to eligible request),
+queuing delay (eligible request to booking) and fabric delay (booking to first
+egress beat).
+
+Memories
+========
+
+Every memory sits behind the wrappers ``pza_ram_1p`` and ``pza_ram_2p``, and
+each quad owns one bank of each per-quad kind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 18 38
+
+   * - Memory
+     - Size
+     - Ports
+     - Organization
+   * - Replay buffer
+     - 8 KiB per quad
+     - one read or write
+     - 256 bits by 256 rows, striped across the port's quads
+   * - Receive payload
+     - 10 KiB per quad
+     - one read, one write each
+     - eight sub-banks of 80 rows of 128 bits, the quads adding depth
+   * - Receive group table
+     - 128 rows per quad
+     - one read, one write
+     - addresses of eight granules per row, 80 bits
+   * - Receive headers
+     - 2 KiB per quad
+     - one read, one write each
+     - eight interleaved banks of 16 rows of 128 bits
+   * - Output staging
+     - 12, 6 or 4 rows per slot
+     - one read, one write
+     - 1,024-bit rows
+   * - Tracker
+     - 256 entries per downstream slot
+     - flops and one two-port RAM
+     - key match in flops, completion fields in RAM
+
+Clocks and resets
+=================
+
+``clk`` and ``pclk`` are asynchronous. ``rst_n`` and ``presetn`` are active low
+and asynchronous, with release synchronized by ``pza_reset_sync``. A core reset
+alone clears the switch and drops the links, and APB accesses during it end
+with PSLVERR. An APB reset alone returns the APB side to idle and leaves the
+core untouched. Each port also has the soft resets DL_Down, hot reset,
+Secondary Bus Reset and Link Disable, which act through port-down.

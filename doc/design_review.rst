@@ -1,0 +1,221 @@
+=============
+Design review
+=============
+
+The architecture was reviewed twice before design work by working concrete
+cases through it: operations that meet on the same state, full queues, and
+errors and resets in mid-operation, with its budgets recomputed. Every fault
+below was shown with a failing case and holds for the plan as it stood before
+the fix. R1 to R14 come from the first review and R15 to R19 from the second.
+Each was fixed in the architecture as the table says, except R19, which remains
+open. The interface specification and the architecture document describe the
+design as fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 10 39 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R1
+     - The root broadcasts PME_Turn_Off and the upstream slot links its one
+       header into eight posted queues. The next write to port 1 links
+       behind it, and the next write to port 2 overwrites that link, so
+       writes are lost, duplicated or misrouted.
+     - serious, data loss
+     - Broadcast TLPs sit on one broadcast list with a mask of the ports
+       served, ordered against each downstream posted queue by enqueue
+       stamps in both directions. A header belongs to one list only.
+     - not written yet
+   * - R2
+     - In x4 mode ports 1 and 5 share an upstream INTx wire. Port 5's Assert
+       is booked and takes a posted credit, but the wire does not change and
+       nothing is sent. Each such message leaks a credit until the upstream
+       posted path hangs.
+     - serious, hang
+     - The INTx aggregation decides at booking. A message that changes no
+       wire is consumed without a credit and is not sent.
+     - not written yet
+   * - R3
+     - A configuration write reaches route lookup while the configuration
+       unit is busy and stalls a receive stream that cannot stall, so the
+       completions behind it are lost. The write also commits before its
+       LCRC is checked, so a bit error can set Secondary Bus Reset or move a
+       window.
+     - serious, data loss
+     - Headers wait in a header store sized to the credits, so the check
+       stage can stall. A configuration write commits after its good end,
+       and later TLPs of the upstream port wait for the commit.
+     - not written yet
+   * - R4
+     - The root returns posted data credits a few at a time. A 512-byte
+       write of ingress 1 never fits while smaller writes of other ports
+       keep taking the credits, so ingress 1 starves and its completions
+       behind it stall.
+     - serious, starvation
+     - The arbiter runs over requesters whose class has credit. If the
+       winner does not fit, the egress holds the class for it until returned
+       credits cover it.
+     - not written yet
+   * - R5
+     - With four staging rows and booking only when a whole packet fits, the
+       upstream egress idles about 3.5 cycles every two 256-byte packets,
+       and a booking to an ingress still busy with a long x4 transfer idles
+       the egress too. The throughput target of 90% cannot be met.
+     - serious, target missed
+     - Output staging of 12, 6 and 4 rows by slot width in a two-port RAM,
+       with booked rows counted. An ingress requests only when its current
+       transfer ends within the booking lead.
+     - not written yet
+   * - R6
+     - Port 6's tracker frees an entry when the completion's header is
+       routed. The completion then fails its LCRC and the port goes down
+       before the replay, so the request is never answered. Freeing after
+       acceptance can instead answer it twice.
+     - serious, lost or doubled answer
+     - Completions free their entry only when they pass the data link
+       checks. The completer-abort sweep starts after the egress has stopped
+       and the accepted frees are done.
+     - not written yet
+   * - R7
+     - The upstream port takes a hot reset while switch-made completions and
+       downstream writes are queued for it. They are sent after retraining,
+       and a stale completer abort answers the root's new configuration read
+       with the same tag.
+     - serious, wrong answer
+     - While the upstream port is not DL_Active everything bound for it is
+       discarded, trackers free its entries without answering, and the
+       discard lasts until every downstream port has finished its own down
+       handling.
+     - not written yet
+   * - R8
+     - Secondary Bus Reset on port 6 sweeps the tracker, but a read booked
+       behind a long write still starts after the sweep, takes an entry and
+       is never answered.
+     - serious, lost answer
+     - One port-down signal, the OR of every cause, drives drain, booking
+       stop and the sweep. The sweep starts only after the egress reports
+       stopped, and entries taken before then are answered.
+     - not written yet
+   * - R9
+     - A device behind port 2 asserts INTA and port 2 goes down. Its
+       Deassert never comes, so the upstream wire stays asserted and the
+       host masks the shared line.
+     - serious, interrupt stuck
+     - A clear marker follows the down port's posted path to the upstream
+       egress, clears its sources and sends Deassert_INTx for every wire
+       whose OR falls. An upstream reset clears every source without
+       messages.
+     - not written yet
+   * - R10
+     - Slot 7 is empty when the root broadcasts PME_Turn_Off. Its copy is
+       dropped and the switch waits for its PME_TO_Ack for ever.
+     - serious, hang
+     - The gather set is the ports that took a copy. A port that goes down
+       leaves it, and the switch answers when it is empty, at once if it
+       started empty.
+     - not written yet
+   * - R11
+     - With 128-byte buffer rows, 132-byte writes waste 48% of each row.
+       Covering 600 ns at full rate then needs 64 KB against 48 KiB, so the
+       port accepts at most 81.5% of the link rate.
+     - serious, target missed
+     - Payload in 16-byte granules over eight sub-banks with free lists per
+       sub-bank and a group table. A TLP wastes at most 15 bytes.
+     - not written yet
+   * - R12
+     - One cycle holding an exact credit compare, the debit, two arbiter
+       trees and two slice crossings needs two carry chains in 1.876 ns.
+       Moving the debit later without care lets two grants overspend by 16
+       credits.
+     - serious, timing or credit overrun
+     - Eligibility is computed a cycle ahead from registered counts less the
+       bookings not yet debited, the debit follows the accept, and each
+       stage holds one carry chain.
+     - not written yet
+   * - R13
+     - An x16 beat on the wire can carry 7 minimum TLPs or 16 DLLPs, but the
+       stream allowed one TLP start per beat on segment boundaries. A
+       partner sending 64-byte writes back to back overruns a stream that
+       cannot stall.
+     - serious, data loss
+     - The stream is packed as on the wire. The link layer handles every
+       fragment of a beat, payload is written at wire rate, and headers wait
+       in the header store for the one-per-cycle check stage.
+     - not written yet
+   * - R14
+     - A contained port has 256 tracked reads while the upstream egress is
+       oversubscribed two to one. Completer-abort completions through the
+       local queue alone take 4,755 cycles against the 4,000 allowed.
+     - serious, target missed
+     - The completer-abort completions enter the down port's own ordering
+       queues toward each requester's port, so they use that port's leaf in
+       every egress tree.
+     - not written yet
+   * - R15
+     - An x16 port has 320 granules per sub-bank. The partner alternates a
+       16-byte write to a stalled port with a 112-byte write to a draining
+       port, so every stalled write lands in the same sub-bank. After 320
+       pairs that sub-bank is full while only 320 data credits are in use,
+       and the next legal write to the stalled port has no address and is
+       lost or overwrites another.
+     - serious, data loss
+     - The data credits advertised and not yet used never exceed eight times
+       the free rows of the fullest sub-bank, and the header banks follow
+       the same rule. Returns wait for rows to free.
+     - not written yet
+   * - R16
+     - The partner has used all its credits and the receive buffer is full
+       behind a stalled egress. The switch's last Ack is corrupted, the
+       partner's replay timer expires and it resends TLPs already accepted.
+       The sequence check ran at the TLP's end, so the duplicates are
+       written into storage that does not exist and overwrite accepted TLPs.
+     - serious, data loss
+     - The sequence number is compared at the TLP's start and a duplicate
+       takes no storage and never reaches the ingress. Any other TLP that
+       finds no room has its writes suppressed and is dropped as a Receiver
+       Overflow.
+     - not written yet
+   * - R17
+     - A read with tag 5 is outstanding at an endpoint when software
+       contains the port. The link stays up, the endpoint's completion is
+       not acknowledged, and the switch answers tag 5 with a completer
+       abort. After release the requester reuses tag 5, the endpoint replays
+       the old completion with the expected sequence number, and the
+       requester takes the wrong data. Secondary Bus Reset has the same
+       hole.
+     - serious, wrong data
+     - Containment requests Link Disable and Secondary Bus Reset requests a
+       hot reset from the PHY. Port-down is held until the link has been
+       DL_Inactive and the down handling has finished.
+     - not written yet
+   * - R18
+     - Three reads to an x4 port wait in its output staging when the port
+       goes down. They are no longer queued, so they get no Unsupported
+       Request, and their tracker entries were to be taken only when the
+       egress ended them good, so they get no completer abort either. A read
+       cut off by surprise down in mid-transmission is lost the same way.
+     - serious, lost answer
+     - The tracker entry is taken when the request's header reaches the
+       egress transaction layer, whether or not the port is down, and
+       released only if the egress ends it bad. Booked packets still cross
+       and are discarded at the egress, which reports stopped when nothing
+       is booked or staged. Every remaining entry is then answered with a
+       completer abort.
+     - not written yet
+   * - R19
+     - An x16 port receives only posted writes and lends posted most of the
+       pool. The writes stop, and the partner keeps those credits, which PCI
+       Express cannot withdraw. Completions that follow have only what is
+       left.
+     - moderate, throughput
+     - The lending pool keeps a cap: a class never holds more than the pool
+       less the other classes' floors, so a class that stops leaves the
+       others their floors. A class alone after another class has stopped is
+       still limited to the pool less the stranded credits (128 data
+       credits, 2 KiB, for completions at x16 after posted stopped at 2,400,
+       about 5% of the x16 rate over a 600 ns loop). This remains open.
+     - not written yet
