@@ -1,0 +1,173 @@
+# Piacenza-PCIeSW
+
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD ?= build
+VENV ?= $(BUILD)/venv
+SEED ?= 1
+JOBS ?= 2
+BUILD_JOBS ?= 1
+KNOWN_ISSUES ?= dv/known_issues.txt
+FLOW_HOME ?= /opt/orfs/flow
+FORMAT_FLAGS := --indentation_spaces=2 --column_limit=100
+export BUILD SEED BUILD_JOBS KNOWN_ISSUES
+
+# Shipped builds, each a file list and its top
+LIB_TOPS := pza_ram_1p pza_ram_2p pza_sync_2ff pza_reset_sync pza_fifo pza_fifo_ram pza_rr_arb
+BUILDS := $(if $(wildcard rtl/lib.f),$(addprefix rtl/lib.f:,$(LIB_TOPS))) \
+          $(if $(wildcard rtl/pza.f),rtl/pza.f:pza_top)
+CHECKERS.rtl/lib.f := rtl/lib/checkers.f
+CHECKERS.rtl/pza.f := $(wildcard rtl/checkers.f)
+list_of = $(word 1,$(subst :, ,$1))
+top_of = $(word 2,$(subst :, ,$1))
+RTL_LISTS := $(wildcard rtl/*.f)
+UNLISTED := $(filter-out $(foreach build,$(BUILDS),$(call list_of,$(build))),$(RTL_LISTS))
+
+# Macro-tiled RAM shapes, checked with the ASAP7 models and Liberty files
+ASAP7_DEFINES := -DPZA_ASAP7 -f rtl/lib/asap7/models.f
+ASAP7_SHAPES := pza_ram_1p:1024:64 pza_ram_1p:128:2048 pza_ram_1p:512:100 \
+                pza_ram_2p:1024:12 pza_ram_2p:128:320 pza_ram_2p:128:2048
+ASAP7_LIBERTY := $(foreach macro,fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46 \
+                   fakeregfile_64x64 fakeregfile_128x64,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+shape_field = $(word $2,$(subst :, ,$1))
+
+# Test registry: each tests.mk adds TESTS += name:top:file_list, and optionally
+# name_ARGS := +plusargs. Tests with the same top and file list share one model.
+TESTS :=
+include $(wildcard rtl/*/tests.mk dv/tests.mk dv/*/tests.mk)
+TEST_NAMES := $(foreach test,$(TESTS),$(word 1,$(subst :, ,$(test))))
+test_field = $(word $2,$(subst :, ,$(filter $1:%,$(TESTS))))
+model_key = $(call test_field,$1,2)-$(subst /,_,$(call test_field,$1,3))
+MODEL_KEYS := $(sort $(foreach name,$(TEST_NAMES),$(call model_key,$(name))))
+first_test_of = $(firstword $(foreach name,$(TEST_NAMES),$(if $(filter $1,$(call model_key,$(name))),$(name))))
+
+define model_rule
+.PHONY: sim.$1
+sim.$1:
+	@scripts/test.sh build $1 $(call test_field,$2,2) $(call test_field,$2,3)
+endef
+
+define test_rule
+.PHONY: test.$1
+test.$1: sim.$(call model_key,$1)
+	@scripts/test.sh run $1 $(call model_key,$1) $(call test_field,$1,2) $$($1_ARGS)
+endef
+
+$(foreach key,$(MODEL_KEYS),$(eval $(call model_rule,$(key),$(call first_test_of,$(key)))))
+$(foreach name,$(TEST_NAMES),$(eval $(call test_rule,$(name))))
+
+require = command -v $1 >/dev/null || { echo "$@: $1 is not installed" >&2; exit 1; }
+
+.PHONY: help ci lint elab test model format format-check venv vectors vectors-check mutants \
+        clean check-lists
+
+help:
+	@echo "make ci            vectors check, lint, test and elab, as CI runs them"
+	@echo "make lint          Verilator -Wall and slang on every shipped build"
+	@echo "make elab          Yosys elaboration without latches, loops or bad drivers"
+	@echo "make test          every registered test (SEED=$(SEED), JOBS=$(JOBS))"
+	@echo "make model         rumur on every model/*.m"
+	@echo "make format        verible-verilog-format in place over rtl/ and dv/"
+	@echo "make format-check  report files that need formatting"
+	@echo "make venv          Python environment with cocotbext-pcie in $(VENV)"
+	@echo "make vectors       regenerate the reference vectors in dv/tests/cases"
+	@echo "make vectors-check compare a fresh run of the vector generator with them"
+	@echo "make mutants       run every assigned mutant of dv/mutants.tsv against its test"
+
+ci: vectors-check lint test elab
+
+check-lists:
+	@[[ -n "$(RTL_LISTS)" ]] || { echo "$@: no file list rtl/*.f" >&2; exit 1; }
+	@[[ -z "$(UNLISTED)" ]] || { echo "$@: $(UNLISTED) has no top in BUILDS" >&2; exit 1; }
+
+lint: check-lists
+	@$(call require,verilator)
+	@$(call require,slang)
+	@$(foreach build,$(BUILDS),scripts/lint.sh $(call list_of,$(build)) \
+	  $(call top_of,$(build)) "$(CHECKERS.$(call list_of,$(build)))" &&) true
+	@$(foreach shape,$(ASAP7_SHAPES),scripts/lint.sh rtl/lib.f $(call shape_field,$(shape),1) "" \
+	  $(ASAP7_DEFINES) -GWIDTH=$(call shape_field,$(shape),2) \
+	  -GDEPTH=$(call shape_field,$(shape),3) &&) true
+	@echo "lint: clean"
+
+elab: check-lists
+	@$(call require,yosys)
+	@$(foreach build,$(BUILDS),scripts/elab.sh $(call list_of,$(build)) $(call top_of,$(build)) \
+	  $(BUILD)/elab/$(call top_of,$(build)).log &&) true
+	@$(foreach shape,$(ASAP7_SHAPES),scripts/elab.sh rtl/lib.f $(call shape_field,$(shape),1) \
+	  $(BUILD)/elab/asap7_$(subst :,_,$(shape)).log -DPZA_ASAP7 \
+	  -G WIDTH=$(call shape_field,$(shape),2) -G DEPTH=$(call shape_field,$(shape),3) \
+	  $(ASAP7_LIBERTY) &&) true
+	@echo "elab: clean"
+
+test:
+	@$(call require,verilator)
+	@[[ $(words $(TEST_NAMES)) == $(words $(sort $(TEST_NAMES))) ]] || \
+	  { echo "$@: a test name is registered twice" >&2; exit 1; }
+	@echo "test: $(words $(TEST_NAMES)) tests on $(words $(MODEL_KEYS)) models, seed $(SEED)"
+	@rm -rf $(addprefix $(BUILD)/test/,$(TEST_NAMES))
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test.,$(TEST_NAMES))
+	@scripts/test.sh summary $(TEST_NAMES)
+
+# Each model must finish within five minutes on $(JOBS) threads.
+model:
+	@$(call require,rumur)
+	@models="$(wildcard model/*.m)"; [[ -n $$models ]] || { echo "$@: no model/*.m" >&2; exit 1; }; \
+	mkdir -p $(BUILD)/model; \
+	for model in $$models; do \
+	  name=$$(basename $$model .m); \
+	  echo "model: $$name"; \
+	  rumur --threads $(JOBS) --output $(BUILD)/model/$$name.c $$model; \
+	  cc -std=c11 -O2 -mcx16 -pthread -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c; \
+	  timeout 300 $(BUILD)/model/$$name; \
+	done
+
+SV_FILES = $(shell find rtl $(wildcard dv) -name '*.sv' -o -name '*.svh')
+
+format:
+	@$(call require,verible-verilog-format)
+	verible-verilog-format --inplace $(FORMAT_FLAGS) $(SV_FILES)
+
+format-check:
+	@$(call require,verible-verilog-format)
+	@verible-verilog-format --inplace --verify $(FORMAT_FLAGS) $(SV_FILES) || \
+	  { echo "$@: run make format" >&2; exit 1; }
+
+# Pinned, because the committed vectors name the cocotbext-pcie version
+PYTHON_PACKAGES := cocotbext-pcie==0.2.16 cocotb==2.1.0
+
+venv:
+	@$(call require,python3)
+	@[[ -x $(VENV)/bin/python ]] || python3 -m venv $(VENV)
+	PIP_CACHE_DIR=$(BUILD)/pip-cache $(VENV)/bin/python -m pip install --quiet $(PYTHON_PACKAGES)
+	@$(VENV)/bin/python -c "import cocotb, cocotbext.pcie; print('venv: cocotb', cocotb.__version__)"
+
+VECTOR_SCRIPT := dv/scripts/gen_vectors.py
+VECTOR_CASES := dv/tests/cases
+
+vectors:
+	@[[ -f $(VECTOR_SCRIPT) ]] || { echo "$@: $(VECTOR_SCRIPT) is missing" >&2; exit 1; }
+	@[[ -x $(VENV)/bin/python ]] || { echo "$@: no $(VENV), run make venv first" >&2; exit 1; }
+	$(VENV)/bin/python $(VECTOR_SCRIPT) --out $(VECTOR_CASES)
+
+# Regenerate into the build folder and compare with the committed vectors
+vectors-check:
+	@[[ -f $(VECTOR_SCRIPT) ]] || { echo "$@: $(VECTOR_SCRIPT) is missing" >&2; exit 1; }
+	@[[ -x $(VENV)/bin/python ]] || { echo "$@: no $(VENV), run make venv first" >&2; exit 1; }
+	rm -rf $(BUILD)/vectors
+	$(VENV)/bin/python $(VECTOR_SCRIPT) --out $(BUILD)/vectors
+	@for file in $(BUILD)/vectors/*; do \
+	  diff -q $$file $(VECTOR_CASES)/$$(basename $$file) >/dev/null || \
+	    { echo "$@: $(VECTOR_CASES)/$$(basename $$file) differs from a fresh run, run make vectors" >&2; exit 1; }; \
+	done
+	@echo "vectors: $$(ls $(BUILD)/vectors | wc -l) files match $(VECTOR_CASES)"
+
+# Apply every assigned mutant in dv/mutants.tsv to a copy and run its test
+mutants:
+	@[[ -f dv/mutants.tsv ]] || { echo "$@: dv/mutants.tsv is missing" >&2; exit 1; }
+	python3 scripts/mutants.py all
+
+clean:
+	rm -rf $(BUILD)

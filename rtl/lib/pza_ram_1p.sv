@@ -1,0 +1,49 @@
+// Single-port RAM wrapper
+
+module pza_ram_1p #(
+    parameter int WIDTH = 128,
+    parameter int DEPTH = 64,
+    localparam int AddressWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic                    clk,
+    input  logic                    read_enable,
+    input  logic                    write_enable,
+    input  logic [AddressWidth-1:0] address,
+    input  logic [       WIDTH-1:0] write_data,
+    output logic [       WIDTH-1:0] read_data
+);
+
+  // Pick macros or flops
+`ifdef PZA_ASAP7
+  localparam bit UseMacros = (WIDTH * DEPTH > 4096);
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
+
+  if (UseMacros) begin : g_macros
+    pza_ram_1p_macros #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_macros (
+        .clk         (clk),
+        .read_enable (read_enable),
+        .write_enable(write_enable),
+        .address     (address),
+        .write_data  (write_data),
+        .read_data   (read_data)
+    );
+  end else begin : g_flops
+    pza_ram_1p_flops #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_flops (
+        .clk         (clk),
+        .read_enable (read_enable),
+        .write_enable(write_enable),
+        .address     (address),
+        .write_data  (write_data),
+        .read_data   (read_data)
+    );
+  end
+
+endmodule

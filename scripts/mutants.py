@@ -1,0 +1,200 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants, or apply one to a copy and run its test"""
+
+import argparse
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+HEADER = [
+    "# Deliberate test bugs: each row is one-line fault applied only to a copy of the RTL",
+    "# in build/mutants/<id>/, never to the design, to show that its test catches it.",
+    "# A row leaves only if it does not build or its line is gone; later draws only add rows.",
+]
+COLUMNS = ["id", "file", "line", "old", "new", "test"]
+CONTROL = re.compile(r"\bif\b|\bcase\b|state|valid|ready|enable")
+SKIP = re.compile(r"^\s*(//|/\*|\*|module|endmodule|import|input|output|inout|logic|wire|"
+                  r"parameter|localparam|typedef|genvar|function|endfunction|`)")
+
+
+# Fixed operators, each a function from code to mutated code or None
+def replace_first(pattern, replacement):
+    return lambda code: (re.sub(pattern, replacement, code, count=1)
+                         if re.search(pattern, code) else None)
+
+
+def invert_condition(code):
+    match = re.search(r"\bif\s*\(", code)
+    if not match:
+        return None
+    depth = 0
+    for index in range(match.end() - 1, len(code)):
+        depth += {"(": 1, ")": -1}.get(code[index], 0)
+        if depth == 0:
+            inner = code[match.end():index]
+            return code[:match.end()] + "!(" + inner + ")" + code[index:]
+    return None
+
+
+OPERATORS = [
+    ("equal", replace_first(r"==", "!=")),
+    ("not_equal", replace_first(r"!=", "==")),
+    ("less", replace_first(r"(?<=\s)<(?=\s)", "<=")),
+    ("and_or", replace_first(r"(?<![&|])&(?![&|])|&&", lambda m: "|" if m.group() == "&" else "||")),
+    ("plus_minus", replace_first(r"(?<![+])\+(?![+:=])", "-")),
+    ("invert_condition", invert_condition),
+    ("constant_0_1", replace_first(r"1'b0|1'b1|'0|'1",
+                                   lambda m: {"1'b0": "1'b1", "1'b1": "1'b0", "'0": "'1", "'1": "'0"}[m.group()])),
+    ("drop_term", replace_first(r"\s+(\|\||&&|\||&|\^|\+)\s+[~!]?[A-Za-z_][\w.]*(\[[^\]]*\])?", "")),
+]
+
+
+def mutate(text, row_id):
+    code, _, comment = text.partition("//")
+    results = [result for _, operator in OPERATORS if (result := operator(code)) not in (None, code)]
+    if not results:
+        return None
+    return results[row_id % len(results)] + ("//" + comment if comment else "")
+
+
+def read_table(path):
+    rows = []
+    if os.path.exists(path):
+        for line in open(path):
+            if line.startswith("#") or line.startswith("id\t") or not line.strip():
+                continue
+            rows.append(dict(zip(COLUMNS, line.rstrip("\n").split("\t"))))
+    return rows
+
+
+def write_table(path, rows):
+    with open(path, "w") as handle:
+        handle.write("\n".join(HEADER + ["\t".join(COLUMNS)]) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
+
+
+def candidate_files(source):
+    for root, _, files in sorted(os.walk(source)):
+        for name in sorted(files):
+            path = os.path.join(root, name)
+            if (name.endswith(".sv") and not name.endswith(("_checker.sv", "_pkg.sv"))
+                    and "/tests/" not in path + "/" and "/asap7/" not in path + "/"
+                    and not (source.rstrip("/") == "rtl" and path.startswith("rtl/lib/"))):
+                yield path
+
+
+def shuffled(lines, seed):
+    # shuf draws from a byte stream that a fixed seed makes the same on every machine
+    with tempfile.NamedTemporaryFile(delete=False) as stream:
+        for block in range(4096):
+            stream.write(hashlib.sha256(f"{seed}:{block}".encode()).digest())
+    try:
+        result = subprocess.run(["shuf", f"--random-source={stream.name}"], input="\n".join(lines),
+                                capture_output=True, text=True, check=True)
+    finally:
+        os.unlink(stream.name)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(arguments):
+    rows = read_table(arguments.table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    pools = {"control": [], "datapath": []}
+    for path in candidate_files(arguments.source):
+        for number, text in enumerate(open(path), 1):
+            if text.strip() and not SKIP.match(text) and (path, str(number)) not in taken:
+                kind = "control" if CONTROL.search(text.partition("//")[0]) else "datapath"
+                pools[kind].append(f"{path}:{number}")
+    wanted = {"control": (arguments.count + 1) // 2, "datapath": arguments.count // 2}
+    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    for kind in ("control", "datapath"):
+        added = 0
+        for entry in shuffled(pools[kind], f"{arguments.seed}:{kind}"):
+            if added == wanted[kind]:
+                break
+            path, number = entry.rsplit(":", 1)
+            old = open(path).read().splitlines()[int(number) - 1]
+            new = mutate(old, next_id)
+            if new is None:
+                continue
+            rows.append({"id": next_id, "file": path, "line": number, "old": old.strip(),
+                         "new": new.strip(), "test": "unassigned"})
+            print(f"mutants: drew {next_id} ({kind}) {path}:{number}")
+            next_id += 1
+            added += 1
+        if added < wanted[kind]:
+            print(f"mutants: only {added} {kind} lines could be mutated", file=sys.stderr)
+    write_table(arguments.table, rows)
+    print(f"mutants: {len(rows)} rows in {arguments.table}")
+
+
+def run(arguments):
+    row = next((row for row in read_table(arguments.table) if row["id"] == arguments.id), None)
+    if row is None or row["test"] == "unassigned":
+        sys.exit(f"mutants: row {arguments.id} is missing or has no test assigned")
+    build = os.environ.get("BUILD", "build")
+    copy = os.path.join(build, "mutants", row["id"])
+    print(f"mutants: {row['id']} {row['file']}:{row['line']} against {row['test']} in {copy}")
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for item in ("Makefile", "rtl", "dv", "scripts", "include", "model"):
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(copy, item))
+        elif os.path.exists(item):
+            shutil.copy(item, os.path.join(copy, item))
+
+    # Apply the row where its line still stands, or report it gone
+    target = os.path.join(copy, row["file"])
+    lines = open(target).read().split("\n") if os.path.exists(target) else []
+    index = int(row["line"]) - 1
+    if not (index < len(lines) and lines[index].strip() == row["old"]):
+        print(f"mutants: {row['id']} GONE, its line is no longer in {row['file']}")
+        return "GONE"
+    lines[index] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + row["new"]
+    open(target, "w").write("\n".join(lines))
+
+    # A build error or time-out is no kill; a failing test, watchdog included, is
+    subprocess.run(["make", "--no-print-directory", "-C", copy, "BUILD=build", f"test.{row['test']}"],
+                   check=False)
+    result = open(os.path.join(copy, "build", "test", row["test"], "result")).read().strip()
+    verdict = {"PASS": "SURVIVED", "FAIL": "KILLED"}.get(result, result)
+    print(f"mutants: {row['id']} {verdict}")
+    return verdict
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default="dv/mutants.tsv")
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw", help="add rows drawn from the RTL units")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--source", default="rtl")
+    draw_parser.add_argument("--seed", default="piacenza-mutants")
+    run_parser = commands.add_parser("run", help="apply one row to a copy and run its test")
+    run_parser.add_argument("id")
+    commands.add_parser("all", help="run every row with a test")
+    arguments = parser.parse_args()
+
+    if arguments.command == "draw":
+        draw(arguments)
+    elif arguments.command == "run":
+        sys.exit(0 if run(arguments) == "KILLED" else 1)
+    else:
+        verdicts = []
+        for row in read_table(arguments.table):
+            if row["test"] != "unassigned":
+                arguments.id = row["id"]
+                verdicts.append(run(arguments))
+        killed = verdicts.count("KILLED")
+        print(f"mutants: {len(verdicts) - killed} not killed")
+        print(f"{killed} passed, {len(verdicts) - killed} failed")
+        sys.exit(0 if verdicts and killed == len(verdicts) else 1)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,100 @@
+#!/usr/bin/env bash
+# Build or run one Verilator test, or summarize all results
+set -euo pipefail
+
+build=${BUILD:-build}
+seed=${SEED:-1}
+known_issues=${KNOWN_ISSUES:-dv/known_issues.txt}
+mode=$1
+shift
+
+case $mode in
+  build)
+    # Build one model from random initial state with assertions on. The C++ is
+    # compiled at -O1 because the switch models are large and compile time dominates.
+    key=$1
+    top=$2
+    list=$3
+    directory=$build/sim/$key
+    mkdir -p "$directory"
+    echo NOBUILD > "$directory/status"
+    [[ -f $list ]] || { echo "[$key] FAIL: file list $list is missing"; exit 0; }
+    echo "[$key] building $top from $list"
+    if verilator --binary --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
+      --build-jobs "${BUILD_JOBS:-1}" -CFLAGS -O1 --Mdir "$directory" --top-module "$top" \
+      -f "$list" >"$directory/build.log" 2>&1; then
+      echo OK > "$directory/status"
+      echo "[$key] built"
+    else
+      tail -n 20 "$directory/build.log" | sed "s/^/[$key] /"
+      echo "[$key] FAIL: build error, log in $directory/build.log"
+    fi
+    ;;
+
+  run)
+    # Run on a fixed seed; a clean exit and a PASS line are both required
+    name=$1
+    key=$2
+    top=$3
+    shift 3
+    directory=$build/test/$name
+    rm -rf "$directory"
+    mkdir -p "$directory"
+    if [[ $(cat "$build/sim/$key/status" 2>/dev/null) != OK ]]; then
+      echo NOBUILD > "$directory/result"
+      echo "[$name] FAIL: its model $key did not build"
+      exit 0
+    fi
+    echo FAIL > "$directory/result"
+    echo "[$name] running $top with seed $seed $*"
+    status=0
+    timeout "${TEST_TIMEOUT:-900}" "$build/sim/$key/V$top" +verilator+rand+reset+2 \
+      "+verilator+seed+$seed" "$@" 2>&1 | tee "$directory/run.log" | sed "s/^/[$name] /" ||
+      status=$?
+    if [[ $status -eq 0 ]] && grep -q '^PASS' "$directory/run.log" &&
+      ! grep -qE '^FAIL|%Error|%Fatal' "$directory/run.log"; then
+      echo PASS > "$directory/result"
+      echo "[$name] PASS"
+    elif [[ $status -eq 124 ]]; then
+      echo TIMEOUT > "$directory/result"
+      echo "[$name] FAIL: wall-clock time-out, log in $directory/run.log"
+    else
+      echo "[$name] FAIL (exit $status), log in $directory/run.log"
+    fi
+    ;;
+
+  summary)
+    # One line per test, then the closing count
+    [[ $# -gt 0 ]] || { echo "test: no test is registered"; echo "0 passed, 1 failed"; exit 1; }
+    passed=0
+    failed=0
+    known=0
+    for name in "$@"; do
+      result=$(cat "$build/test/$name/result" 2>/dev/null || echo MISSING)
+      listed=$(awk -v name="$name" '$1 == name { print "yes"; exit }' "$known_issues" 2>/dev/null || true)
+      reason=$(awk -v name="$name" '$1 == name { $1 = ""; sub(/^ /, ""); print; exit }' \
+        "$known_issues" 2>/dev/null || true)
+      if [[ $result == PASS && -n $listed ]]; then
+        echo "  PASS         $name (listed as a known issue but passes: remove it from $known_issues)"
+        passed=$((passed + 1))
+      elif [[ $result == PASS ]]; then
+        echo "  PASS         $name"
+        passed=$((passed + 1))
+      elif [[ -n $listed ]]; then
+        echo "  KNOWN ISSUE  $name ($result): ${reason:-no reason given}"
+        known=$((known + 1))
+      else
+        echo "  FAIL         $name ($result, logs in $build/test/$name)"
+        failed=$((failed + 1))
+      fi
+    done
+    echo "known issues: $known"
+    echo "$passed passed, $failed failed"
+    [[ $failed -eq 0 ]]
+    ;;
+
+  *)
+    echo "usage: test.sh build KEY TOP LIST | run NAME KEY TOP [ARGS] | summary NAMES" >&2
+    exit 2
+    ;;
+esac
