@@ -94,8 +94,8 @@ module pza_slice
   output logic queue_tracker_ready,
   output logic egress_tracker_alloc_valid,
   output logic egress_tracker_release_valid,
-  output logic [15:0] egress_tracker_requester_id,
-  output logic [9:0] egress_tracker_tag,
+  output cpl_info_t egress_tracker_info,
+  output port_t egress_tracker_source,
   input  logic [8:0] tracker_egress_free_count,
   output logic ingress_tracker_cpl_valid,
   output logic [15:0] ingress_tracker_cpl_requester_id,
@@ -145,6 +145,7 @@ module pza_slice
   logic ingress_queue_xfer_lead;
   logic queue_ingress_free_valid;
   desc_t queue_ingress_free_desc;
+  logic ingress_queue_free_ready;
   logic queue_egress_ur_valid;
   cpl_gen_t queue_egress_ur;
   logic egress_queue_ur_ready;
@@ -275,6 +276,7 @@ module pza_slice
     .ingress_queue_xfer_lead(ingress_queue_xfer_lead),
     .queue_ingress_free_valid(queue_ingress_free_valid),
     .queue_ingress_free_desc(queue_ingress_free_desc),
+    .ingress_queue_free_ready(ingress_queue_free_ready),
     .ingress_xbar_valid(ingress_xbar_valid),
     .ingress_xbar_data(ingress_xbar_data),
     .ingress_xbar_first(ingress_xbar_first),
@@ -296,6 +298,7 @@ module pza_slice
   ) u_queue (
     .clk(clk),
     .rst_n(rst_n),
+    .strap_lane_mode(strap_lane_mode),
     .ingress_queue_valid(ingress_queue_valid),
     .ingress_queue_desc(ingress_queue_desc),
     .queue_ingress_ready(queue_ingress_ready),
@@ -307,6 +310,7 @@ module pza_slice
     .ingress_queue_xfer_ready(ingress_queue_xfer_ready),
     .queue_ingress_free_valid(queue_ingress_free_valid),
     .queue_ingress_free_desc(queue_ingress_free_desc),
+    .ingress_queue_free_ready(ingress_queue_free_ready),
     .queue_egress_ur_valid(queue_egress_ur_valid),
     .queue_egress_ur(queue_egress_ur),
     .egress_queue_ur_ready(egress_queue_ur_ready),
@@ -323,6 +327,7 @@ module pza_slice
   ) u_egress (
     .clk(clk),
     .rst_n(rst_n),
+    .strap_lane_mode(strap_lane_mode),
     .xbar_egress_valid(xbar_egress_valid),
     .xbar_egress_data(xbar_egress_data[BITS-1:0]),
     .xbar_egress_first(xbar_egress_first),
@@ -354,8 +359,8 @@ module pza_slice
     .cfg_egress_completer_id(cfg_egress_completer_id),
     .egress_tracker_alloc_valid(egress_tracker_alloc_valid),
     .egress_tracker_release_valid(egress_tracker_release_valid),
-    .egress_tracker_requester_id(egress_tracker_requester_id),
-    .egress_tracker_tag(egress_tracker_tag),
+    .egress_tracker_info(egress_tracker_info),
+    .egress_tracker_source(egress_tracker_source),
     .tracker_egress_free_count(tracker_egress_free_count),
     .hotplug_port_down(hotplug_port_down),
     .hotplug_upstream_discard(hotplug_upstream_discard),

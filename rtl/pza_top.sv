@@ -2,7 +2,11 @@
 
 module pza_top
   import pza_pkg::*;
-(
+#(
+  parameter logic [15:0] VENDOR_ID = 16'h1F5A,
+  parameter logic [15:0] DEVICE_ID = 16'h0E48,
+  parameter logic [7:0] REVISION_ID = 8'h01
+) (
   // Core clock and reset
   input  logic clk,
   input  logic rst_n,
@@ -159,8 +163,8 @@ module pza_top
   port_mask_t egress_hotplug_stopped;
   port_mask_t egress_tracker_alloc_valid;
   port_mask_t egress_tracker_release_valid;
-  logic [NUM_PORTS-1:0][15:0] egress_tracker_requester_id;
-  logic [NUM_PORTS-1:0][9:0] egress_tracker_tag;
+  cpl_info_t [NUM_PORTS-1:0] egress_tracker_info;
+  port_t [NUM_PORTS-1:0] egress_tracker_source;
   logic [NUM_PORTS-1:0][8:0] tracker_egress_free_count;
   port_mask_t ingress_tracker_cpl_valid;
   logic [NUM_PORTS-1:0][15:0] ingress_tracker_cpl_requester_id;
@@ -182,6 +186,7 @@ module pza_top
   contain_status_t [NUM_PORTS-1:0] hotplug_mgmt_status;
   port_mask_t hotplug_mgmt_contain_event;
   port_mask_t hotplug_mgmt_tracker_timeout_event;
+  error_event_t [NUM_PORTS-1:0] hotplug_error;
 
   // Status, errors and counters
   dl_state_e [NUM_PORTS-1:0] link_dl_state;
@@ -385,8 +390,8 @@ module pza_top
       .queue_tracker_ready(queue_tracker_ready[slot]),
       .egress_tracker_alloc_valid(egress_tracker_alloc_valid[slot]),
       .egress_tracker_release_valid(egress_tracker_release_valid[slot]),
-      .egress_tracker_requester_id(egress_tracker_requester_id[slot]),
-      .egress_tracker_tag(egress_tracker_tag[slot]),
+      .egress_tracker_info(egress_tracker_info[slot]),
+      .egress_tracker_source(egress_tracker_source[slot]),
       .tracker_egress_free_count(tracker_egress_free_count[slot]),
       .ingress_tracker_cpl_valid(ingress_tracker_cpl_valid[slot]),
       .ingress_tracker_cpl_requester_id(ingress_tracker_cpl_requester_id[slot]),
@@ -437,7 +442,11 @@ module pza_top
     .egress_xbar_ready(egress_xbar_ready)
   );
 
-  pza_cfg u_cfg (
+  pza_cfg #(
+    .VENDOR_ID(VENDOR_ID),
+    .DEVICE_ID(DEVICE_ID),
+    .REVISION_ID(REVISION_ID)
+  ) u_cfg (
     .clk(clk),
     .rst_n(core_rst_n),
     .strap_lane_mode(strap_lane_mode_q),
@@ -509,6 +518,7 @@ module pza_top
     .phy_hotplug_hot_reset(slot_hot_reset[UPSTREAM_PORT]),
     .cfg_hotplug_secondary_reset(cfg_hotplug_secondary_reset),
     .cfg_hotplug_link_disable(cfg_hotplug_link_disable),
+    .cfg_hotplug_power_enable(cfg_slot_power_enable),
     .link_error(link_error),
     .ingress_error(ingress_error),
     .hp_presence(hp_presence_port),
@@ -526,8 +536,8 @@ module pza_top
     .egress_hotplug_stopped(egress_hotplug_stopped),
     .egress_tracker_alloc_valid(egress_tracker_alloc_valid),
     .egress_tracker_release_valid(egress_tracker_release_valid),
-    .egress_tracker_requester_id(egress_tracker_requester_id),
-    .egress_tracker_tag(egress_tracker_tag),
+    .egress_tracker_info(egress_tracker_info),
+    .egress_tracker_source(egress_tracker_source),
     .tracker_egress_free_count(tracker_egress_free_count),
     .ingress_tracker_cpl_valid(ingress_tracker_cpl_valid),
     .ingress_tracker_cpl_requester_id(ingress_tracker_cpl_requester_id),
@@ -543,7 +553,8 @@ module pza_top
     .mgmt_hotplug_tracker_timeout(mgmt_hotplug_tracker_timeout),
     .hotplug_mgmt_status(hotplug_mgmt_status),
     .hotplug_mgmt_contain_event(hotplug_mgmt_contain_event),
-    .hotplug_mgmt_tracker_timeout_event(hotplug_mgmt_tracker_timeout_event)
+    .hotplug_mgmt_tracker_timeout_event(hotplug_mgmt_tracker_timeout_event),
+    .hotplug_error(hotplug_error)
   );
 
   pza_mgmt u_mgmt (
@@ -565,6 +576,7 @@ module pza_top
     .egress_count(egress_count),
     .link_error(link_error),
     .ingress_error(ingress_error),
+    .hotplug_error(hotplug_error),
     .mgmt_hotplug_contain_mask(mgmt_hotplug_contain_mask),
     .mgmt_hotplug_contain_trigger(mgmt_hotplug_contain_trigger),
     .mgmt_hotplug_contain_release(mgmt_hotplug_contain_release),
