@@ -26,6 +26,7 @@ if ! yosys -q -l "$log" -p "
   read_slang -f $list --top $top ${slang_arguments[*]}
   hierarchy -check -top $top
   proc
+  opt_expr -mux_undef
   write_rtlil ${log%.log}.rtlil
   flatten
   opt_clean
@@ -38,6 +39,8 @@ if ! yosys -q -l "$log" -p "
 fi
 
 # The reader drives an unassigned variable bit with x, so any x driver fails.
+# The don't-care inputs of the multiplexers that proc builds for an if chain
+# without a final else are removed by opt_expr -mux_undef before this check.
 # An asynchronous memory read port has an unused clock of x, which is fine.
 if grep -nE "^ +connect .* [0-9]+'[01z]*x" "${log%.log}.rtlil" | grep -vE 'connect .CLK 1.x$'; then
   echo "elab: $top has undriven bits (or an explicit x) driving the wires above" >&2
