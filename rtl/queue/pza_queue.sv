@@ -1,0 +1,515 @@
+// Ordering queues
+
+module pza_queue
+  import pza_pkg::*;
+  import pza_queue_pkg::*;
+#(
+    parameter int unsigned SLOT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input lane_mode_e strap_lane_mode,
+
+    // Descriptors from the ingress
+    input  logic  ingress_queue_valid,
+    input  desc_t ingress_queue_desc,
+    output logic  queue_ingress_ready,
+
+    // Requests to every egress tree and accepted grants
+    output sched_req_t [NUM_PORTS-1:0] queue_sched_req,
+    input port_mask_t sched_queue_accept,
+    input logic ingress_queue_xfer_lead,
+
+    // Transfers handed to the ingress reader
+    output logic  queue_ingress_xfer_valid,
+    output desc_t queue_ingress_xfer_desc,
+    input  logic  ingress_queue_xfer_ready,
+
+    // Storage release
+    output logic  queue_ingress_free_valid,
+    output desc_t queue_ingress_free_desc,
+    input  logic  ingress_queue_free_ready,
+
+    // UR answers for this port's own egress
+    output logic queue_egress_ur_valid,
+    output cpl_gen_t queue_egress_ur,
+    input logic egress_queue_ur_ready,
+
+    // Port-down handling
+    input port_mask_t hotplug_queue_drain,
+    input logic hotplug_queue_intx_clear,
+    output port_mask_t queue_hotplug_empty,
+
+    // Completer-abort answers from this port's tracker
+    input logic tracker_queue_valid,
+    input cpl_gen_t tracker_queue_cpl,
+    output logic queue_tracker_ready
+);
+
+  localparam int unsigned HdrEntries = HDR_PER_QUAD * slot_quads(SLOT);
+  localparam int unsigned Entries = HdrEntries + SYNTH_ENTRIES;
+  localparam bit BroadcastSlot = (SLOT == UPSTREAM_PORT);
+  localparam int unsigned XferDepth = 2;
+  localparam int unsigned UrDepth = 4;
+  localparam int unsigned UrCountW = $clog2(UrDepth + 1);
+  localparam int unsigned LocalDepth = 4;
+  localparam int unsigned FreeDepth = 4;
+  localparam int unsigned FreeCountW = $clog2(FreeDepth + 1);
+  localparam int unsigned PortIndexW = $clog2(NUM_PORTS);
+
+  // Pop engine actions
+  typedef enum logic [1:0] {
+    ACTION_NONE = 2'd0,
+    ACTION_TRANSFER = 2'd1,
+    ACTION_DISCARD = 2'd2,
+    ACTION_RETIRE = 2'd3
+  } action_e;
+
+  port_mask_t downstream_active;
+
+  // Enqueue side
+  logic synth_select;
+  logic [SYNTH_ENTRIES-1:0] synth_release;
+  logic enqueue_valid;
+  logic [LIST_W-1:0] enqueue_list;
+  hdr_index_t enqueue_index;
+  entry_info_t enqueue_info;
+  desc_t enqueue_desc;
+  port_mask_t posted_enqueue;
+  logic broadcast_enqueue;
+  stamp_t [NUM_PORTS-1:0] posted_enqueue_count;
+
+  // Lists
+  logic read_valid;
+  logic read_remove;
+  logic [LIST_W-1:0] read_list;
+  logic read_done_q;
+  hdr_index_t read_index_q;
+  desc_t read_desc;
+  logic [NUM_LISTS-1:0] list_nonempty_q;
+  entry_info_t [NUM_LISTS-1:0] list_head_info_q;
+  logic [NUM_LISTS-1:0] list_nonempty_next;
+  entry_info_t [NUM_LISTS-1:0] list_head_info_next;
+
+  // Egress views and requests
+  port_mask_t shown_prev_valid;
+  source_e [NUM_PORTS-1:0] shown_prev_source;
+  port_mask_t posted_head_next;
+  port_mask_t posted_leave;
+  port_mask_t recent;
+  port_mask_t broadcast_mask_q;
+  port_mask_t broadcast_mask_next;
+  port_mask_t broadcast_copy;
+  port_mask_t broadcast_skip;
+  logic broadcast_valid_q;
+  logic broadcast_done;
+  logic [1:0] copies_out_q;
+  logic copy_take;
+
+  // Pop engine
+  logic accept_any;
+  logic [PortIndexW-1:0] accept_egress;
+  source_e accept_source;
+  logic [1:0] booked_q;
+  logic [1:0] booked_next;
+  logic transfer_take;
+  logic request_enable;
+  logic retire_start;
+  logic drain_start;
+  logic [NUM_LISTS-1:0] drain_candidate;
+  logic [LIST_W-1:0] drain_list;
+  logic [UrCountW-1:0] ur_reserved_q;
+  logic ur_room;
+  action_e action;
+  action_e action_q;
+  logic [PortIndexW-1:0] action_egress_q;
+  logic action_copy_q;
+  logic action_answer;
+  logic action_answer_q;
+  logic ur_release;
+  logic [FreeCountW-1:0] free_reserved_q;
+  logic free_room;
+  logic free_release;
+  logic free_push;
+  logic free_pop;
+  logic local_push;
+  logic local_push_ready;
+  logic local_valid;
+  cpl_info_t local_info;
+  logic local_move;
+  logic drain_answer;
+
+  // Outputs toward the ingress and egress
+  desc_t transfer_desc;
+  logic transfer_push;
+  // Room is reserved before each read, so the push side of both FIFOs is
+  // always ready and its ready is checked only by assertions.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic transfer_push_ready;
+  cpl_gen_t ur_answer;
+  logic ur_push;
+  logic ur_push_ready;
+  logic free_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic ur_pop;
+
+  assign downstream_active = active_ports(strap_lane_mode) & ~port_mask_t'(1);
+
+  // Take descriptors, completer aborts and INTx clear markers
+  pza_queue_enqueue #(
+      .SLOT       (SLOT),
+      .HDR_ENTRIES(HdrEntries)
+  ) u_enqueue (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ingress_queue_valid     (ingress_queue_valid),
+      .ingress_queue_desc      (ingress_queue_desc),
+      .queue_ingress_ready     (queue_ingress_ready),
+      .tracker_queue_valid     (tracker_queue_valid),
+      .tracker_queue_cpl       (tracker_queue_cpl),
+      .queue_tracker_ready     (queue_tracker_ready),
+      .hotplug_queue_intx_clear(hotplug_queue_intx_clear),
+      .synth_release           (synth_release),
+      .posted_enqueue_count    (posted_enqueue_count),
+      .local_push_ready        (local_push_ready),
+      .enqueue_valid           (enqueue_valid),
+      .enqueue_list            (enqueue_list),
+      .enqueue_index           (enqueue_index),
+      .enqueue_info            (enqueue_info),
+      .enqueue_desc            (enqueue_desc),
+      .posted_enqueue          (posted_enqueue),
+      .broadcast_enqueue       (broadcast_enqueue),
+      .synth_select            (synth_select),
+      .local_push              (local_push)
+  );
+
+  pza_queue_lists #(
+      .ENTRIES(Entries)
+  ) u_lists (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .enqueue_valid      (enqueue_valid),
+      .enqueue_list       (enqueue_list),
+      .enqueue_index      (enqueue_index),
+      .enqueue_info       (enqueue_info),
+      .enqueue_desc       (enqueue_desc),
+      .read_valid         (read_valid),
+      .read_remove        (read_remove),
+      .read_list          (read_list),
+      .read_done_q        (read_done_q),
+      .read_index_q       (read_index_q),
+      .read_desc          (read_desc),
+      .list_nonempty_q    (list_nonempty_q),
+      .list_head_info_q   (list_head_info_q),
+      .list_nonempty_next (list_nonempty_next),
+      .list_head_info_next(list_head_info_next)
+  );
+
+  // Decode the accepted grant
+  always_comb begin
+    accept_any = sched_queue_accept != '0;
+    accept_egress = '0;
+    accept_source = SOURCE_POSTED;
+    for (int egress = 0; egress < NUM_PORTS; egress++) begin
+      if (sched_queue_accept[egress]) begin
+        accept_egress = PortIndexW'(egress);
+        accept_source = shown_prev_source[egress];
+      end
+    end
+  end
+
+  // Serve broadcast copies and skip ports that will not take one
+  assign broadcast_valid_q = BroadcastSlot && list_nonempty_q[BROADCAST_LIST];
+
+  for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_broadcast
+    assign broadcast_copy[egress] = accept_any && accept_egress == PortIndexW'(egress)
+        && accept_source == SOURCE_BROADCAST;
+    assign broadcast_skip[egress] = broadcast_valid_q && !broadcast_mask_q[egress]
+        && downstream_active[egress] && hotplug_queue_drain[egress]
+        && !posted_head_next[egress] && !recent[egress];
+  end
+
+  assign broadcast_done = broadcast_valid_q && (broadcast_mask_q | ~downstream_active) == '1;
+  assign broadcast_mask_next = retire_start ? '0 : (broadcast_mask_q | broadcast_copy | broadcast_skip);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      broadcast_mask_q <= '0;
+    end else if (retire_start || broadcast_copy != '0 || broadcast_skip != '0) begin
+      broadcast_mask_q <= broadcast_mask_next;
+    end
+  end
+
+  // Count broadcast copies not yet taken by the reader, which must read the
+  // header before its release
+  assign copy_take = transfer_take && queue_ingress_xfer_desc.route == ROUTE_BROADCAST;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copies_out_q <= '0;
+    end else if (broadcast_copy != '0 || copy_take) begin
+      copies_out_q <= copies_out_q + 2'(broadcast_copy != '0) - 2'(copy_take);
+    end
+  end
+
+  // Limit bookings to one packet ahead of the reader
+  assign transfer_take = queue_ingress_xfer_valid && ingress_queue_xfer_ready;
+  assign booked_next = booked_q + 2'(accept_any) - 2'(transfer_take);
+  assign request_enable = ingress_queue_xfer_lead && booked_next <= 2'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      booked_q <= '0;
+    end else if (accept_any || transfer_take) begin
+      booked_q <= booked_next;
+    end
+  end
+
+  // Per-egress ordering and requests
+  for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_egress
+    logic [NUM_CLASSES-1:0] class_nonempty_q;
+    logic [NUM_CLASSES-1:0] class_nonempty_next;
+    entry_info_t [NUM_CLASSES-1:0] class_head_info_next;
+    logic broadcast_waiting_next;
+    logic accept_here;
+    logic shown_valid_q;
+
+    for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
+      assign class_nonempty_q[class_index] = list_nonempty_q[egress*NUM_CLASSES+class_index];
+      assign class_nonempty_next[class_index] = list_nonempty_next[egress*NUM_CLASSES+class_index];
+      assign class_head_info_next[class_index] =
+          list_head_info_next[egress*NUM_CLASSES+class_index];
+    end
+
+    assign broadcast_waiting_next = BroadcastSlot && downstream_active[egress]
+        && list_nonempty_next[BROADCAST_LIST] && !broadcast_mask_next[egress];
+    assign accept_here = sched_queue_accept[egress];
+
+    assign posted_leave[egress] = broadcast_copy[egress] || broadcast_skip[egress]
+        || (read_valid && read_remove && read_list == class_list(
+        egress, CLASS_P
+    ));
+
+    pza_queue_egress #(
+        .SLOT  (SLOT),
+        .EGRESS(egress)
+    ) u_egress (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .posted_enqueue        (posted_enqueue[egress]),
+        .broadcast_enqueue     (broadcast_enqueue && downstream_active[egress]),
+        .posted_anonymous      (synth_select),
+        .posted_requester      (enqueue_info.order.requester_id),
+        .posted_enqueue_count_q(posted_enqueue_count[egress]),
+        .posted_leave          (posted_leave[egress]),
+        .posted_nonempty_q     (class_nonempty_q[CLASS_P]),
+        .posted_head_stamp_q   (list_head_info_q[egress*NUM_CLASSES+int'(CLASS_P)].order.stamp),
+        .class_nonempty_next   (class_nonempty_next),
+        .class_head_info_next  (class_head_info_next),
+        .broadcast_waiting_next(broadcast_waiting_next),
+        .broadcast_request_next(list_head_info_next[BROADCAST_LIST].request),
+        .request_enable        (request_enable),
+        .drain                 (hotplug_queue_drain[egress]),
+        .accept                (accept_here),
+        .request_q             (queue_sched_req[egress]),
+        .shown_valid_q         (shown_valid_q),
+        .shown_prev_valid_q    (shown_prev_valid[egress]),
+        .shown_prev_source_q   (shown_prev_source[egress]),
+        .posted_head_next_q    (posted_head_next[egress])
+    );
+
+    assign recent[egress] = shown_valid_q || shown_prev_valid[egress];
+
+    // Nothing queued for this egress
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queue_hotplug_empty[egress] <= 1'b1;
+      end else begin
+        queue_hotplug_empty[egress] <= !class_nonempty_q[CLASS_P] && !class_nonempty_q[CLASS_NP]
+            && !class_nonempty_q[CLASS_CPL]
+            && !(broadcast_valid_q && downstream_active[egress] && !broadcast_mask_q[egress]);
+      end
+    end
+  end
+
+  // Find a drained list to empty
+  for (genvar list = 0; list < NUM_LISTS; list++) begin : g_drain
+    if (list < BROADCAST_LIST) begin : g_class_list
+      localparam int unsigned Egress = list / NUM_CLASSES;
+      localparam int unsigned ClassIndex = list % NUM_CLASSES;
+      assign drain_candidate[list] = hotplug_queue_drain[Egress] && !recent[Egress]
+          && list_nonempty_q[list] && (ClassIndex != int'(CLASS_P) || posted_head_next[Egress]);
+    end else begin : g_other_list
+      assign drain_candidate[list] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    drain_list = '0;
+    for (int list = NUM_LISTS - 1; list >= 0; list--) begin
+      if (drain_candidate[list]) drain_list = LIST_W'(list);
+    end
+  end
+
+  // Choose this cycle's read: accepted grant, broadcast retire or drain
+  assign ur_room = ur_reserved_q < UrCountW'(UrDepth);
+  assign free_room = free_reserved_q < FreeCountW'(FreeDepth);
+  assign retire_start = !accept_any && broadcast_done && copies_out_q == '0 && free_room;
+  assign drain_start = !accept_any && !retire_start && ur_room && free_room
+      && drain_candidate != '0;
+
+  always_comb begin
+    action = ACTION_NONE;
+    read_valid = 1'b0;
+    read_remove = 1'b0;
+    read_list = '0;
+    action_answer = 1'b0;
+    if (accept_any) begin
+      action = ACTION_TRANSFER;
+      read_valid = 1'b1;
+      if (accept_source == SOURCE_BROADCAST) begin
+        read_list = LIST_W'(BROADCAST_LIST);
+      end else begin
+        read_remove = 1'b1;
+        read_list   = class_list(int'(accept_egress), tlp_class_e'(accept_source));
+      end
+    end else if (retire_start) begin
+      action = ACTION_RETIRE;
+      read_valid = 1'b1;
+      read_remove = 1'b1;
+      read_list = LIST_W'(BROADCAST_LIST);
+    end else if (drain_start) begin
+      action = ACTION_DISCARD;
+      read_valid = 1'b1;
+      read_remove = 1'b1;
+      read_list = drain_list;
+      action_answer = int'(drain_list) % NUM_CLASSES == int'(CLASS_NP);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      action_q <= ACTION_NONE;
+      action_egress_q <= '0;
+      action_copy_q <= 1'b0;
+      action_answer_q <= 1'b0;
+    end else begin
+      action_q <= action;
+      if (read_valid) begin
+        action_egress_q <= accept_egress;
+        action_copy_q   <= accept_any && accept_source == SOURCE_BROADCAST;
+        action_answer_q <= action_answer;
+      end
+    end
+  end
+
+  // Reserve room in the UR and release FIFOs before each read, so neither waits
+  assign drain_answer = action_q == ACTION_DISCARD && action_answer_q && !read_desc.synthesized;
+  assign local_move = local_valid && ur_room && !drain_start && !drain_answer;
+  assign ur_pop = queue_egress_ur_valid && egress_queue_ur_ready;
+  assign ur_release = action_q == ACTION_DISCARD && !drain_answer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ur_reserved_q <= '0;
+    end else if (drain_start || local_move || ur_pop || ur_release) begin
+      ur_reserved_q <= ur_reserved_q + UrCountW'(drain_start || local_move)
+          - UrCountW'(ur_pop) - UrCountW'(ur_release);
+    end
+  end
+
+  assign free_push = (action_q == ACTION_DISCARD && !read_desc.synthesized)
+      || action_q == ACTION_RETIRE;
+  assign free_pop = queue_ingress_free_valid && ingress_queue_free_ready;
+  assign free_release = action_q == ACTION_DISCARD && read_desc.synthesized;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_reserved_q <= '0;
+    end else if (drain_start || retire_start || free_pop || free_release) begin
+      free_reserved_q <= free_reserved_q + FreeCountW'(drain_start || retire_start)
+          - FreeCountW'(free_pop) - FreeCountW'(free_release);
+    end
+  end
+
+  // Hand the read entry on
+  always_comb begin
+    transfer_desc = read_desc;
+    if (action_copy_q) transfer_desc.egress = port_t'(action_egress_q);
+  end
+
+  assign transfer_push = action_q == ACTION_TRANSFER;
+  assign ur_push = drain_answer || local_move;
+  assign ur_answer = '{
+          egress: port_t'(SLOT),
+          status: CPL_UR,
+          completer_id: 16'd0,
+          info: drain_answer ? read_desc.cpl_info : local_info
+      };
+
+  always_comb begin
+    synth_release = '0;
+    if (read_done_q && read_desc.synthesized && read_index_q >= hdr_index_t'(HdrEntries)
+        && (action_q == ACTION_DISCARD || (action_q == ACTION_TRANSFER && !action_copy_q))) begin
+      synth_release[SYNTH_W'(read_index_q-hdr_index_t'(HdrEntries))] = 1'b1;
+    end
+  end
+
+  pza_fifo #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(FreeDepth)
+  ) u_free_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(free_push),
+      .push_ready(free_push_ready),
+      .push_data (read_desc),
+      .pop_valid (queue_ingress_free_valid),
+      .pop_ready (ingress_queue_free_ready),
+      .pop_data  (queue_ingress_free_desc)
+  );
+
+  // Keep unsupported requests until their answer moves on
+  pza_fifo #(
+      .WIDTH($bits(cpl_info_t)),
+      .DEPTH(LocalDepth)
+  ) u_local_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(local_push),
+      .push_ready(local_push_ready),
+      .push_data (ingress_queue_desc.cpl_info),
+      .pop_valid (local_valid),
+      .pop_ready (local_move),
+      .pop_data  (local_info)
+  );
+
+  pza_fifo #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(XferDepth)
+  ) u_transfer_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(transfer_push),
+      .push_ready(transfer_push_ready),
+      .push_data (transfer_desc),
+      .pop_valid (queue_ingress_xfer_valid),
+      .pop_ready (ingress_queue_xfer_ready),
+      .pop_data  (queue_ingress_xfer_desc)
+  );
+
+  pza_fifo #(
+      .WIDTH($bits(cpl_gen_t)),
+      .DEPTH(UrDepth)
+  ) u_ur_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(ur_push),
+      .push_ready(ur_push_ready),
+      .push_data (ur_answer),
+      .pop_valid (queue_egress_ur_valid),
+      .pop_ready (egress_queue_ur_ready),
+      .pop_data  (queue_egress_ur)
+  );
+
+endmodule

@@ -1,0 +1,188 @@
+// Ordering queue enqueue
+
+module pza_queue_enqueue
+  import pza_pkg::*;
+  import pza_queue_pkg::*;
+#(
+    parameter int unsigned SLOT = 0,
+    parameter int unsigned HDR_ENTRIES = 512,
+    localparam int unsigned PortIndexW = $clog2(NUM_PORTS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Descriptors from the ingress
+    input  logic  ingress_queue_valid,
+    input  desc_t ingress_queue_desc,
+    output logic  queue_ingress_ready,
+
+    // Completer aborts and the INTx clear event
+    input  logic     tracker_queue_valid,
+    input  cpl_gen_t tracker_queue_cpl,
+    output logic     queue_tracker_ready,
+    input  logic     hotplug_queue_intx_clear,
+
+    // Switch-built indices back from the lists
+    input logic [SYNTH_ENTRIES-1:0] synth_release,
+
+    // Posted counts for the stamps, and room for unsupported requests
+    input stamp_t [NUM_PORTS-1:0] posted_enqueue_count,
+    input logic local_push_ready,
+
+    // Entry for the lists
+    output logic enqueue_valid,
+    output logic [LIST_W-1:0] enqueue_list,
+    output hdr_index_t enqueue_index,
+    output entry_info_t enqueue_info,
+    output desc_t enqueue_desc,
+    output port_mask_t posted_enqueue,
+    output logic broadcast_enqueue,
+    output logic synth_select,
+    output logic local_push
+);
+
+  localparam bit BroadcastSlot = (SLOT == UPSTREAM_PORT);
+
+  logic ingress_take;
+  logic synth_enqueue;
+  logic tracker_hold_valid_q;
+  cpl_gen_t tracker_hold_q;
+  logic intx_clear_q;
+  logic intx_pending_q;
+  logic synth_turn_q;
+  logic synth_pending;
+  logic synth_is_intx;
+  logic [SYNTH_ENTRIES-1:0] synth_free_q;
+  logic synth_available;
+  logic [SYNTH_W-1:0] synth_alloc;
+  logic enqueue_to_port;
+  logic [PortIndexW-1:0] enqueue_egress;
+  desc_t synth_desc;
+
+  // Hold one tracker answer and the INTx clear event
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracker_hold_valid_q <= 1'b0;
+      tracker_hold_q <= '0;
+    end else if (tracker_queue_valid && queue_tracker_ready) begin
+      tracker_hold_valid_q <= 1'b1;
+      tracker_hold_q <= tracker_queue_cpl;
+    end else if (synth_select && !synth_is_intx) begin
+      tracker_hold_valid_q <= 1'b0;
+    end
+  end
+
+  assign queue_tracker_ready = !tracker_hold_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intx_clear_q   <= 1'b0;
+      intx_pending_q <= 1'b0;
+    end else begin
+      intx_clear_q <= hotplug_queue_intx_clear;
+      if (hotplug_queue_intx_clear && !intx_clear_q) begin
+        intx_pending_q <= 1'b1;
+      end else if (synth_select && synth_is_intx) begin
+        intx_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Allocate indices for switch-built entries
+  always_comb begin
+    synth_alloc = '0;
+    for (int entry = SYNTH_ENTRIES - 1; entry >= 0; entry--) begin
+      if (synth_free_q[entry]) synth_alloc = SYNTH_W'(entry);
+    end
+  end
+
+  assign synth_available = |synth_free_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      synth_free_q <= '1;
+    end else if (synth_enqueue || synth_release != '0) begin
+      for (int entry = 0; entry < SYNTH_ENTRIES; entry++) begin
+        if (synth_release[entry]) begin
+          synth_free_q[entry] <= 1'b1;
+        end else if (synth_enqueue && synth_alloc == SYNTH_W'(entry)) begin
+          synth_free_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Alternate between switch-built entries and the ingress
+  assign synth_pending = (tracker_hold_valid_q || intx_pending_q) && synth_available;
+  assign queue_ingress_ready = !(synth_pending && synth_turn_q) && local_push_ready;
+  assign ingress_take = ingress_queue_valid && queue_ingress_ready;
+  assign synth_select = synth_pending && !ingress_take;
+  assign synth_is_intx = intx_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      synth_turn_q <= 1'b0;
+    end else if (ingress_take || synth_select) begin
+      synth_turn_q <= ingress_take && synth_pending;
+    end
+  end
+
+  // Build the switch-built descriptor
+  always_comb begin
+    synth_desc = '0;
+    synth_desc.hdr_index = hdr_index_t'(HDR_ENTRIES) + hdr_index_t'(synth_alloc);
+    synth_desc.route = ROUTE_PORT;
+    synth_desc.rows = 6'd1;
+    synth_desc.synthesized = 1'b1;
+    if (synth_is_intx) begin
+      synth_desc.egress = port_t'(UPSTREAM_PORT);
+      synth_desc.tlp_class = CLASS_P;
+      synth_desc.synth_status = CPL_SC;
+      synth_desc.intx_op = INTX_CLEAR;
+    end else begin
+      synth_desc.egress = tracker_hold_q.egress;
+      synth_desc.tlp_class = CLASS_CPL;
+      synth_desc.synth_status = tracker_hold_q.status;
+      synth_desc.cpl_info = tracker_hold_q.info;
+    end
+  end
+
+  // Pick the list of the entry. Unsupported requests hold no storage here and
+  // only leave their completion fields for the UR answer.
+  always_comb begin
+    enqueue_desc = ingress_take ? ingress_queue_desc : synth_desc;
+    enqueue_index = enqueue_desc.hdr_index;
+    enqueue_to_port = enqueue_desc.route == ROUTE_PORT && enqueue_desc.egress < port_t'(NUM_PORTS)
+        && enqueue_desc.egress != port_t'(SLOT) && enqueue_desc.tlp_class != tlp_class_e'(2'd3);
+    enqueue_egress = enqueue_to_port ? PortIndexW'(enqueue_desc.egress) : '0;
+    broadcast_enqueue = ingress_take && BroadcastSlot && ingress_queue_desc.route == ROUTE_BROADCAST;
+    // An answer toward no other port cannot be sent and is dropped
+    synth_enqueue = synth_select && enqueue_to_port;
+    enqueue_valid = synth_enqueue || (ingress_take && (enqueue_to_port || broadcast_enqueue));
+    local_push = ingress_take && ingress_queue_desc.route == ROUTE_UNSUPPORTED
+        && ingress_queue_desc.tlp_class == CLASS_NP;
+    enqueue_list = enqueue_to_port ? class_list(int'(enqueue_egress), enqueue_desc.tlp_class) :
+        LIST_W'(BROADCAST_LIST);
+
+    enqueue_info.request.rows = enqueue_desc.rows;
+    enqueue_info.request.data_credits = payload_credits(enqueue_desc.payload_dw);
+    enqueue_info.request.intx_op = enqueue_desc.intx_op;
+    enqueue_info.request.intx_pin = enqueue_desc.intx_pin;
+    enqueue_info.order.stamp = '0;
+    for (int egress = 0; egress < NUM_PORTS; egress++) begin
+      if (enqueue_egress == PortIndexW'(egress))
+        enqueue_info.order.stamp = posted_enqueue_count[egress];
+    end
+    enqueue_info.order.relaxed_order = enqueue_desc.relaxed_order;
+    enqueue_info.order.id_based_order = enqueue_desc.id_based_order;
+    enqueue_info.order.pass_posted = enqueue_desc.pass_posted;
+    enqueue_info.order.requester_id = synth_select ? tracker_hold_q.completer_id :
+        enqueue_desc.cpl_info.requester_id;
+
+    posted_enqueue = '0;
+    if (enqueue_valid && enqueue_to_port && enqueue_desc.tlp_class == CLASS_P) begin
+      posted_enqueue[enqueue_egress] = 1'b1;
+    end
+  end
+
+endmodule

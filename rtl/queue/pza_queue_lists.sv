@@ -1,0 +1,216 @@
+// Linked descriptor lists
+
+module pza_queue_lists
+  import pza_pkg::*;
+  import pza_queue_pkg::*;
+#(
+    parameter  int unsigned ENTRIES  = 528,
+    localparam int unsigned CountW   = $clog2(ENTRIES + 1),
+    localparam int unsigned AddressW = $clog2(ENTRIES)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Append one entry
+    input logic enqueue_valid,
+    input logic [LIST_W-1:0] enqueue_list,
+    input hdr_index_t enqueue_index,
+    input entry_info_t enqueue_info,
+    input desc_t enqueue_desc,
+
+    // Read a head, removing it or not; the descriptor follows a cycle later
+    input logic read_valid,
+    input logic read_remove,
+    input logic [LIST_W-1:0] read_list,
+    output logic read_done_q,
+    output hdr_index_t read_index_q,
+    output desc_t read_desc,
+
+    // List state now and after this cycle's changes
+    output logic [NUM_LISTS-1:0] list_nonempty_q,
+    output entry_info_t [NUM_LISTS-1:0] list_head_info_q,
+    output logic [NUM_LISTS-1:0] list_nonempty_next,
+    output entry_info_t [NUM_LISTS-1:0] list_head_info_next
+);
+
+  logic [NUM_LISTS-1:0][CountW-1:0] count_q;
+  hdr_index_t [NUM_LISTS-1:0] head_q;
+  hdr_index_t [NUM_LISTS-1:0] tail_q;
+  hdr_index_t [NUM_LISTS-1:0] next_q;
+  entry_info_t [NUM_LISTS-1:0] next_info_q;
+  logic [NUM_LISTS-1:0] refill_q;
+
+  hdr_index_t [NUM_LISTS-1:0] next_effective;
+  entry_info_t [NUM_LISTS-1:0] next_info_effective;
+  logic [NUM_LISTS-1:0] list_remove;
+  logic [NUM_LISTS-1:0] list_append;
+  logic [NUM_LISTS-1:0] list_refill;
+  logic [NUM_LISTS-1:0] link_write;
+
+  hdr_index_t read_head;
+  link_t link_read_data;
+  logic link_read_enable;
+  logic [AddressW-1:0] link_read_address;
+  logic link_write_enable;
+  logic [AddressW-1:0] link_write_address;
+
+  // Decode the list operations
+  for (genvar list = 0; list < NUM_LISTS; list++) begin : g_decode
+    assign list_remove[list] = read_valid && read_remove && read_list == LIST_W'(list);
+    assign list_append[list] = enqueue_valid && enqueue_list == LIST_W'(list);
+    assign list_refill[list] = list_remove[list] && count_q[list] >= CountW'(3);
+    assign link_write[list] = list_append[list] && count_q[list] > CountW'(list_remove[list]);
+
+    // The second entry may be arriving from the link memory
+    assign next_effective[list] = refill_q[list] ? link_read_data.index : next_q[list];
+    assign next_info_effective[list] = refill_q[list] ? link_read_data.info : next_info_q[list];
+  end
+
+  // One removal and one append per cycle reach the memories
+  always_comb begin
+    link_read_enable   = 1'b0;
+    link_read_address  = '0;
+    link_write_enable  = 1'b0;
+    link_write_address = '0;
+    for (int list = 0; list < NUM_LISTS; list++) begin
+      if (list_refill[list]) begin
+        link_read_enable  = 1'b1;
+        link_read_address = AddressW'(next_effective[list]);
+      end
+      if (link_write[list]) begin
+        link_write_enable  = 1'b1;
+        link_write_address = AddressW'(tail_q[list]);
+      end
+    end
+  end
+
+  // Update each list
+  for (genvar list = 0; list < NUM_LISTS; list++) begin : g_list
+    logic [CountW-1:0] count_next;
+    hdr_index_t head_next;
+    entry_info_t head_info_next;
+    hdr_index_t second_next;
+    entry_info_t second_info_next;
+    logic second_load;
+    entry_info_t head_info_q;
+
+    assign count_next = count_q[list] + CountW'(list_append[list]) - CountW'(list_remove[list]);
+
+    always_comb begin
+      head_next = head_q[list];
+      head_info_next = head_info_q;
+      second_next = next_q[list];
+      second_info_next = next_info_q[list];
+      second_load = refill_q[list];
+      if (list_remove[list]) begin
+        if (count_q[list] >= CountW'(2)) begin
+          head_next = next_effective[list];
+          head_info_next = next_info_effective[list];
+        end else begin
+          head_next = enqueue_index;
+          head_info_next = enqueue_info;
+        end
+        if (count_q[list] == CountW'(2)) begin
+          second_next = enqueue_index;
+          second_info_next = enqueue_info;
+        end
+        second_load = 1'b1;
+      end else if (list_append[list]) begin
+        if (count_q[list] == '0) begin
+          head_next = enqueue_index;
+          head_info_next = enqueue_info;
+        end else if (count_q[list] == CountW'(1)) begin
+          second_next = enqueue_index;
+          second_info_next = enqueue_info;
+          second_load = 1'b1;
+        end
+      end
+      if (refill_q[list] && !list_remove[list]) begin
+        second_next = link_read_data.index;
+        second_info_next = link_read_data.info;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q[list]  <= '0;
+        refill_q[list] <= 1'b0;
+      end else begin
+        if (list_append[list] || list_remove[list]) count_q[list] <= count_next;
+        if (list_refill[list] || refill_q[list]) refill_q[list] <= list_refill[list];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_q[list] <= '0;
+        head_info_q <= '0;
+        tail_q[list] <= '0;
+        next_q[list] <= '0;
+        next_info_q[list] <= '0;
+      end else begin
+        if (list_append[list] || list_remove[list]) begin
+          head_q[list] <= head_next;
+          head_info_q  <= head_info_next;
+        end
+        if (list_append[list]) tail_q[list] <= enqueue_index;
+        if (second_load || list_append[list]) begin
+          next_q[list] <= second_next;
+          next_info_q[list] <= second_info_next;
+        end
+      end
+    end
+
+    assign list_nonempty_q[list] = count_q[list] != '0;
+    assign list_head_info_q[list] = head_info_q;
+    assign list_nonempty_next[list] = count_next != '0;
+    assign list_head_info_next[list] = head_info_next;
+  end
+
+  // Find the head that is read
+  always_comb begin
+    read_head = '0;
+    for (int list = 0; list < NUM_LISTS; list++) begin
+      if (read_list == LIST_W'(list)) read_head = head_q[list];
+    end
+  end
+
+  // Links and descriptors by entry index
+  pza_ram_2p #(
+      .WIDTH($bits(link_t)),
+      .DEPTH(ENTRIES)
+  ) u_link_ram (
+      .clk          (clk),
+      .read_enable  (link_read_enable),
+      .read_address (link_read_address),
+      .read_data    (link_read_data),
+      .write_enable (link_write_enable),
+      .write_address(link_write_address),
+      .write_data   ({enqueue_index, enqueue_info})
+  );
+
+  pza_ram_2p #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(ENTRIES)
+  ) u_desc_ram (
+      .clk          (clk),
+      .read_enable  (read_valid),
+      .read_address (AddressW'(read_head)),
+      .read_data    (read_desc),
+      .write_enable (enqueue_valid),
+      .write_address(AddressW'(enqueue_index)),
+      .write_data   (enqueue_desc)
+  );
+
+  // Name the entry that was read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_done_q  <= 1'b0;
+      read_index_q <= '0;
+    end else begin
+      read_done_q <= read_valid;
+      if (read_valid) read_index_q <= read_head;
+    end
+  end
+
+endmodule

@@ -1,0 +1,62 @@
+// Linked list checker
+
+module pza_queue_lists_checker
+  import pza_pkg::*;
+  import pza_queue_pkg::*;
+#(
+    parameter  int unsigned ENTRIES = 528,
+    localparam int unsigned CountW  = $clog2(ENTRIES + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enqueue_valid,
+    input hdr_index_t enqueue_index,
+    input logic read_valid,
+    input logic [LIST_W-1:0] read_list,
+    input logic [NUM_LISTS-1:0][CountW-1:0] count_q,
+    input logic [NUM_LISTS-1:0] list_refill,
+    input logic [NUM_LISTS-1:0] link_write
+);
+
+  logic [CountW+4:0] total_count;
+
+  always_comb begin
+    total_count = '0;
+    for (int list = 0; list < NUM_LISTS; list++) total_count += (CountW + 5)'(count_q[list]);
+  end
+
+  // Only existing heads are read, and only stored indices are appended
+  a_read_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid |-> int'(read_list) < NUM_LISTS && count_q[read_list] != '0);
+
+  a_enqueue_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enqueue_valid |-> int'(enqueue_index) < ENTRIES);
+
+  // An index sits in one list at most, so the lists never hold more than the store
+  a_total_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) total_count <= (CountW + 5)'(ENTRIES));
+
+  // One link read and one link write a cycle
+  a_one_refill :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(list_refill));
+
+  a_one_link_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(link_write));
+
+endmodule
+
+bind pza_queue_lists pza_queue_lists_checker #(
+    .ENTRIES(ENTRIES)
+) u_lists_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .enqueue_valid(enqueue_valid),
+    .enqueue_index(enqueue_index),
+    .read_valid   (read_valid),
+    .read_list    (read_list),
+    .count_q      (count_q),
+    .list_refill  (list_refill),
+    .link_write   (link_write)
+);
