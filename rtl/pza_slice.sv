@@ -114,7 +114,13 @@ module pza_slice
 
   localparam int unsigned DW_INDEX_W = $clog2(DW);
 
-  // Link layer to ingress
+  // Link layer to ingress, before and after marker alignment
+  logic link_align_valid;
+  logic [BITS-1:0] link_align_data;
+  logic [DW-1:0] link_align_dw_valid;
+  logic [DW-1:0] link_align_start;
+  logic [DW-1:0] link_align_end;
+  logic [DW-1:0] link_align_end_good;
   logic link_ingress_valid;
   logic [BITS-1:0] link_ingress_data;
   logic [DW-1:0] link_ingress_dw_valid;
@@ -215,12 +221,12 @@ module pza_slice
     .link_phy_retrain_req(link_phy_retrain_req),
     .link_replay_mem_req(link_replay_mem_req_used),
     .replay_link_mem_rdata(replay_link_mem_rdata[QUADS-1:0]),
-    .link_ingress_valid(link_ingress_valid),
-    .link_ingress_data(link_ingress_data),
-    .link_ingress_dw_valid(link_ingress_dw_valid),
-    .link_ingress_start(link_ingress_start),
-    .link_ingress_end(link_ingress_end),
-    .link_ingress_end_good(link_ingress_end_good),
+    .link_ingress_valid(link_align_valid),
+    .link_ingress_data(link_align_data),
+    .link_ingress_dw_valid(link_align_dw_valid),
+    .link_ingress_start(link_align_start),
+    .link_ingress_end(link_align_end),
+    .link_ingress_end_good(link_align_end_good),
     .ingress_link_fc_init(ingress_link_fc_init),
     .ingress_link_fc_allocated(ingress_link_fc_allocated),
     .link_egress_fc_limit(link_egress_fc_limit),
@@ -236,6 +242,26 @@ module pza_slice
     .link_dl_state(link_dl_state),
     .link_l1_active(link_l1_active),
     .link_error(link_error)
+  );
+
+  pza_rx_align #(
+    .DW(DW)
+  ) u_rx_align (
+    .clk(clk),
+    .rst_n(rst_n),
+    .link_align_flush(link_dl_state != DL_ACTIVE),
+    .link_align_valid(link_align_valid),
+    .link_align_data(link_align_data),
+    .link_align_dw_valid(link_align_dw_valid),
+    .link_align_start(link_align_start),
+    .link_align_end(link_align_end),
+    .link_align_end_good(link_align_end_good),
+    .align_ingress_valid(link_ingress_valid),
+    .align_ingress_data(link_ingress_data),
+    .align_ingress_dw_valid(link_ingress_dw_valid),
+    .align_ingress_start(link_ingress_start),
+    .align_ingress_end(link_ingress_end),
+    .align_ingress_end_good(link_ingress_end_good)
   );
 
   pza_ingress #(

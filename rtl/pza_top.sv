@@ -69,6 +69,7 @@ module pza_top
   logic core_rst_n;
   logic strap_valid_q;
   lane_mode_e strap_lane_mode_q;
+  lane_mode_e strap_lane_mode_raw_q;
   port_mask_t slot_enable_q;
   port_mask_t slot_rst_n;
 
@@ -187,6 +188,7 @@ module pza_top
   port_mask_t hotplug_mgmt_contain_event;
   port_mask_t hotplug_mgmt_tracker_timeout_event;
   error_event_t [NUM_PORTS-1:0] hotplug_error;
+  error_event_t [NUM_PORTS-1:0] cfg_error;
 
   // Status, errors and counters
   dl_state_e [NUM_PORTS-1:0] link_dl_state;
@@ -209,9 +211,11 @@ module pza_top
     if (!core_rst_n) begin
       strap_valid_q <= 1'b0;
       strap_lane_mode_q <= LANE_MODE_X16;
+      strap_lane_mode_raw_q <= LANE_MODE_X16;
     end else if (!strap_valid_q) begin
       strap_valid_q <= 1'b1;
       strap_lane_mode_q <= lane_mode_normalize(strap_lane_mode);
+      strap_lane_mode_raw_q <= strap_lane_mode;
     end
   end
 
@@ -476,6 +480,7 @@ module pza_top
     .hotplug_port_down(hotplug_port_down),
     .hotplug_cfg_upstream_reset(hotplug_cfg_upstream_reset),
     .hotplug_cfg_slot_event(hotplug_cfg_slot_event),
+    .hotplug_error(hotplug_error),
     .cfg_hotplug_secondary_reset(cfg_hotplug_secondary_reset),
     .cfg_hotplug_link_disable(cfg_hotplug_link_disable),
     .cfg_link_d3hot(cfg_link_d3hot),
@@ -484,6 +489,9 @@ module pza_top
     .cfg_slot_attention_led(cfg_slot_attention_led),
     .cfg_slot_power_led(cfg_slot_power_led)
   );
+
+  // The configuration unit reports no errors of its own yet
+  assign cfg_error = '0;
 
   // Hot-plug sideband is indexed from downstream port 1
   assign hp_presence_port = {hp_presence, 1'b0};
@@ -560,7 +568,7 @@ module pza_top
   pza_mgmt u_mgmt (
     .clk(clk),
     .rst_n(core_rst_n),
-    .strap_lane_mode(strap_lane_mode_q),
+    .strap_lane_mode(strap_lane_mode_raw_q),
     .pclk(pclk),
     .presetn(presetn),
     .apb_psel(apb_psel),
@@ -577,6 +585,7 @@ module pza_top
     .link_error(link_error),
     .ingress_error(ingress_error),
     .hotplug_error(hotplug_error),
+    .cfg_error(cfg_error),
     .mgmt_hotplug_contain_mask(mgmt_hotplug_contain_mask),
     .mgmt_hotplug_contain_trigger(mgmt_hotplug_contain_trigger),
     .mgmt_hotplug_contain_release(mgmt_hotplug_contain_release),

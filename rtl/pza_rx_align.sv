@@ -1,0 +1,96 @@
+// Receive marker alignment between link layer and ingress
+
+// The link layer marks a TLP's end on the LCRC position, which follows the last
+// TLP DW and can fall in the next beat. This stage moves the end and its result
+// onto the last TLP DW, holding a beat whose last DW is open until the next beat
+// shows whether the LCRC follows it.
+module pza_rx_align
+  import pza_pkg::*;
+#(
+  parameter int unsigned DW = MAX_DW,
+  localparam int unsigned BITS = DW * DW_BITS
+) (
+  input  logic clk,
+  input  logic rst_n,
+  input  logic link_align_flush,
+
+  // Link layer side
+  input  logic link_align_valid,
+  input  logic [BITS-1:0] link_align_data,
+  input  logic [DW-1:0] link_align_dw_valid,
+  input  logic [DW-1:0] link_align_start,
+  input  logic [DW-1:0] link_align_end,
+  input  logic [DW-1:0] link_align_end_good,
+
+  // Ingress side, end and result on the last TLP DW
+  output logic align_ingress_valid,
+  output logic [BITS-1:0] align_ingress_data,
+  output logic [DW-1:0] align_ingress_dw_valid,
+  output logic [DW-1:0] align_ingress_start,
+  output logic [DW-1:0] align_ingress_end,
+  output logic [DW-1:0] align_ingress_end_good
+);
+
+  logic held_valid_q;
+  logic [BITS-1:0] held_data_q;
+  logic [DW-1:0] held_dw_valid_q;
+  logic [DW-1:0] held_start_q;
+  logic [DW-1:0] held_end_q;
+  logic [DW-1:0] held_good_q;
+  logic held_release;
+  logic held_load;
+  logic [DW-1:0] shifted_end;
+  logic [DW-1:0] shifted_good;
+
+  // Look one DW ahead, into the incoming beat for the last DW
+  always_comb begin
+    for (int unsigned index = 0; index + 1 < DW; index++) begin
+      shifted_end[index] = held_end_q[index+1];
+      shifted_good[index] = held_good_q[index+1];
+    end
+    shifted_end[DW-1] = link_align_valid & link_align_end[0];
+    shifted_good[DW-1] = link_align_valid & link_align_end_good[0];
+  end
+
+  // Release once the DW after the held beat is known
+  assign held_release = held_valid_q & !link_align_flush &
+      (!held_dw_valid_q[DW-1] | link_align_valid);
+  assign held_load = link_align_valid & !link_align_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+      held_dw_valid_q <= '0;
+      held_start_q <= '0;
+      held_end_q <= '0;
+      held_good_q <= '0;
+    end else if (link_align_flush) begin
+      held_valid_q <= 1'b0;
+      held_dw_valid_q <= '0;
+      held_start_q <= '0;
+      held_end_q <= '0;
+      held_good_q <= '0;
+    end else if (held_load | held_release) begin
+      held_valid_q <= held_load;
+      held_dw_valid_q <= held_load ? link_align_dw_valid : '0;
+      held_start_q <= held_load ? link_align_start : '0;
+      held_end_q <= held_load ? link_align_end : '0;
+      held_good_q <= held_load ? link_align_end_good : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_load) begin
+      held_data_q <= link_align_data;
+    end
+  end
+
+  // Drop beats that carried only an end marker
+  assign align_ingress_valid = held_release & (|held_dw_valid_q);
+  assign align_ingress_data = held_data_q;
+  assign align_ingress_dw_valid = held_dw_valid_q;
+  assign align_ingress_start = held_start_q;
+  assign align_ingress_end = held_dw_valid_q & shifted_end;
+  assign align_ingress_end_good = held_dw_valid_q & shifted_end & shifted_good;
+
+endmodule
