@@ -1,0 +1,1128 @@
+// Egress transaction layer bench for one slot
+
+module pza_egress_bench
+  import pza_pkg::*;
+#(
+    parameter int unsigned SLOT = 1,
+    parameter lane_mode_e MODE = LANE_MODE_X16,
+    parameter int unsigned PACKETS = 400,
+    parameter int unsigned TRACKER_SIZE = 6,
+    parameter int unsigned SEED = 1,
+    parameter bit DOWN = 1'b0,
+    parameter int unsigned RESET_AT = 0
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic done,
+    output int   error_count
+);
+
+  localparam int unsigned DW = slot_dw(SLOT);
+  localparam int unsigned BITS = DW * DW_BITS;
+  localparam int unsigned DW_INDEX_W = $clog2(DW);
+  localparam logic [15:0] COMPLETER_ID = 16'h0100 + 16'(SLOT);
+
+  // Beat width the strap gives this slot, from the lane table
+  function automatic int unsigned lane_dw();
+    int unsigned width;
+    if (SLOT == 0) return 32;
+    width = (MODE == LANE_MODE_X16) ? 32 : ((MODE == LANE_MODE_X8) ? 16 : 8);
+    return (width > DW) ? DW : width;
+  endfunction
+
+  localparam int unsigned W = lane_dw();
+
+  // One TLP as the test sees it
+  class tb_packet;
+    bit local_tlp;
+    bit bad;
+    bit convert;
+    tlp_class_e tlp_class;
+    int data_credits;
+    tlp_hdr_t hdr;
+    int payload_dw;
+    logic [31:0] payload[];
+    intx_op_e intx_op;
+    logic [1:0] intx_pin;
+    int source;
+    int ready_cycle;
+  endclass
+
+  // One TLP expected on the link
+  class tb_expect;
+    bit local_tlp;
+    bit bad;
+    bit droppable;
+    bit gone;
+    logic [31:0] dws[$];
+  endclass
+
+  // Core reset of the egress alone for three cycles in mid-traffic, with the
+  // link and tracker starting over as a core reset makes them
+  localparam int ResetCycles = 3;
+  logic dut_rst_n;
+  int   lost;
+
+  function automatic bit in_reset(int at);
+    return RESET_AT != 0 && at >= int'(RESET_AT) && at < int'(RESET_AT) + ResetCycles;
+  endfunction
+
+  function automatic bit reset_starts(int at);
+    return RESET_AT != 0 && at == int'(RESET_AT);
+  endfunction
+
+  assign dut_rst_n = rst_n && !in_reset(cycle);
+
+  // Device under test
+  logic xbar_egress_valid;
+  logic [BITS-1:0] xbar_egress_data;
+  logic xbar_egress_first;
+  logic xbar_egress_last;
+  logic xbar_egress_bad_end;
+  xbar_side_t xbar_egress_side;
+  logic egress_xbar_ready;
+  logic egress_link_valid;
+  logic [BITS-1:0] egress_link_data;
+  logic egress_link_start;
+  logic egress_link_end;
+  logic [DW_INDEX_W-1:0] egress_link_end_dw;
+  logic egress_link_bad_end;
+  logic link_egress_ready;
+  fc_credit_set_t link_egress_fc_limit;
+  logic link_egress_fc_valid;
+  dl_state_e link_dl_state;
+  fc_credit_set_t egress_sched_credit;
+  logic [NUM_CLASSES-1:0] egress_sched_class_open;
+  sched_req_t egress_sched_local_req;
+  logic sched_egress_local_accept;
+  sched_book_t sched_book;
+  logic queue_egress_ur_valid;
+  cpl_gen_t queue_egress_ur;
+  logic egress_queue_ur_ready;
+  logic cfg_egress_valid;
+  local_tlp_t cfg_egress_tlp;
+  logic egress_cfg_ready;
+  logic egress_tracker_alloc_valid;
+  logic egress_tracker_release_valid;
+  cpl_info_t egress_tracker_info;
+  port_t egress_tracker_source;
+  logic [8:0] tracker_egress_free_count;
+  logic hotplug_port_down;
+  logic hotplug_upstream_discard;
+  logic egress_hotplug_stopped;
+  logic egress_cfg_pme_turn_off_sent;
+  count_event_t egress_count;
+
+  pza_egress #(
+      .SLOT(SLOT)
+  ) u_dut (
+      .clk                         (clk),
+      .rst_n                       (dut_rst_n),
+      .strap_lane_mode             (MODE),
+      .xbar_egress_valid           (xbar_egress_valid),
+      .xbar_egress_data            (xbar_egress_data),
+      .xbar_egress_first           (xbar_egress_first),
+      .xbar_egress_last            (xbar_egress_last),
+      .xbar_egress_bad_end         (xbar_egress_bad_end),
+      .xbar_egress_side            (xbar_egress_side),
+      .egress_xbar_ready           (egress_xbar_ready),
+      .egress_link_valid           (egress_link_valid),
+      .egress_link_data            (egress_link_data),
+      .egress_link_start           (egress_link_start),
+      .egress_link_end             (egress_link_end),
+      .egress_link_end_dw          (egress_link_end_dw),
+      .egress_link_bad_end         (egress_link_bad_end),
+      .link_egress_ready           (link_egress_ready),
+      .link_egress_fc_limit        (link_egress_fc_limit),
+      .link_egress_fc_valid        (link_egress_fc_valid),
+      .link_dl_state               (link_dl_state),
+      .egress_sched_credit         (egress_sched_credit),
+      .egress_sched_class_open     (egress_sched_class_open),
+      .egress_sched_local_req      (egress_sched_local_req),
+      .sched_egress_local_accept   (sched_egress_local_accept),
+      .sched_book                  (sched_book),
+      .queue_egress_ur_valid       (queue_egress_ur_valid),
+      .queue_egress_ur             (queue_egress_ur),
+      .egress_queue_ur_ready       (egress_queue_ur_ready),
+      .cfg_egress_valid            (cfg_egress_valid),
+      .cfg_egress_tlp              (cfg_egress_tlp),
+      .egress_cfg_ready            (egress_cfg_ready),
+      .cfg_egress_completer_id     (COMPLETER_ID),
+      .egress_tracker_alloc_valid  (egress_tracker_alloc_valid),
+      .egress_tracker_release_valid(egress_tracker_release_valid),
+      .egress_tracker_info         (egress_tracker_info),
+      .egress_tracker_source       (egress_tracker_source),
+      .tracker_egress_free_count   (tracker_egress_free_count),
+      .hotplug_port_down           (hotplug_port_down),
+      .hotplug_upstream_discard    (hotplug_upstream_discard),
+      .egress_hotplug_stopped      (egress_hotplug_stopped),
+      .egress_cfg_pme_turn_off_sent(egress_cfg_pme_turn_off_sent),
+      .egress_count                (egress_count)
+  );
+
+  // Port-down windows: port-down (or upstream discard) from start to end, and
+  // for some of them the link leaves DL_Active inside the window
+  localparam int Windows = 3;
+  int down_start[Windows];
+  int down_end[Windows];
+  int link_off_start[Windows];
+  int link_off_end[Windows];
+  bit down_now;
+  bit link_now;
+  bit down_prev;
+  int stopped_windows;
+  int multi_intx;
+  int releases;
+  int bad_requests;
+  int dropped;
+  int withdrawn;
+
+  function automatic bit down_at(int at);
+    for (int index = 0; index < Windows; index++) begin
+      if (DOWN && at >= down_start[index] && at < down_end[index]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit link_at(int at);
+    if (at < 10) return 1'b0;
+    if (RESET_AT != 0 && at >= int'(RESET_AT) && at < int'(RESET_AT) + 12) return 1'b0;
+    for (int index = 0; index < Windows; index++) begin
+      if (DOWN && at >= link_off_start[index] && at < link_off_end[index]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  initial begin
+    int at;
+    at = 300;
+    for (int index = 0; index < Windows; index++) begin
+      down_start[index] = at + $urandom % 200;
+      down_end[index]   = down_start[index] + 150 + $urandom % 200;
+      if ((SEED + index) % 2 == 0) begin
+        link_off_start[index] = down_start[index] + 1 + $urandom % 10;
+        link_off_end[index]   = down_end[index] - 20;
+      end else begin
+        link_off_start[index] = 0;
+        link_off_end[index]   = 0;
+      end
+      at = down_end[index] + 300;
+    end
+  end
+
+  // Test state
+  tb_packet to_book[$];
+  tb_packet crossing[$];
+  tb_expect expected[$];
+  tb_expect ur_expected[$];
+  tb_expect cfg_expected[$];
+  tb_expect cfg_intx[$];
+  tb_expect ur_by_order[$];
+  tb_expect cfg_by_order[$];
+  int ur_accepted;
+  int cfg_accepted;
+  tb_packet np_expected[$];
+  cpl_gen_t ur_pending[$];
+  local_tlp_t cfg_pending[$];
+  int cycle;
+  int received;
+  int received_bad;
+  int booked;
+  int intx_sent;
+  int pme_expected;
+  int pme_seen;
+  int count_tlps;
+  int count_dws;
+  int dws_sent;
+  int tlps_sent;
+  int allocated;
+  int answered;
+  int frees_due[$];
+  bit [NUM_PORTS-1:0][3:0] intx_source;
+  logic [HDR_CREDIT_W-1:0] limit_hdr[NUM_CLASSES];
+  logic [DATA_CREDIT_W-1:0] limit_data[NUM_CLASSES];
+  bit infinite[NUM_CLASSES];
+  int returns_due[$];
+  int return_class[$];
+  int return_data[$];
+  tb_expect receiving;
+  tb_packet presenting;
+  int present_beat;
+  int present_beats;
+  bit generation_done;
+
+  function automatic void fail(string message);
+    error_count++;
+    if (error_count <= 10) begin
+      $display("[egress slot %0d] ERROR cycle %0d: %s", SLOT, cycle, message);
+    end
+  endfunction
+
+  // Header builders, written from the PCIe formats
+  function automatic tlp_hdr_t make_header(logic [2:0] fmt, logic [4:0] kind, int length,
+                                           logic [15:0] requester, logic [9:0] tag);
+    tlp_hdr_t hdr;
+    hdr = '0;
+    hdr[0] = {fmt, kind, tag[9], 3'b000, tag[8], 9'd0, 10'(length)};
+    hdr[1] = {requester, tag[7:0], 8'hFF};
+    hdr[2] = $urandom;
+    hdr[3] = $urandom;
+    hdr[2][1:0] = 2'b00;
+    hdr[3][1:0] = 2'b00;
+    return hdr;
+  endfunction
+
+  function automatic tlp_hdr_t make_completion(
+      logic with_data, int length, logic [15:0] completer, logic [15:0] requester, logic [9:0] tag,
+      logic [2:0] status, logic [11:0] byte_count, logic [6:0] lower);
+    tlp_hdr_t hdr;
+    hdr = '0;
+    hdr[0] = {with_data ? 3'b010 : 3'b000, 5'b01010, tag[9], 3'b000, tag[8], 9'd0, 10'(length)};
+    hdr[1] = {completer, status, 1'b0, byte_count};
+    hdr[2] = {requester, tag[7:0], 1'b0, lower};
+    return hdr;
+  endfunction
+
+  function automatic tb_expect expect_of(tb_packet packet);
+    tb_expect entry;
+    tlp_hdr_t hdr;
+    entry = new();
+    entry.bad = packet.bad;
+    hdr = packet.hdr;
+    if (packet.convert) hdr[0][24] = 1'b0;
+    for (int index = 0; index < (hdr[0][29] ? 4 : 3); index++) entry.dws.push_back(hdr[index]);
+    for (int index = 0; index < packet.payload_dw; index++) begin
+      entry.dws.push_back(packet.payload[index]);
+    end
+    return entry;
+  endfunction
+
+  // Random crossbar packet of a given class
+  function automatic tb_packet random_packet(int pick);
+    tb_packet packet;
+    logic [9:0] tag;
+    int length;
+    packet = new();
+    packet.source = (SLOT == 0) ? 1 + ($urandom % 8) : 0;
+    tag = 10'($urandom);
+    length = 1 + ($urandom % 128);
+    packet.intx_op = INTX_NONE;
+    packet.intx_pin = '0;
+    case (pick % 7)
+      0, 1: begin
+        packet.tlp_class = CLASS_P;
+        packet.hdr =
+            make_header(($urandom % 2) ? 3'b011 : 3'b010, 5'b00000, length, 16'($urandom), tag);
+        packet.payload_dw = length;
+      end
+      2: begin
+        packet.tlp_class = CLASS_NP;
+        packet.hdr =
+            make_header(($urandom % 2) ? 3'b001 : 3'b000, 5'b00000, length, 16'($urandom), tag);
+        packet.hdr[1][3:0] = (length == 1) ? 4'($urandom) : 4'(1 + $urandom % 15);
+        packet.hdr[1][7:4] = (length == 1) ? 4'd0 : 4'(1 + $urandom % 15);
+        packet.payload_dw = 0;
+      end
+      3: begin
+        // Mostly configuration writes, sometimes a non-posted write of several
+        // beats, so that a bad end after the header releases its tracker entry
+        packet.tlp_class = CLASS_NP;
+        if ($urandom % 4 == 0) begin
+          packet.hdr = make_header(3'b010, 5'b00010, 9 + $urandom % 24, 16'($urandom), tag);
+          packet.payload_dw = int'(packet.hdr[0][9:0]);
+        end else begin
+          packet.hdr = make_header(3'b010, 5'b00101, 1, 16'($urandom), tag);
+          packet.payload_dw = 1;
+          packet.convert = (SLOT != 0);
+        end
+        packet.hdr[1][7:0] = 8'h0F;
+      end
+      4: begin
+        packet.tlp_class = CLASS_CPL;
+        packet.hdr = make_completion(1'b1, length, 16'($urandom), 16'($urandom), tag, 3'b000,
+                                     12'(length * 4), 7'($urandom));
+        packet.payload_dw = length;
+      end
+      5: begin
+        packet.tlp_class = CLASS_CPL;
+        packet.hdr =
+            make_completion(1'b0, 0, 16'($urandom), 16'($urandom), tag, 3'b001, 12'd4, 7'd0);
+        packet.payload_dw = 0;
+      end
+      default: begin
+        packet.tlp_class = CLASS_P;
+        packet.hdr = make_header(3'b001, 5'b10011, 0, 16'($urandom), 10'd0);
+        packet.hdr[1][7:0] = ($urandom % 4 == 0) ? MSG_PME_TURN_OFF : 8'h7F;
+        packet.payload_dw = 0;
+      end
+    endcase
+    packet.data_credits = (packet.payload_dw + 3) / 4;
+    packet.payload = new[packet.payload_dw];
+    foreach (packet.payload[index]) packet.payload[index] = $urandom;
+    packet.bad = ($urandom % 8 == 0) ||
+        (packet.tlp_class == CLASS_NP && packet.payload_dw > 8 && $urandom % 2 == 0);
+    return packet;
+  endfunction
+
+  // INTx message from a downstream port, with its upstream pin already swizzled
+  function automatic tb_packet intx_packet();
+    tb_packet packet;
+    int choice;
+    packet = new();
+    packet.source = 1 + ($urandom % 4);
+    packet.tlp_class = CLASS_P;
+    choice = $urandom % 5;
+    packet.intx_op = (choice < 2) ? INTX_ASSERT : ((choice < 4) ? INTX_DEASSERT : INTX_CLEAR);
+    packet.intx_pin = 2'($urandom);
+    packet.hdr = make_header(3'b001, 5'b10100, 0, 16'($urandom), 10'd0);
+    packet.hdr[1][7:0] = (packet.intx_op == INTX_ASSERT ? 8'h20 : 8'h24) + 8'(packet.intx_pin);
+    packet.payload_dw = 0;
+    packet.payload = new[0];
+    packet.data_credits = 0;
+    return packet;
+  endfunction
+
+  // Expected upstream messages for an INTx booking, from the OR of every source
+  function automatic void expect_intx(tb_packet packet);
+    bit [3:0] or_before;
+    bit [3:0] or_after;
+    bit [3:0] changed;
+    tb_expect entry;
+    if (SLOT == 0 && down_at(cycle + 1)) return;
+    or_before = '0;
+    or_after  = '0;
+    for (int port = 0; port < NUM_PORTS; port++) or_before |= intx_source[port];
+    case (packet.intx_op)
+      INTX_ASSERT: intx_source[packet.source][packet.intx_pin] = 1'b1;
+      INTX_DEASSERT: intx_source[packet.source][packet.intx_pin] = 1'b0;
+      default: intx_source[packet.source] = '0;
+    endcase
+    for (int port = 0; port < NUM_PORTS; port++) or_after |= intx_source[port];
+    changed = or_before ^ or_after;
+    if ($countones(changed) >= 2) multi_intx++;
+    for (int pin = 0; pin < 4; pin++) begin
+      if (changed[pin]) begin
+        entry = new();
+        entry.droppable = down_at(cycle + 1);
+        entry.dws.push_back({3'b001, 5'b10100, 24'd0});
+        entry.dws.push_back({COMPLETER_ID, 8'd0, (or_after[pin] ? 8'h20 : 8'h24) + 8'(pin)});
+        entry.dws.push_back(32'd0);
+        entry.dws.push_back(32'd0);
+        expected.push_back(entry);
+        intx_sent++;
+      end
+    end
+  endfunction
+
+  // Build the traffic list, main path first
+  initial begin
+    tb_packet packet;
+    logic [9:0] tag;
+    void'($urandom(SEED * 97 + SLOT));
+    generation_done = 1'b0;
+    if (SLOT == 0) begin
+      packet = new();
+      packet.source = 1;
+      packet.tlp_class = CLASS_CPL;
+      packet.hdr = make_completion(1'b1, 16, 16'h0200, 16'h0000, 10'h005, 3'b000, 12'd64, 7'd0);
+      packet.payload_dw = 16;
+      packet.payload = new[16];
+      foreach (packet.payload[index]) packet.payload[index] = 32'hC0DE_0000 + index;
+      packet.data_credits = 4;
+      packet.intx_op = INTX_NONE;
+      to_book.push_back(packet);
+    end else begin
+      tag = 10'h005;
+      packet = new();
+      packet.tlp_class = CLASS_P;
+      packet.hdr = make_header(3'b011, 5'b00000, 16, 16'h0000, 10'h000);
+      packet.payload_dw = 16;
+      packet.payload = new[16];
+      foreach (packet.payload[index]) packet.payload[index] = 32'hDA7A_0000 + index;
+      packet.data_credits = 4;
+      packet.intx_op = INTX_NONE;
+      to_book.push_back(packet);
+      packet = new();
+      packet.tlp_class = CLASS_NP;
+      packet.hdr = make_header(3'b001, 5'b00000, 16, 16'h0000, tag);
+      packet.payload_dw = 0;
+      packet.payload = new[0];
+      packet.intx_op = INTX_NONE;
+      to_book.push_back(packet);
+    end
+    // Two wires of one port, then its clear marker lowers both
+    if (SLOT == 0) begin
+      for (int pin = 2; pin < 5; pin++) begin
+        packet = intx_packet();
+        packet.source = 8;
+        packet.intx_op = (pin < 4) ? INTX_ASSERT : INTX_CLEAR;
+        packet.intx_pin = 2'(pin);
+        packet.hdr[1][7:0] = 8'h20 + 8'(packet.intx_pin);
+        to_book.push_back(packet);
+      end
+    end
+    for (int index = 0; index < PACKETS; index++) begin
+      if (SLOT == 0 && $urandom % 4 == 0) begin
+        to_book.push_back(intx_packet());
+      end else begin
+        to_book.push_back(random_packet($urandom));
+      end
+    end
+    generation_done = 1'b1;
+  end
+
+  // Local sources: UR answers and configuration unit TLPs
+  initial begin
+    cpl_gen_t answer;
+    local_tlp_t tlp;
+    tb_expect entry;
+    int length;
+    for (int index = 0; index < PACKETS / 8 + 1; index++) begin
+      answer = '0;
+      answer.egress = port_t'(SLOT);
+      answer.status = CPL_UR;
+      answer.completer_id = 16'hDEAD;
+      answer.info.requester_id = 16'($urandom);
+      answer.info.tag = 10'($urandom);
+      answer.info.tc = 3'($urandom);
+      answer.info.attr = 3'($urandom);
+      answer.info.lower_address = 7'($urandom);
+      answer.info.byte_count = 12'($urandom);
+      ur_pending.push_back(answer);
+      entry = new();
+      entry.local_tlp = 1'b1;
+      entry.dws.push_back({
+                          3'b000,
+                          5'b01010,
+                          answer.info.tag[9],
+                          answer.info.tc,
+                          answer.info.tag[8],
+                          answer.info.attr[2],
+                          4'b0000,
+                          answer.info.attr[1:0],
+                          12'd0
+                          });
+      entry.dws.push_back({COMPLETER_ID, 3'b001, 1'b0, answer.info.byte_count});
+      entry.dws.push_back(
+          {answer.info.requester_id, answer.info.tag[7:0], 1'b0, answer.info.lower_address});
+      ur_expected.push_back(entry);
+      ur_by_order.push_back(entry);
+
+      tlp = '0;
+      length = $urandom % 3;
+      if (SLOT == 0 && $urandom % 3 == 0) begin
+        tlp.hdr = make_header(3'b001, 5'b10100, 0, COMPLETER_ID, 10'd0);
+        tlp.hdr[1][7:0] = (($urandom % 2) ? 8'h20 : 8'h24) + 8'($urandom % 4);
+        tlp.hdr[2] = '0;
+        tlp.hdr[3] = '0;
+        cfg_pending.push_back(tlp);
+        entry = new();
+        entry.local_tlp = 1'b1;
+        for (int dw = 0; dw < 4; dw++) entry.dws.push_back(tlp.hdr[dw]);
+        cfg_intx.push_back(entry);
+        cfg_by_order.push_back(entry);
+        continue;
+      end
+      if (length == 0) begin
+        tlp.hdr = make_completion(1'b1, 1, COMPLETER_ID, 16'($urandom), 10'($urandom), 3'b000,
+                                  12'd4, 7'd0);
+      end else if (length == 1) begin
+        tlp.hdr = make_completion(1'b0, 0, COMPLETER_ID, 16'($urandom), 10'($urandom), 3'b000,
+                                  12'd4, 7'd0);
+      end else begin
+        tlp.hdr = make_header(3'b011, 5'b00000, 1, COMPLETER_ID, 10'd0);
+      end
+      tlp.data = $urandom;
+      cfg_pending.push_back(tlp);
+      entry = new();
+      entry.local_tlp = 1'b1;
+      for (int dw = 0; dw < (tlp.hdr[0][29] ? 4 : 3); dw++) entry.dws.push_back(tlp.hdr[dw]);
+      if (tlp.hdr[0][30]) entry.dws.push_back(tlp.data);
+      cfg_expected.push_back(entry);
+      cfg_by_order.push_back(entry);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_egress_ur_valid <= 1'b0;
+      cfg_egress_valid <= 1'b0;
+      ur_accepted  = 0;
+      cfg_accepted = 0;
+    end else begin
+      if (queue_egress_ur_valid && egress_queue_ur_ready) begin
+        void'(ur_pending.pop_front());
+        if (down_at(cycle)) ur_by_order[ur_accepted].droppable = 1'b1;
+        ur_accepted++;
+      end
+      if (cfg_egress_valid && egress_cfg_ready) begin
+        void'(cfg_pending.pop_front());
+        if (down_at(cycle)) cfg_by_order[cfg_accepted].droppable = 1'b1;
+        cfg_accepted++;
+      end
+    end
+  end
+
+  always_comb begin
+    queue_egress_ur = '0;
+    cfg_egress_tlp  = '0;
+    if (ur_pending.size() != 0) queue_egress_ur = ur_pending[0];
+    if (cfg_pending.size() != 0) cfg_egress_tlp = cfg_pending[0];
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cycle > 20) begin
+      queue_egress_ur_valid <= (ur_pending.size() > (queue_egress_ur_valid && egress_queue_ur_ready))
+          && ($urandom % 16 == 0 || queue_egress_ur_valid ||
+              cycle + 1 == int'(RESET_AT) + ResetCycles);
+      cfg_egress_valid <= (cfg_pending.size() > (cfg_egress_valid && egress_cfg_ready))
+          && ($urandom % 16 == 0 || cfg_egress_valid);
+    end
+  end
+
+  // Partner credits: limits rise as received TLPs are processed
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      link_egress_fc_valid <= 1'b0;
+      for (int index = 0; index < NUM_CLASSES; index++) begin
+        infinite[index]   = (SEED % 3 == 0) && index == CLASS_CPL;
+        limit_hdr[index]  = 12'(4 + $urandom % 12);
+        limit_data[index] = 16'(32 + $urandom % 96);
+      end
+    end else begin
+      cycle <= cycle + 1;
+      link_egress_fc_valid <= link_at(cycle + 1);
+      if (!link_at(cycle + 1)) begin
+        returns_due.delete();
+        return_class.delete();
+        return_data.delete();
+        for (int index = 0; index < NUM_CLASSES; index++) begin
+          limit_hdr[index]  = 12'(4 + $urandom % 12);
+          limit_data[index] = 16'(32 + $urandom % 96);
+        end
+      end
+      while (returns_due.size() != 0 && returns_due[0] <= cycle) begin
+        limit_hdr[return_class[0]] += 1'b1;
+        limit_data[return_class[0]] += 16'(return_data[0]);
+        void'(returns_due.pop_front());
+        void'(return_class.pop_front());
+        void'(return_data.pop_front());
+      end
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < NUM_CLASSES; index++) begin
+      link_egress_fc_limit[index].hdr = limit_hdr[index];
+      link_egress_fc_limit[index].data = limit_data[index];
+      link_egress_fc_limit[index].hdr_infinite = infinite[index];
+      link_egress_fc_limit[index].data_infinite = infinite[index];
+    end
+  end
+
+  // Scheduler model: book in list order when the class is open and has credit
+  // The published credit does not yet hold the booking of the current cycle.
+  int last_hdr;
+  int last_data;
+
+  function automatic bit fits(tlp_class_e tlp_class, int data_credits);
+    fc_credit_t credit;
+    int hdr_used;
+    int data_used;
+    credit = egress_sched_credit[tlp_class];
+    hdr_used = (sched_book.valid && sched_book.tlp_class == tlp_class) ? last_hdr : 0;
+    data_used = (sched_book.valid && sched_book.tlp_class == tlp_class) ? last_data : 0;
+    return egress_sched_class_open[tlp_class] &&
+        (credit.hdr_infinite || int'(credit.hdr) >= 1 + hdr_used) &&
+        (credit.data_infinite || int'(credit.data) >= data_credits + data_used);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    tb_packet packet;
+    tb_expect entry;
+    if (!rst_n) begin
+      sched_book <= '0;
+      sched_egress_local_accept <= 1'b0;
+      booked = 0;
+      bad_requests = 0;
+    end else begin
+      sched_book <= '0;
+      sched_egress_local_accept <= 1'b0;
+      if (in_reset(cycle + 1)) begin
+        // Book nothing into the reset
+      end else if (egress_sched_local_req.valid && !sched_egress_local_accept && $urandom % 3 == 0 && fits(
+              egress_sched_local_req.tlp_class, int'(egress_sched_local_req.data_credits)
+          )) begin
+        sched_egress_local_accept <= 1'b1;
+        sched_book <= '{
+            valid: 1'b1,
+            requester: 4'(LOCAL_REQUESTER),
+            tlp_class: egress_sched_local_req.tlp_class,
+            rows: 6'd0,
+            data_credits: egress_sched_local_req.data_credits,
+            intx_op: egress_sched_local_req.intx_op,
+            intx_pin: egress_sched_local_req.intx_pin
+        };
+        last_hdr  = 1;
+        last_data = int'(egress_sched_local_req.data_credits);
+        if (egress_sched_local_req.intx_op != INTX_NONE) begin
+          packet = new();
+          packet.source = 0;
+          packet.intx_op = egress_sched_local_req.intx_op;
+          packet.intx_pin = egress_sched_local_req.intx_pin;
+          while (cfg_intx.size() != 0 && cfg_intx[0].droppable &&
+                 cfg_intx[0].dws[1][7:0] !=
+                 ((packet.intx_op == INTX_ASSERT) ? 8'h20 : 8'h24) + 8'(packet.intx_pin)) begin
+            void'(cfg_intx.pop_front());
+          end
+          if (cfg_intx.size() == 0) begin
+            fail("INTx request with no INTx message queued");
+          end else begin
+            if (cfg_intx[0].dws[1][7:0] !=
+                ((packet.intx_op == INTX_ASSERT) ? 8'h20 : 8'h24) + 8'(packet.intx_pin)) begin
+              fail("INTx request differs from the queued message");
+            end
+            void'(cfg_intx.pop_front());
+          end
+          last_hdr = intx_sent;
+          expect_intx(packet);
+          last_hdr = intx_sent - last_hdr;
+        end else begin
+          // With port-down the local TLPs are checked against their sources only,
+          // because which booked one a port-down dropped is not visible here.
+          if (!DOWN) begin
+            entry = new();
+            entry.local_tlp = 1'b1;
+            expected.push_back(entry);
+          end
+        end
+        booked++;
+      end else if (to_book.size() != 0 && $urandom % 4 != 0 && fits(
+              to_book[0].tlp_class, to_book[0].data_credits
+          )) begin
+        packet = to_book.pop_front();
+        sched_book <= '{
+            valid: 1'b1,
+            requester: 4'(packet.source),
+            tlp_class: packet.tlp_class,
+            rows: 6'((packet.payload_dw + 31) / 32 == 0 ? 1 : (packet.payload_dw + 31) / 32),
+            data_credits: 16'(packet.data_credits),
+            intx_op: packet.intx_op,
+            intx_pin: packet.intx_pin
+        };
+        packet.ready_cycle = cycle + 3 + $urandom % 6;
+        crossing.push_back(packet);
+        last_hdr  = 1;
+        last_data = packet.data_credits;
+        if (packet.intx_op != INTX_NONE) begin
+          last_hdr = intx_sent;
+          expect_intx(packet);
+          last_hdr = intx_sent - last_hdr;
+        end else begin
+          entry = expect_of(packet);
+          entry.droppable = down_at(cycle + 1);
+          expected.push_back(entry);
+          if (packet.tlp_class == CLASS_NP) np_expected.push_back(packet);
+          if (packet.tlp_class == CLASS_NP && packet.bad) bad_requests++;
+        end
+        booked++;
+      end
+    end
+  end
+
+  // Crossbar model: booked packets in order, beats of the strapped width, no gap inside
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xbar_egress_valid <= 1'b0;
+      presenting = null;
+    end else begin
+      if (xbar_egress_valid && egress_xbar_ready) begin
+        present_beat++;
+        if (present_beat == present_beats) presenting = null;
+      end
+      if (presenting == null && crossing.size() != 0 && crossing[0].ready_cycle <= cycle &&
+          $urandom % 3 != 0) begin
+        presenting = crossing.pop_front();
+        present_beat = 0;
+        present_beats = (presenting.payload_dw + W - 1) / W;
+        if (present_beats == 0) present_beats = 1;
+        // A bad packet may end early, as when its ingress link drops
+        if (presenting.bad && $urandom % 2 == 0) present_beats = 1 + $urandom % present_beats;
+      end
+      if (reset_starts(cycle + 1)) begin
+        lost += crossing.size() + (presenting != null);
+        crossing.delete();
+        presenting = null;
+      end
+      xbar_egress_valid <= presenting != null;
+      if (presenting != null) begin
+        xbar_egress_data <= '0;
+        for (int index = 0; index < int'(W); index++) begin
+          if (present_beat * W + index < presenting.payload_dw) begin
+            xbar_egress_data[index*32+:32] <= presenting.payload[present_beat*W+index];
+          end
+        end
+        xbar_egress_first <= present_beat == 0;
+        xbar_egress_last <= present_beat == present_beats - 1;
+        xbar_egress_bad_end <= presenting.bad && present_beat == present_beats - 1;
+        xbar_egress_side <= '{
+            hdr: presenting.hdr,
+            source: port_t'(presenting.source),
+            payload_dw: 11'(presenting.payload_dw),
+            convert_type0: presenting.convert,
+            intx_op: presenting.intx_op,
+            intx_pin: presenting.intx_pin
+        };
+      end
+    end
+  end
+
+  // Check that nothing is offered or taken in reset, then forget what it lost
+  always @(posedge clk) begin
+    if (rst_n && in_reset(cycle)) begin
+      if (egress_link_valid || egress_xbar_ready || egress_queue_ur_ready || egress_cfg_ready ||
+          egress_sched_local_req.valid || egress_sched_class_open != '0) begin
+        fail("a port is active in reset");
+      end
+    end
+  end
+
+  // A reset empties the local queue, so every local TLP taken before it is gone
+  function automatic void forget_in_flight();
+    lost += expected.size();
+    expected.delete();
+    receiving = null;
+    for (int index = 0; index < ur_accepted; index++) ur_by_order[index].gone = 1'b1;
+    for (int index = 0; index < cfg_accepted; index++) cfg_by_order[index].gone = 1'b1;
+    for (int index = ur_expected.size() - 1; index >= 0; index--) begin
+      if (ur_expected[index].gone) ur_expected.delete(index);
+    end
+    for (int index = cfg_expected.size() - 1; index >= 0; index--) begin
+      if (cfg_expected[index].gone) cfg_expected.delete(index);
+    end
+    for (int index = cfg_intx.size() - 1; index >= 0; index--) begin
+      if (cfg_intx[index].gone) cfg_intx.delete(index);
+    end
+    intx_source = '0;
+  endfunction
+
+  // Compare a received TLP with an expected one; a nullified TLP only by its header
+  function automatic bit same_tlp(tb_expect wanted, tb_expect got);
+    if (wanted.bad != got.bad) return 1'b0;
+    if (!wanted.bad) return wanted.dws == got.dws;
+    for (int index = 0; index < 3; index++) begin
+      if (index >= got.dws.size() || wanted.dws[index] != got.dws[index]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Find a local TLP at the head of its source, past entries a port-down dropped
+  function automatic int local_position(ref tb_expect source[$], tb_expect got);
+    for (int index = 0; index < source.size(); index++) begin
+      if (source[index].dws == got.dws) return index;
+      if (!source[index].droppable) return -1;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit local_matches(tb_expect got);
+    return local_position(ur_expected, got) >= 0 || local_position(cfg_expected, got) >= 0;
+  endfunction
+
+  function automatic bit take_local(tb_expect got);
+    int position;
+    position = local_position(ur_expected, got);
+    if (position >= 0) begin
+      for (int index = 0; index <= position; index++) void'(ur_expected.pop_front());
+      return 1'b1;
+    end
+    position = local_position(cfg_expected, got);
+    if (position >= 0) begin
+      for (int index = 0; index <= position; index++) void'(cfg_expected.pop_front());
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Mark what a port-down may drop, and check that it stops the port
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped_windows = 0;
+      lost = 0;
+      dropped = 0;
+      down_prev = 1'b0;
+    end else begin
+      if (down_at(cycle + 1) && !down_at(cycle)) begin
+        foreach (expected[index]) expected[index].droppable = 1'b1;
+        for (int index = 0; index < ur_accepted; index++) ur_by_order[index].droppable = 1'b1;
+        for (int index = 0; index < cfg_accepted; index++) cfg_by_order[index].droppable = 1'b1;
+        if (SLOT == 0) intx_source = '0;
+      end
+      for (int index = 0; index < Windows; index++) begin
+        if (DOWN && cycle == down_end[index] - 1 && !egress_hotplug_stopped) begin
+          fail($sformatf("port-down window %0d ended without the egress stopping", index));
+        end
+        if (DOWN && cycle == down_end[index] - 1 && egress_hotplug_stopped) stopped_windows++;
+      end
+      if (egress_hotplug_stopped && !down_at(cycle) && !down_at(cycle - 1)) begin
+        fail("stopped while the port is up");
+      end
+      if (egress_link_valid && egress_link_start && down_prev && !offered_start_q) begin
+        fail("TLP started after port-down");
+      end
+      down_prev = down_at(cycle);
+    end
+  end
+
+  logic offered_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_start_q <= 1'b0;
+    end else begin
+      offered_start_q <= egress_link_valid && egress_link_start && !link_egress_ready;
+    end
+  end
+
+  // Link model: random ready, rebuild TLPs and compare
+  always @(posedge clk or negedge rst_n) begin
+    tb_expect head;
+    bit match;
+    if (!rst_n) begin
+      link_egress_ready <= 1'b0;
+      receiving = null;
+      received = 0;
+      received_bad = 0;
+      withdrawn = 0;
+    end else begin
+      link_egress_ready <= ($urandom % 13) != 0 && ($urandom % 4 != 0 || SEED % 2 == 0);
+      if (receiving != null && !egress_link_valid && link_dl_state != DL_ACTIVE) begin
+        withdrawn++;
+        receiving = null;
+      end
+      if (egress_link_valid && link_egress_ready) begin
+        if (egress_link_start && receiving != null) begin
+          fail("TLP start inside a TLP");
+        end
+        if (egress_link_start) receiving = new();
+        if (receiving == null) begin
+          fail("beat outside a TLP");
+        end else begin
+          for (int index = 0; index < int'(W); index++) begin
+            if (!egress_link_end || index <= int'(egress_link_end_dw)) begin
+              receiving.dws.push_back(egress_link_data[index*32+:32]);
+            end
+          end
+          if (egress_link_end) begin
+            receiving.bad = egress_link_bad_end;
+            if (DOWN && take_local(receiving)) begin
+              if (receiving.bad) fail("local TLP ended bad");
+            end else if (expected.size() == 0) begin
+              fail("TLP with none expected");
+            end else begin
+              head = expected.pop_front();
+              while (head.droppable && expected.size() != 0 && !(head.local_tlp ? local_matches(
+                  receiving
+              ) : same_tlp(
+                  head, receiving
+              ))) begin
+                dropped++;
+                head = expected.pop_front();
+              end
+              if (head.local_tlp) begin
+                if (!take_local(receiving) || receiving.bad) begin
+                  fail($sformatf("local TLP %p matches neither source", receiving.dws));
+                end
+              end else if (!same_tlp(head, receiving)) begin
+                fail($sformatf(
+                     "TLP %0d: got %p bad %0d, expected %p bad %0d",
+                     received,
+                     receiving.dws,
+                     receiving.bad,
+                     head.dws,
+                     head.bad
+                     ));
+              end
+            end
+            if (!receiving.bad && receiving.dws[0][28:24] == 5'b10011 &&
+                receiving.dws[1][7:0] == MSG_PME_TURN_OFF) begin
+              pme_expected++;
+            end
+            if (!receiving.bad) begin
+              returns_due.push_back(cycle + 5 + $urandom % 30);
+              return_class.push_back(header_class_of(receiving.dws[0]));
+              return_data.push_back(
+                  receiving.dws[0][30] ?
+                                    (int'(receiving.dws[0][9:0] == 0 ? 1024 :
+                                          receiving.dws[0][9:0]) + 3) / 4 : 0);
+            end else begin
+              received_bad++;
+            end
+            received++;
+            receiving = null;
+          end
+        end
+      end
+      if (reset_starts(cycle + 1)) forget_in_flight();
+    end
+  end
+
+  function automatic int header_class_of(logic [31:0] dw0);
+    if (dw0[28:25] == 4'b0101) return CLASS_CPL;
+    if (dw0[28:27] == 2'b10) return CLASS_P;
+    if (dw0[28:24] == 5'b00000 && dw0[30]) return CLASS_P;
+    return CLASS_NP;
+  endfunction
+
+  // What a completion of the request would carry: enabled bytes from the first
+  // enabled byte to the last, for memory reads, and 4 at address 0 otherwise
+  function automatic cpl_info_t expected_info(tlp_hdr_t hdr);
+    cpl_info_t info;
+    int length;
+    int low;
+    int high;
+    length = (hdr[0][9:0] == 0) ? 1024 : int'(hdr[0][9:0]);
+    info.requester_id = hdr[1][31:16];
+    info.tag = {hdr[0][23], hdr[0][19], hdr[1][15:8]};
+    info.tc = hdr[0][22:20];
+    info.attr = {hdr[0][18], hdr[0][13:12]};
+    info.byte_count = 12'd4;
+    info.lower_address = '0;
+    if (hdr[0][28:24] == 5'b00000 && !hdr[0][30]) begin
+      low = 0;
+      while (low < 4 && !hdr[1][low]) low++;
+      if (low == 4) low = 0;
+      if (length == 1) begin
+        high = 3;
+        while (high > 0 && !hdr[1][high]) high--;
+        info.byte_count = (hdr[1][3:0] == 0) ? 12'd1 : 12'(high - low + 1);
+      end else begin
+        high = 7;
+        while (high > 4 && !hdr[1][high]) high--;
+        info.byte_count = 12'(length * 4 - low - (7 - high));
+      end
+      info.lower_address = {hdr[0][29] ? hdr[3][6:2] : hdr[2][6:2], 2'(low)};
+    end
+    return info;
+  endfunction
+
+  // Tracker model: entries allocated at the egress and freed by completions later
+  always @(posedge clk or negedge rst_n) begin
+    tb_packet request;
+    bit found;
+    if (!rst_n) begin
+      releases  = 0;
+      allocated = 0;
+      answered  = 0;
+      tracker_egress_free_count <= 9'(TRACKER_SIZE);
+    end else begin
+      if (egress_tracker_alloc_valid) begin
+        found = 1'b0;
+        while (!found && np_expected.size() != 0) begin
+          request = np_expected.pop_front();
+          if (egress_tracker_info == expected_info(
+                  request.hdr
+              ) && egress_tracker_source == port_t'(request.source)) begin
+            found = 1'b1;
+            if (!request.bad) frees_due.push_back(cycle + 10 + $urandom % 40);
+          end else if (!request.bad) begin
+            fail("good request skipped by the tracker");
+          end
+        end
+        if (!found) fail("tracker allocation of no booked request");
+        allocated++;
+      end
+      if (egress_tracker_release_valid) begin
+        allocated--;
+        releases++;
+      end
+      while (frees_due.size() != 0 && frees_due[0] <= cycle) begin
+        void'(frees_due.pop_front());
+        allocated--;
+        answered++;
+      end
+      if (reset_starts(cycle + 1)) begin
+        np_expected.delete();
+        frees_due.delete();
+        allocated = 0;
+      end
+      if (allocated > int'(TRACKER_SIZE)) fail("tracker overfilled");
+      tracker_egress_free_count <= 9'(int'(TRACKER_SIZE) - allocated);
+    end
+  end
+
+  // Counters and reports
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_tlps = 0;
+      count_dws  = 0;
+      dws_sent   = 0;
+      tlps_sent  = 0;
+      pme_seen   = 0;
+    end else begin
+      count_tlps += int'(egress_count.tlps);
+      count_dws += int'(egress_count.dws);
+      // A beat taken just before a reset is never counted, as the reset clears the counter register
+      if (egress_link_valid && link_egress_ready && !in_reset(cycle + 1)) begin
+        dws_sent += egress_link_end ? int'(egress_link_end_dw) + 1 : int'(W);
+        if (egress_link_end && !egress_link_bad_end) tlps_sent++;
+      end
+      if (egress_cfg_pme_turn_off_sent) pme_seen++;
+    end
+  end
+
+  assign link_dl_state = link_at(cycle) ? DL_ACTIVE : DL_INACTIVE;
+  assign hotplug_port_down = (SLOT != 0) && down_at(cycle);
+  assign hotplug_upstream_discard = (SLOT == 0) && down_at(cycle);
+
+  // Wait for every TLP, then check totals
+  initial begin
+    done = 1'b0;
+    error_count = 0;
+    wait (rst_n);
+    wait (generation_done);
+    wait (to_book.size() == 0);
+    wait (crossing.size() == 0 && presenting == null);
+    wait (ur_pending.size() == 0 && cfg_pending.size() == 0);
+    if (DOWN) wait (cycle > down_end[Windows-1] + 50);
+    repeat (300) @(posedge clk);
+    while (expected.size() != 0 && expected[0].droppable) begin
+      void'(expected.pop_front());
+      dropped++;
+    end
+    if (expected.size() != 0) fail($sformatf("%0d TLPs never sent", expected.size()));
+    foreach (ur_expected[index]) begin
+      if (!ur_expected[index].droppable) fail("an Unsupported Request completion was never sent");
+    end
+    foreach (cfg_expected[index]) begin
+      if (!cfg_expected[index].droppable) fail("a configuration unit TLP was never sent");
+    end
+    if (DOWN && stopped_windows != Windows) fail("the egress did not stop in every window");
+    if (SLOT == 0 && !DOWN && multi_intx == 0) fail("no clear marker lowered two wires");
+    if (SLOT != 0 && bad_requests == 0) fail("no non-posted request ended bad");
+    if (SLOT != 0 && W < 32 && releases == 0) fail("no tracker entry was released");
+    repeat (100) @(posedge clk);
+    if (count_tlps != tlps_sent) begin
+      fail($sformatf("counted %0d TLPs, %0d sent good", count_tlps, tlps_sent));
+    end
+    if (count_dws != dws_sent) fail($sformatf("counted %0d DWs, %0d sent", count_dws, dws_sent));
+    if (pme_seen != pme_expected) begin
+      fail($sformatf("%0d PME_Turn_Off reports, %0d sent", pme_seen, pme_expected));
+    end
+    if (SLOT != 0 && allocated != int'(frees_due.size())) begin
+      fail($sformatf(
+           "%0d tracker entries held, %0d requests outstanding", allocated, frees_due.size()));
+    end
+    if (RESET_AT != 0) begin
+      $display("[egress slot %0d] reset at cycle %0d dropped %0d TLPs in flight", SLOT, RESET_AT,
+               lost);
+    end
+    $display(
+        "[egress slot %0d mode %0d%s] %0d bookings, %0d TLPs (%0d nullified, %0d INTx), %0d dropped, %0d cut off, %0d errors",
+        SLOT, MODE, DOWN ? " with port-down" : "", booked, received, received_bad, intx_sent,
+        dropped, withdrawn, error_count);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,1383 @@
+// Ingress unit bench for one slot
+
+module pza_ingress_bench
+  import pza_pkg::*;
+#(
+  parameter int unsigned SLOT = 0,
+  parameter lane_mode_e MODE = LANE_MODE_X16,
+  parameter int unsigned TLPS = 400,
+  parameter int unsigned BAD_PERCENT = 5,
+  parameter int unsigned SEED = 1
+) (
+  input  logic clk,
+  input  logic rst_n,
+  output logic done,
+  output int error_count
+);
+
+  localparam int unsigned DW = slot_dw(SLOT);
+  localparam int unsigned QUADS = slot_quads(SLOT);
+  localparam int unsigned BITS = DW * DW_BITS;
+  localparam bit UPSTREAM = (SLOT == 0);
+
+  // Device under test
+  logic link_ingress_valid;
+  logic [BITS-1:0] link_ingress_data;
+  logic [DW-1:0] link_ingress_dw_valid;
+  logic [DW-1:0] link_ingress_start;
+  logic [DW-1:0] link_ingress_end;
+  logic [DW-1:0] link_ingress_end_good;
+  dl_state_e link_dl_state;
+  fc_credit_set_t fc_init;
+  fc_credit_set_t fc_allocated;
+  rx_mem_req_t [QUADS-1:0] mem_req;
+  rx_mem_rsp_t [QUADS-1:0] mem_rsp;
+  route_table_t route_table;
+  route_state_t route_state;
+  logic port_down;
+  logic queue_valid;
+  desc_t queue_desc;
+  logic queue_ready;
+  logic cfg_valid;
+  tlp_hdr_t cfg_hdr;
+  logic [31:0] cfg_data;
+  logic cfg_ready;
+  logic cfg_done;
+  logic msg_valid;
+  tlp_hdr_t msg_hdr;
+  logic [31:0] msg_data;
+  logic msg_ready;
+  logic xfer_valid;
+  desc_t xfer_desc;
+  logic xfer_ready;
+  logic xfer_lead;
+  logic free_valid;
+  desc_t free_desc;
+  logic free_ready;
+  logic xbar_valid;
+  logic [MAX_BITS-1:0] xbar_data;
+  logic xbar_first;
+  logic xbar_last;
+  logic xbar_bad_end;
+  xbar_side_t xbar_side;
+  logic tracker_valid;
+  logic [15:0] tracker_requester_id;
+  logic [9:0] tracker_tag;
+  logic tracker_last;
+  error_event_t ingress_error;
+  header_log_t header_log;
+  logic [2:0] err_message;
+  count_event_t count;
+
+  pza_ingress #(
+    .SLOT(SLOT)
+  ) u_dut (
+    .clk                             (clk),
+    .rst_n                           (rst_n),
+    .strap_lane_mode                 (MODE),
+    .link_ingress_valid              (link_ingress_valid),
+    .link_ingress_data               (link_ingress_data),
+    .link_ingress_dw_valid           (link_ingress_dw_valid),
+    .link_ingress_start              (link_ingress_start),
+    .link_ingress_end                (link_ingress_end),
+    .link_ingress_end_good           (link_ingress_end_good),
+    .link_dl_state                   (link_dl_state),
+    .ingress_link_fc_init            (fc_init),
+    .ingress_link_fc_allocated       (fc_allocated),
+    .ingress_rx_mem_req              (mem_req),
+    .rx_ingress_mem_rsp              (mem_rsp),
+    .cfg_route_table                 (route_table),
+    .route_state                     (route_state),
+    .hotplug_port_down               (port_down),
+    .ingress_queue_valid             (queue_valid),
+    .ingress_queue_desc              (queue_desc),
+    .queue_ingress_ready             (queue_ready),
+    .ingress_cfg_valid               (cfg_valid),
+    .ingress_cfg_hdr                 (cfg_hdr),
+    .ingress_cfg_data                (cfg_data),
+    .cfg_ingress_ready               (cfg_ready),
+    .cfg_ingress_done                (cfg_done),
+    .ingress_msg_valid               (msg_valid),
+    .ingress_msg_hdr                 (msg_hdr),
+    .ingress_msg_data                (msg_data),
+    .msg_ingress_ready               (msg_ready),
+    .queue_ingress_xfer_valid        (xfer_valid),
+    .queue_ingress_xfer_desc         (xfer_desc),
+    .ingress_queue_xfer_ready        (xfer_ready),
+    .ingress_queue_xfer_lead         (xfer_lead),
+    .queue_ingress_free_valid        (free_valid),
+    .queue_ingress_free_desc         (free_desc),
+    .ingress_queue_free_ready        (free_ready),
+    .ingress_xbar_valid              (xbar_valid),
+    .ingress_xbar_data               (xbar_data),
+    .ingress_xbar_first              (xbar_first),
+    .ingress_xbar_last               (xbar_last),
+    .ingress_xbar_bad_end            (xbar_bad_end),
+    .ingress_xbar_side               (xbar_side),
+    .ingress_tracker_cpl_valid       (tracker_valid),
+    .ingress_tracker_cpl_requester_id(tracker_requester_id),
+    .ingress_tracker_cpl_tag         (tracker_tag),
+    .ingress_tracker_cpl_last        (tracker_last),
+    .ingress_error                   (ingress_error),
+    .ingress_header_log              (header_log),
+    .ingress_cfg_err_message         (err_message),
+    .ingress_count                   (count)
+  );
+
+  // Receive banks of the quads, one-cycle synchronous read
+  logic [QUADS-1:0][SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] payload_memory[128];
+  logic [QUADS-1:0][RX_GROUP_BITS-1:0] group_memory[128];
+  logic [QUADS-1:0][RX_HDR_BANKS-1:0][RX_HDR_BITS-1:0] hdr_memory[16];
+
+  always_ff @(posedge clk) begin
+    for (int quad = 0; quad < int'(QUADS); quad++) begin
+      for (int bank = 0; bank < int'(SUB_BANKS); bank++) begin
+        if (mem_req[quad].payload[bank].read) begin
+          mem_rsp[quad].payload[bank] <= payload_memory[mem_req[quad].payload[bank].read_addr][quad][bank];
+        end
+        if (mem_req[quad].payload[bank].write) begin
+          payload_memory[mem_req[quad].payload[bank].write_addr][quad][bank] <=
+              mem_req[quad].payload[bank].write_data;
+        end
+      end
+      for (int bank = 0; bank < int'(RX_HDR_BANKS); bank++) begin
+        if (mem_req[quad].hdr[bank].read) begin
+          mem_rsp[quad].hdr[bank] <= hdr_memory[mem_req[quad].hdr[bank].read_addr][quad][bank];
+        end
+        if (mem_req[quad].hdr[bank].write) begin
+          hdr_memory[mem_req[quad].hdr[bank].write_addr][quad][bank] <=
+              mem_req[quad].hdr[bank].write_data;
+        end
+      end
+      if (mem_req[quad].group.read) begin
+        mem_rsp[quad].group <= group_memory[mem_req[quad].group.read_addr][quad];
+      end
+      if (mem_req[quad].group.write) begin
+        group_memory[mem_req[quad].group.write_addr][quad] <= mem_req[quad].group.write_data;
+      end
+    end
+  end
+
+  // Bank accesses stay inside each quad's rows
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int quad = 0; quad < int'(QUADS); quad++) begin
+        for (int bank = 0; bank < int'(SUB_BANKS); bank++) begin
+          if (mem_req[quad].payload[bank].write && mem_req[quad].payload[bank].write_addr >= 80) begin
+            fail($sformatf("payload write beyond row 79 in quad %0d", quad));
+          end
+        end
+      end
+    end
+  end
+
+  // Errors
+  int errors;
+  assign error_count = errors;
+
+  function automatic void fail(string text);
+    errors++;
+    $display("FAIL ingress slot %0d: %s (time %0t)", SLOT, text, $time);
+  endfunction
+
+  // Routing: the upstream bridge forwards buses 1 to 10 and memory 0x8000_0000 to 0x8FFF_FFFF
+  initial begin
+    route_table = '0;
+    for (int port = 0; port < int'(NUM_PORTS); port++) begin
+      route_table[port].io_base = 20'hFFFFF;
+      route_table[port].io_limit = 20'h00000;
+      route_table[port].prefetch_base = 44'hFFF_FFFF_FFFF;
+      route_table[port].prefetch_limit = 44'h0;
+      route_table[port].memory_base = 12'hFFF;
+      route_table[port].memory_limit = 12'h000;
+      route_table[port].io_enable = 1'b1;
+      route_table[port].memory_enable = 1'b1;
+      route_table[port].bus_master_enable = 1'b1;
+      route_table[port].serr_enable = 1'b1;
+      route_table[port].bridge_serr_enable = 1'b1;
+      route_table[port].max_payload_size = 3'd2;
+    end
+    // Port p owns buses 3p-1 to 3p+1 and memory 0x80p0_0000 to 0x80pF_FFFF
+    route_table[0].primary_bus = 8'd0;
+    route_table[0].secondary_bus = 8'd1;
+    route_table[0].subordinate_bus = 8'd30;
+    route_table[0].memory_base = 12'h800;
+    route_table[0].memory_limit = 12'h8FF;
+    route_table[0].prefetch_base = 44'h000_0000_4000;
+    route_table[0].prefetch_limit = 44'h000_0000_40FF;
+    for (int port = 1; port < int'(NUM_PORTS); port++) begin
+      route_table[port].primary_bus = 8'd1;
+      route_table[port].secondary_bus = 8'(3 * port - 1);
+      route_table[port].subordinate_bus = 8'(3 * port + 1);
+      route_table[port].memory_base = 12'h800 + 12'(16 * (port - 1));
+      route_table[port].memory_limit = 12'h80F + 12'(16 * (port - 1));
+    end
+    route_table[1].prefetch_base = 44'h000_0000_4000;
+    route_table[1].prefetch_limit = 44'h000_0000_400F;
+    route_state = '0;
+    route_state.active = active_ports(MODE);
+    route_state.p2p_allow = '1;
+    for (int port = 0; port < int'(NUM_PORTS); port++) begin
+      route_state.bandwidth[port] = 11'd1024;
+    end
+  end
+
+  // Reference TLP and its expected handling
+  typedef enum int {
+    OUT_QUEUE,
+    OUT_CFG,
+    OUT_MSG,
+    OUT_NONE
+  } out_e;
+
+  typedef struct {
+    logic [31:0] dws[$];
+    int header_dws;
+    int payload_dws;
+    logic good;
+    out_e out;
+    route_kind_e kind;
+    port_t egress;
+    tlp_class_e tlp_class;
+    logic convert;
+    intx_op_e intx_op;
+    logic [1:0] intx_pin;
+    logic unsupported;
+    logic poisoned;
+    logic malformed;
+    logic [2:0] err_message;
+    logic tracker;
+    logic tracker_last;
+    int data_credits;
+    int id;
+  } tlp_t;
+
+  tlp_t expect_out[3][$];
+  tlp_t expect_error[$];
+  tlp_t expect_tracker[$];
+  tlp_t expect_xfer[$];
+  tlp_t nullified[$];
+  int expect_err_message[$];
+  int sent_count;
+  int retired_count;
+  int next_id;
+
+  function automatic tlp_hdr_t header_of(tlp_t tlp);
+    tlp_hdr_t hdr;
+    hdr = '0;
+    for (int k = 0; k < tlp.header_dws; k++) hdr[k] = tlp.dws[k];
+    return hdr;
+  endfunction
+
+  // Build headers
+  function automatic logic [31:0] dw0(logic [2:0] fmt, logic [4:0] tlp_type, logic [9:0] length,
+                                      logic [2:0] tc, logic [2:0] attr, logic ep);
+    return {fmt, tlp_type, 1'b0, tc, 1'b0, attr[2], 2'b00, 1'b0, ep, attr[1:0], 2'b00, length};
+  endfunction
+
+  function automatic tlp_t memory_tlp(logic write, logic [63:0] address, int length, logic ep);
+    tlp_t tlp;
+    logic [3:0] first_be;
+    logic [3:0] last_be;
+    logic four_dw;
+    tlp = blank_tlp();
+    four_dw = (address[63:32] != 0);
+    first_be = 4'hF;
+    last_be = (length == 1) ? 4'h0 : 4'hF;
+    tlp.dws = {};
+    tlp.dws.push_back(dw0({1'b0, write, four_dw}, TYPE_MEM, 10'(length), 3'($urandom_range(0, 7)),
+                          3'($urandom_range(0, 7)), ep));
+    tlp.dws.push_back({16'h0100 + 16'($urandom_range(0, 255)), 8'($urandom), last_be, first_be});
+    if (four_dw) tlp.dws.push_back(address[63:32]);
+    tlp.dws.push_back({address[31:2], 2'b00});
+    tlp.header_dws = four_dw ? 4 : 3;
+    tlp.payload_dws = write ? length : 0;
+    for (int k = 0; k < tlp.payload_dws; k++) tlp.dws.push_back($urandom);
+    tlp.poisoned = ep;
+    tlp.data_credits = write ? (length + 3) / 4 : 0;
+    return tlp;
+  endfunction
+
+  function automatic tlp_t cfg_tlp(logic write, logic type1, logic [7:0] bus, logic [4:0] device,
+                                   logic [2:0] function_number);
+    tlp_t tlp;
+    tlp = blank_tlp();
+    tlp.dws.push_back(dw0({1'b0, write, 1'b0}, type1 ? TYPE_CFG1 : TYPE_CFG0, 10'd1, 3'd0, 3'd0,
+                          1'b0));
+    tlp.dws.push_back({16'h0000, 8'($urandom), 4'h0, 4'hF});
+    tlp.dws.push_back({bus, device, function_number, 4'h0, 4'h0, 6'($urandom), 2'b00});
+    tlp.header_dws = 3;
+    tlp.payload_dws = write ? 1 : 0;
+    if (write) tlp.dws.push_back($urandom);
+    tlp.poisoned = 1'b0;
+    tlp.data_credits = write ? 1 : 0;
+    return tlp;
+  endfunction
+
+  function automatic tlp_t completion_tlp(logic [15:0] requester, logic [9:0] tag, int length,
+                                          logic [11:0] byte_count, logic [6:0] lower_address);
+    tlp_t tlp;
+    logic [31:0] first;
+    tlp = blank_tlp();
+    first = dw0((length > 0) ? FMT_3DW_DATA : FMT_3DW_NO_DATA, TYPE_CPL, 10'(length), 3'd0,
+                3'($urandom_range(0, 3)), 1'b0);
+    first[23] = tag[9];
+    first[19] = tag[8];
+    tlp.dws.push_back(first);
+    tlp.dws.push_back({16'h0200, 3'b000, 1'b0, byte_count});
+    tlp.dws.push_back({requester, tag[7:0], 1'b0, lower_address});
+    tlp.header_dws = 3;
+    tlp.payload_dws = length;
+    for (int k = 0; k < length; k++) tlp.dws.push_back($urandom);
+    tlp.poisoned = 1'b0;
+    tlp.data_credits = (length + 3) / 4;
+    return tlp;
+  endfunction
+
+  function automatic tlp_t message_tlp(logic [2:0] route, logic [7:0] code, int length);
+    tlp_t tlp;
+    tlp = blank_tlp();
+    tlp.dws.push_back(dw0((length > 0) ? FMT_4DW_DATA : FMT_4DW_NO_DATA, {2'b10, route},
+                          10'(length), 3'd0, 3'd0, 1'b0));
+    tlp.dws.push_back({16'h0300, 8'd0, code});
+    tlp.dws.push_back(32'd0);
+    tlp.dws.push_back(32'd0);
+    tlp.header_dws = 4;
+    tlp.payload_dws = length;
+    for (int k = 0; k < length; k++) tlp.dws.push_back($urandom);
+    tlp.poisoned = 1'b0;
+    tlp.data_credits = (length + 3) / 4;
+    return tlp;
+  endfunction
+
+  function automatic tlp_class_e class_of(tlp_t tlp);
+    logic [4:0] tlp_type;
+    tlp_type = tlp.dws[0][28:24];
+    if (tlp_type == TYPE_CPL || tlp_type == TYPE_CPL_LOCKED) return CLASS_CPL;
+    if (tlp_type[4:3] == 2'b10) return CLASS_P;
+    if (tlp_type == TYPE_MEM && tlp.dws[0][30]) return CLASS_P;
+    return CLASS_NP;
+  endfunction
+
+  function automatic tlp_t blank_tlp();
+    tlp_t tlp;
+    tlp.dws = {};
+    tlp.header_dws = 0;
+    tlp.payload_dws = 0;
+    tlp.good = 1'b1;
+    tlp.out = OUT_NONE;
+    tlp.kind = ROUTE_DROP;
+    tlp.egress = '0;
+    tlp.tlp_class = CLASS_P;
+    tlp.convert = 1'b0;
+    tlp.intx_op = INTX_NONE;
+    tlp.intx_pin = '0;
+    tlp.unsupported = 1'b0;
+    tlp.poisoned = 1'b0;
+    tlp.malformed = 1'b0;
+    tlp.err_message = '0;
+    tlp.tracker = 1'b0;
+    tlp.tracker_last = 1'b0;
+    tlp.data_credits = 0;
+    tlp.id = 0;
+    return tlp;
+  endfunction
+
+  // Expected handling of each kind, from the routing rules of the specification
+  function automatic void expect_port(ref tlp_t tlp, input port_t egress);
+    tlp.out = OUT_QUEUE;
+    tlp.kind = ROUTE_PORT;
+    tlp.egress = egress;
+  endfunction
+
+  function automatic void expect_ur(ref tlp_t tlp);
+    if (class_of(tlp) == CLASS_NP) begin
+      tlp.out = OUT_QUEUE;
+      tlp.kind = ROUTE_UNSUPPORTED;
+    end else begin
+      tlp.out = OUT_NONE;
+      tlp.kind = ROUTE_DROP;
+    end
+    tlp.unsupported = 1'b1;
+  endfunction
+
+  // A random active downstream port other than this one
+  function automatic int other_port();
+    port_mask_t active;
+    int port;
+    active = active_ports(MODE);
+    do begin
+      port = $urandom_range(1, 8);
+    end while (!active[port] || port == int'(SLOT));
+    return port;
+  endfunction
+
+  function automatic logic [63:0] window_address(int port);
+    return {32'h0, 12'h800 + 12'(16 * (port - 1)) + 12'($urandom_range(0, 15)),
+            20'($urandom_range(0, 255) * 1024)};
+  endfunction
+
+  function automatic tlp_t random_tlp();
+    tlp_t tlp;
+    int pick;
+    int length;
+    int port;
+    logic [63:0] address;
+    pick = $urandom_range(0, 99);
+    length = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 128) : $urandom_range(1, 16) * 4;
+    if (length == 3 || length == 127) length = 4;
+    tlp = blank_tlp();
+    port = other_port();
+    if (UPSTREAM) begin
+      if (pick < 40) begin
+        if ($urandom_range(0, 3) == 0) begin
+          address = {32'h0000_0004, 8'h00, 24'($urandom_range(0, 255) * 1024)};
+          tlp = memory_tlp(1'b1, address, length, $urandom_range(0, 19) == 0);
+          expect_port(tlp, 1);
+        end else begin
+          address = window_address(port);
+          tlp = memory_tlp(1'b1, address, length, $urandom_range(0, 19) == 0);
+          expect_port(tlp, port_t'(port));
+        end
+      end else if (pick < 60) begin
+        tlp = memory_tlp(1'b0, window_address(port), length, 1'b0);
+        expect_port(tlp, port_t'(port));
+      end else if (pick < 65) begin
+        address = {32'h0, 12'h8F0, 20'($urandom_range(0, 255) * 1024)};
+        if ($urandom_range(0, 1) == 0) address[31:20] = 12'h900;
+        tlp = memory_tlp($urandom_range(0, 1) == 1, address, length, 1'b0);
+        expect_ur(tlp);
+      end else if (pick < 75) begin
+        tlp = cfg_tlp($urandom_range(0, 1) == 1, 1'b1, 8'(3 * port - 1), 5'd0,
+                      3'($urandom_range(0, 7)));
+        expect_port(tlp, port_t'(port));
+        tlp.convert = 1'b1;
+      end else if (pick < 80) begin
+        tlp = cfg_tlp($urandom_range(0, 1) == 1, 1'b1, 8'(3 * port), 5'($urandom_range(0, 31)),
+                      3'd0);
+        expect_port(tlp, port_t'(port));
+      end else if (pick < 85) begin
+        tlp = cfg_tlp($urandom_range(0, 1) == 1, 1'b1, 8'(3 * port - 1), 5'($urandom_range(1, 31)),
+                      3'd0);
+        expect_ur(tlp);
+      end else if (pick < 90) begin
+        tlp = cfg_tlp($urandom_range(0, 1) == 1, 1'b0, 8'($urandom), 5'($urandom), 3'd0);
+        tlp.out = OUT_CFG;
+        tlp.kind = ROUTE_CONFIG;
+      end else if (pick < 95) begin
+        tlp = cfg_tlp($urandom_range(0, 1) == 1, 1'b1, 8'd1, 5'(port - 1), 3'd0);
+        tlp.out = OUT_CFG;
+        tlp.kind = ROUTE_CONFIG;
+      end else begin
+        tlp = completion_tlp({8'(3 * port), 8'($urandom)}, 10'($urandom), length,
+                             12'($urandom_range(1, 4095)), 7'($urandom));
+        expect_port(tlp, port_t'(port));
+      end
+    end else begin
+      if (pick < 35) begin
+        tlp = completion_tlp(16'h0000 + 16'($urandom_range(0, 255)), 10'($urandom), length,
+                             12'($urandom_range(1, 4095)), 7'($urandom));
+        expect_port(tlp, 0);
+        tlp.tracker = 1'b1;
+        tlp.tracker_last = (int'(tlp.dws[1][11:0] == 0 ? 4096 : tlp.dws[1][11:0]) <=
+                            length * 4 - int'(tlp.dws[2][1:0]));
+      end else if (pick < 45) begin
+        tlp = completion_tlp(16'h0000, 10'($urandom), 0, 12'd4, 7'd0);
+        expect_port(tlp, 0);
+        tlp.tracker = 1'b1;
+        tlp.tracker_last = 1'b1;
+      end else if (pick < 60) begin
+        address = {32'h0, 12'h100 + 12'($urandom_range(0, 255)), 20'($urandom_range(0, 255) * 1024)};
+        tlp = memory_tlp($urandom_range(0, 1) == 1, address, length, 1'b0);
+        expect_port(tlp, 0);
+      end else if (pick < 70) begin
+        tlp = memory_tlp($urandom_range(0, 1) == 1, window_address(port), length, 1'b0);
+        expect_port(tlp, port_t'(port));
+      end else if (pick < 75) begin
+        tlp = completion_tlp({8'(3 * port), 8'($urandom)}, 10'($urandom), length,
+                             12'($urandom_range(1, 4095)), 7'($urandom));
+        expect_port(tlp, port_t'(port));
+        tlp.tracker = 1'b1;
+        tlp.tracker_last = (int'(tlp.dws[1][11:0] == 0 ? 4096 : tlp.dws[1][11:0]) <=
+                            length * 4 - int'(tlp.dws[2][1:0]));
+      end else if (pick < 80) begin
+        tlp = memory_tlp($urandom_range(0, 1) == 1, window_address(SLOT), length, 1'b0);
+        expect_ur(tlp);
+      end else if (pick < 87) begin
+        logic [1:0] pin;
+        logic assert_wire;
+        pin = 2'($urandom_range(0, 3));
+        assert_wire = ($urandom_range(0, 1) == 1);
+        tlp = message_tlp(MSG_ROUTE_LOCAL, (assert_wire ? MSG_ASSERT_INTA : MSG_DEASSERT_INTA) + 8'(pin), 0);
+        expect_port(tlp, 0);
+        tlp.intx_op = assert_wire ? INTX_ASSERT : INTX_DEASSERT;
+        tlp.intx_pin = pin + 2'(SLOT) - 2'd1;
+      end else if (pick < 93) begin
+        logic [7:0] code;
+        int which;
+        which = $urandom_range(0, 2);
+        code = (which == 0) ? MSG_ERR_COR : (which == 1) ? MSG_ERR_NONFATAL : MSG_ERR_FATAL;
+        tlp = message_tlp(MSG_ROUTE_ROOT, code, 0);
+        expect_port(tlp, 0);
+        tlp.err_message = 3'(1 << which);
+      end else begin
+        tlp = message_tlp(MSG_ROUTE_GATHER, MSG_PME_TO_ACK, 0);
+        tlp.out = OUT_MSG;
+        tlp.kind = ROUTE_MESSAGE;
+      end
+    end
+    tlp.tlp_class = class_of(tlp);
+    return tlp;
+  endfunction
+
+  // Link partner: wire DWs with sequence and LCRC positions left idle
+  typedef struct packed {
+    logic valid;
+    logic start;
+    logic last;
+    logic good;
+    logic [31:0] data;
+  } wire_dw_t;
+
+  wire_dw_t wire_queue[$];
+  logic credits_live;
+  logic ignore_credits;
+  logic loose;
+  tlp_t loose_sent[$];
+  int overflow_reports;
+  longint driven_tlps;
+  longint driven_dws;
+  longint counted_tlps;
+  longint counted_dws;
+  int tlp_dws;
+  longint cycle;
+  longint start_cycle;
+  longint desc_cycle;
+  longint xbar_cycle;
+  int consumed_hdr[NUM_CLASSES];
+  int consumed_data[NUM_CLASSES];
+
+  function automatic int credit_room(int limit, int used, int width);
+    int room;
+    room = (limit - used) % (1 << width);
+    if (room < 0) room += (1 << width);
+    return room;
+  endfunction
+
+  function automatic logic credits_allow(tlp_t tlp);
+    tlp_class_e tlp_class;
+    tlp_class = class_of(tlp);
+    return (credit_room(int'(fc_allocated[tlp_class].hdr), consumed_hdr[tlp_class], 12) >= 1) &&
+        (credit_room(int'(fc_allocated[tlp_class].data), consumed_data[tlp_class], 16) >=
+         tlp.data_credits);
+  endfunction
+
+  task automatic send(tlp_t tlp, logic good);
+    tlp_class_e tlp_class;
+    tlp_class = class_of(tlp);
+    while (!credits_allow(tlp) && !ignore_credits) @(posedge clk);
+    if (good) begin
+      consumed_hdr[tlp_class] = (consumed_hdr[tlp_class] + 1) % 4096;
+      consumed_data[tlp_class] = (consumed_data[tlp_class] + tlp.data_credits) % 65536;
+    end
+    wire_queue.push_back('{valid: 1'b0, start: 1'b0, last: 1'b0, good: 1'b0, data: 32'h0});
+    for (int k = 0; k < tlp.dws.size(); k++) begin
+      wire_queue.push_back('{valid: 1'b1, start: (k == 0), last: (k == tlp.dws.size() - 1),
+                             good: good, data: tlp.dws[k]});
+    end
+    wire_queue.push_back('{valid: 1'b0, start: 1'b0, last: 1'b0, good: 1'b0, data: 32'h0});
+    repeat ($urandom_range(0, 2)) begin
+      wire_queue.push_back('{valid: 1'b0, start: 1'b0, last: 1'b0, good: 1'b0, data: 32'h0});
+    end
+  endtask
+
+  // Drive one beat in 12 of 13 cycles
+  int beat_phase;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_ingress_valid <= 1'b0;
+      link_ingress_dw_valid <= '0;
+      link_ingress_start <= '0;
+      link_ingress_end <= '0;
+      link_ingress_end_good <= '0;
+      link_ingress_data <= '0;
+      beat_phase <= 0;
+    end else begin
+      logic [BITS-1:0] data;
+      logic [DW-1:0] dw_valid;
+      logic [DW-1:0] start;
+      logic [DW-1:0] last;
+      logic [DW-1:0] good;
+      logic [DW-1:0] any;
+      beat_phase <= (beat_phase == 12) ? 0 : beat_phase + 1;
+      data = '0;
+      dw_valid = '0;
+      start = '0;
+      last = '0;
+      good = '0;
+      any = '0;
+      if (beat_phase != 12 && wire_queue.size() != 0) begin
+        for (int k = 0; k < int'(DW); k++) begin
+          if (wire_queue.size() != 0) begin
+            wire_dw_t item;
+            item = wire_queue.pop_front();
+            data[32*k+:32] = item.data;
+            dw_valid[k] = item.valid;
+            start[k] = item.start && item.valid;
+            last[k] = item.last && item.valid;
+            good[k] = item.good && item.last && item.valid;
+            any[k] = 1'b1;
+            if (item.valid) begin
+              tlp_dws = item.start ? 1 : tlp_dws + 1;
+              if (item.last && item.good) begin
+                driven_tlps++;
+                driven_dws += tlp_dws;
+              end
+            end
+          end
+        end
+      end
+      if (start != '0 && start_cycle < 0) start_cycle <= cycle;
+      link_ingress_valid <= (any != '0);
+      link_ingress_data <= data;
+      link_ingress_dw_valid <= dw_valid;
+      link_ingress_start <= start;
+      link_ingress_end <= last;
+      link_ingress_end_good <= good;
+    end
+  end
+
+  // Cycle count for the idle latency
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (queue_valid && desc_cycle < 0 && start_cycle >= 0) desc_cycle <= cycle;
+      if (xbar_valid && xbar_cycle < 0 && start_cycle >= 0) xbar_cycle <= cycle;
+    end
+  end
+
+  // Consumers with random backpressure
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_ready <= 1'b0;
+      cfg_ready <= 1'b0;
+      msg_ready <= 1'b0;
+    end else begin
+      queue_ready <= ($urandom_range(0, 3) != 0);
+      cfg_ready <= ($urandom_range(0, 1) != 0);
+      msg_ready <= ($urandom_range(0, 1) != 0);
+    end
+  end
+
+  // Configuration unit answers every write with done a few cycles later
+  int cfg_done_timer;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_done <= 1'b0;
+      cfg_done_timer <= 0;
+    end else begin
+      cfg_done <= 1'b0;
+      if (cfg_done_timer == 1) cfg_done <= 1'b1;
+      if (cfg_done_timer != 0) cfg_done_timer <= cfg_done_timer - 1;
+      if (cfg_valid && cfg_ready && cfg_hdr[0][30]) cfg_done_timer <= $urandom_range(1, 6);
+    end
+  end
+
+  // Compare the outputs of the check stage with the expected TLPs, in order
+  desc_t transfer_list[$];
+  tlp_t transfer_expect[$];
+  int outputs_seen;
+  int cfg_write_open = -1;
+
+  task automatic check_header(string where, tlp_hdr_t hdr, tlp_t tlp);
+    tlp_hdr_t want;
+    want = header_of(tlp);
+    if (hdr != want) begin
+      fail($sformatf("%s header of TLP %0d is %h, expected %h", where, tlp.id, hdr, want));
+    end
+  endtask
+
+  function automatic int expected_rows(int payload);
+    return (payload == 0) ? 1 : (payload + 31) / 32;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Errors and error messages first, they belong to earlier TLPs
+      if (ingress_error.unsupported || ingress_error.poisoned || ingress_error.malformed ||
+          ingress_error.receiver_overflow || ingress_error.unexpected_completion) begin
+        if (ingress_error.receiver_overflow && !loose) begin
+          fail("receiver overflow within advertised credits");
+        end
+        if (ingress_error.unexpected_completion) fail("unexpected completion reported");
+        if (loose) begin
+          if (ingress_error.receiver_overflow) overflow_reports++;
+          if (ingress_error.unsupported || ingress_error.malformed || ingress_error.poisoned) begin
+            fail("TLP error other than overflow while the partner overruns its credits");
+          end
+        end else if (expect_error.size() == 0) begin
+          fail("error reported with none expected");
+        end else begin
+          tlp_t tlp;
+          tlp = expect_error.pop_front();
+          if (ingress_error.unsupported != tlp.unsupported ||
+              ingress_error.poisoned != tlp.poisoned || ingress_error.malformed != tlp.malformed) begin
+            fail($sformatf("TLP %0d errors unsupported %b poisoned %b malformed %b, expected %b %b %b",
+                           tlp.id, ingress_error.unsupported, ingress_error.poisoned,
+                           ingress_error.malformed, tlp.unsupported, tlp.poisoned, tlp.malformed));
+          end
+          if (!header_log.valid) fail("error without header log");
+          check_header("header log", header_log.hdr, tlp);
+        end
+      end
+      if (err_message != '0) begin
+        if (expect_err_message.size() == 0) fail("error message reported with none expected");
+        else if (int'(err_message) != expect_err_message.pop_front()) fail("wrong error message kind");
+      end
+      if (tracker_valid) begin
+        if (expect_tracker.size() == 0) begin
+          fail("tracker report with none expected");
+        end else begin
+          tlp_t tlp;
+          tlp = expect_tracker.pop_front();
+          if (tracker_requester_id != tlp.dws[2][31:16] ||
+              tracker_tag != {tlp.dws[0][23], tlp.dws[0][19], tlp.dws[2][15:8]} ||
+              tracker_last != tlp.tracker_last) begin
+            fail($sformatf("TLP %0d tracker report %h %h %b", tlp.id, tracker_requester_id,
+                           tracker_tag, tracker_last));
+          end
+        end
+      end
+      counted_tlps += count.tlps;
+      counted_dws += count.dws;
+      if (cfg_done) cfg_write_open = -1;
+      if (queue_valid && queue_ready) check_output(OUT_QUEUE);
+      if (cfg_valid && cfg_ready) check_output(OUT_CFG);
+      if (msg_valid && msg_ready) check_output(OUT_MSG);
+    end
+  end
+
+  task automatic check_output(out_e kind);
+    tlp_t tlp;
+    // Nullified TLPs are the only writes of three DWs and may leave cut-through
+    if (kind == OUT_QUEUE && queue_desc.route == ROUTE_PORT &&
+        (queue_desc.payload_dw == 11'd3 || queue_desc.payload_dw == 11'd127)) begin
+      transfer_list.push_back(queue_desc);
+      tlp = blank_tlp();
+      tlp.good = 1'b0;
+      transfer_expect.push_back(tlp);
+      return;
+    end
+    if (loose && kind == OUT_QUEUE) begin
+      tlp = blank_tlp();
+      tlp.id = -1;
+      transfer_list.push_back(queue_desc);
+      transfer_expect.push_back(tlp);
+      return;
+    end
+    if (expect_out[kind].size() == 0) begin
+      fail($sformatf("output %0d with none expected", kind));
+      return;
+    end
+    tlp = expect_out[kind].pop_front();
+    outputs_seen++;
+    if (tlp.out != kind) begin
+      fail($sformatf("TLP %0d went to output %0d, expected %0d", tlp.id, kind, tlp.out));
+      return;
+    end
+    case (kind)
+      OUT_QUEUE: begin
+        if (cfg_write_open >= 0 && tlp.id > cfg_write_open) begin
+          fail($sformatf("TLP %0d left before configuration write %0d committed", tlp.id,
+                         cfg_write_open));
+        end
+        if (queue_desc.route != tlp.kind) begin
+          fail($sformatf("TLP %0d route %s, expected %s", tlp.id, queue_desc.route.name(),
+                         tlp.kind.name()));
+        end
+        if (queue_desc.tlp_class != tlp.tlp_class) fail($sformatf("TLP %0d class", tlp.id));
+        if (tlp.kind == ROUTE_PORT) begin
+          if (queue_desc.egress != tlp.egress) begin
+            fail($sformatf("TLP %0d egress %0d, expected %0d", tlp.id, queue_desc.egress,
+                           tlp.egress));
+          end
+          if (queue_desc.payload_dw != 11'(tlp.payload_dws)) begin
+            fail($sformatf("TLP %0d payload %0d DWs, expected %0d", tlp.id,
+                           queue_desc.payload_dw, tlp.payload_dws));
+          end
+          if (queue_desc.rows != 6'(expected_rows(tlp.payload_dws))) fail("rows");
+          if (queue_desc.convert_type0 != tlp.convert) fail($sformatf("TLP %0d convert", tlp.id));
+          if (queue_desc.intx_op != tlp.intx_op || queue_desc.intx_pin != tlp.intx_pin) begin
+            fail($sformatf("TLP %0d INTx %s pin %0d", tlp.id, queue_desc.intx_op.name(),
+                           queue_desc.intx_pin));
+          end
+          if (queue_desc.poisoned != tlp.poisoned) fail("poisoned flag");
+          if (queue_desc.cut_through !=
+              (route_state.bandwidth[SLOT] >= route_state.bandwidth[tlp.egress])) begin
+            fail($sformatf("TLP %0d cut-through %b", tlp.id, queue_desc.cut_through));
+          end
+          if (queue_desc.relaxed_order != tlp.dws[0][13] ||
+              queue_desc.id_based_order != tlp.dws[0][18]) begin
+            fail("ordering attributes");
+          end
+          transfer_list.push_back(queue_desc);
+          transfer_expect.push_back(tlp);
+        end else if (tlp.kind == ROUTE_BROADCAST) begin
+          if (queue_desc.cut_through) fail("broadcast sent cut-through");
+          transfer_list.push_back(queue_desc);
+          transfer_expect.push_back(tlp);
+        end else begin
+          check_ur_info(tlp);
+        end
+      end
+      OUT_CFG: begin
+        check_header("configuration", cfg_hdr, tlp);
+        if (cfg_hdr[0][30]) cfg_write_open = tlp.id;
+        if (tlp.payload_dws != 0 && cfg_data != tlp.dws[tlp.header_dws]) fail("configuration data");
+      end
+      OUT_MSG: begin
+        check_header("message", msg_hdr, tlp);
+      end
+      default: ;
+    endcase
+    retired_count++;
+  endtask
+
+  // Unsupported Request answer fields
+  task automatic check_ur_info(tlp_t tlp);
+    logic [4:0] tlp_type;
+    int byte_count;
+    int lower;
+    tlp_type = tlp.dws[0][28:24];
+    if (queue_desc.cpl_info.requester_id != tlp.dws[1][31:16] ||
+        queue_desc.cpl_info.tag[7:0] != tlp.dws[1][15:8] ||
+        queue_desc.cpl_info.tc != tlp.dws[0][22:20] ||
+        queue_desc.cpl_info.attr != {tlp.dws[0][18], tlp.dws[0][13:12]}) begin
+      fail($sformatf("TLP %0d answer identity", tlp.id));
+    end
+    if (tlp_type == TYPE_MEM) begin
+      int length;
+      length = (tlp.dws[0][9:0] == 0) ? 1024 : int'(tlp.dws[0][9:0]);
+      byte_count = length * 4;
+      lower = int'(tlp.dws[tlp.header_dws-1][6:2]) * 4;
+    end else begin
+      byte_count = 4;
+      lower = 0;
+    end
+    if (int'(queue_desc.cpl_info.byte_count) != byte_count % 4096 ||
+        int'(queue_desc.cpl_info.lower_address) != lower) begin
+      fail($sformatf("TLP %0d answer byte count %0d lower %0d, expected %0d %0d", tlp.id,
+                     queue_desc.cpl_info.byte_count, queue_desc.cpl_info.lower_address,
+                     byte_count, lower));
+    end
+  endtask
+
+  // Ordering queue model: hand every routed TLP back as a transfer
+  int transfers_done;
+  logic transfer_busy;
+  tlp_t transfer_tlp;
+  int transfer_row;
+  int transfer_rows;
+
+  port_mask_t hold_mask;
+  desc_t free_list[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xfer_valid <= 1'b0;
+      free_valid <= 1'b0;
+    end else begin
+      if (xfer_valid && xfer_ready) begin
+        xfer_valid <= 1'b0;
+        // A broadcast is released by the queue after its last copy
+        if (xfer_desc.route == ROUTE_BROADCAST) free_list.push_back(xfer_desc);
+      end
+      if (free_valid && free_ready) free_valid <= 1'b0;
+      if ((!free_valid || free_ready) && free_list.size() != 0) begin
+        free_valid <= 1'b1;
+        free_desc <= free_list.pop_front();
+      end
+      if ((!xfer_valid || xfer_ready) && $urandom_range(0, 2) != 0) begin
+        // Take the oldest transfer whose egress is not held, keeping each egress in order
+        for (int entry = 0; entry < transfer_list.size(); entry++) begin
+          if (transfer_list[entry].route == ROUTE_BROADCAST ||
+              !hold_mask[transfer_list[entry].egress] || transfer_list[entry].synthesized) begin
+            xfer_valid <= 1'b1;
+            xfer_desc <= transfer_list[entry];
+            expect_xfer.push_back(transfer_expect[entry]);
+            transfer_list.delete(entry);
+            transfer_expect.delete(entry);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // Check crossbar packets against the sent TLPs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      transfer_busy <= 1'b0;
+      transfers_done <= 0;
+    end else if (xbar_valid) begin
+      tlp_t tlp;
+      int row;
+      if (xbar_first) begin
+        if (transfer_busy) fail("first beat inside a packet");
+        if (expect_xfer.size() == 0) begin
+          fail("crossbar packet with no transfer");
+        end else begin
+          tlp = expect_xfer.pop_front();
+          if (tlp.id == -1) begin
+            // Overrun phase: the packet is one of the writes sent, in order, or none was dropped
+            while (loose_sent.size() != 0 && header_of(loose_sent[0]) != xbar_side.hdr) begin
+              void'(loose_sent.pop_front());
+            end
+            if (loose_sent.size() == 0) fail("packet matches no write sent while overrunning");
+            else tlp = loose_sent.pop_front();
+          end else if (!tlp.good) begin
+            // Find the nullified TLP by its header
+            while (nullified.size() != 0 && header_of(nullified[0]) != xbar_side.hdr) begin
+              void'(nullified.pop_front());
+            end
+            if (nullified.size() == 0) fail("nullified packet matches no nullified TLP");
+            else tlp = nullified.pop_front();
+            tlp.good = 1'b0;
+          end
+          transfer_tlp = tlp;
+          check_header("crossbar", xbar_side.hdr, tlp);
+          if (xbar_side.source != port_t'(SLOT)) fail("crossbar source");
+          if (xbar_side.payload_dw != 11'(tlp.payload_dws)) fail("crossbar payload length");
+          if (xbar_side.convert_type0 != tlp.convert) fail("crossbar convert");
+          if (xbar_side.intx_op != tlp.intx_op) fail("crossbar INTx");
+        end
+        row = 0;
+        transfer_rows = expected_rows(tlp.payload_dws);
+      end else begin
+        if (!transfer_busy) fail("beat outside a packet");
+        tlp = transfer_tlp;
+        row = transfer_row;
+      end
+      for (int k = 0; k < 32; k++) begin
+        int index;
+        index = row * 32 + k;
+        if (tlp.good && index < tlp.payload_dws && xbar_data[32*k+:32] != tlp.dws[tlp.header_dws+index]) begin
+          fail($sformatf("TLP %0d payload DW %0d is %h, expected %h", tlp.id, index,
+                         xbar_data[32*k+:32], tlp.dws[tlp.header_dws+index]));
+          break;
+        end
+      end
+      if (!tlp.good) begin
+        if (xbar_last && !xbar_bad_end) fail("nullified TLP ended good");
+      end else if (xbar_bad_end) begin
+        fail($sformatf("TLP %0d ended bad", tlp.id));
+      end else if (xbar_last != (row + 1 == transfer_rows)) begin
+        fail($sformatf("TLP %0d last on row %0d of %0d", tlp.id, row, transfer_rows));
+      end
+      transfer_row <= row + 1;
+      transfer_busy <= !xbar_last;
+      if (xbar_last) transfers_done <= transfers_done + 1;
+    end
+  end
+
+  // Tests
+  task automatic queue_tlp(tlp_t tlp);
+    tlp.id = next_id++;
+    if (tlp.out != OUT_NONE) expect_out[tlp.out].push_back(tlp);
+    if (tlp.unsupported || tlp.poisoned || tlp.malformed) expect_error.push_back(tlp);
+    if (tlp.tracker) expect_tracker.push_back(tlp);
+    if (tlp.err_message != 0) expect_err_message.push_back(int'(tlp.err_message));
+    if (tlp.out == OUT_NONE) retired_count++;
+    // A nullified copy goes first now and then, and the partner replays it
+    if ($urandom_range(0, 99) < BAD_PERCENT) begin
+      tlp_t garbage;
+      garbage = memory_tlp(1'b1, UPSTREAM ? 64'h8000_0000 : 64'h1000_0000,
+                           ($urandom_range(0, 1) == 0) ? 3 : 127, 1'b0);
+      garbage.good = 1'b0;
+      nullified.push_back(garbage);
+      send(garbage, 1'b0);
+    end
+    // A short payload with a good end may still leave cut-through and end bad
+    if (!tlp.good) nullified.push_back(tlp);
+    send(tlp, 1'b1);
+    sent_count++;
+  endtask
+
+  int fc_floor_hdr[NUM_CLASSES];
+  int fc_floor_data[NUM_CLASSES];
+
+  // Wait until every expected output has been seen
+  task automatic drain(string phase, int limit);
+    fork
+      wait (expect_out[OUT_QUEUE].size() == 0 && expect_out[OUT_CFG].size() == 0 &&
+            expect_out[OUT_MSG].size() == 0 && transfer_list.size() == 0 &&
+            expect_xfer.size() == 0 && !transfer_busy && !xfer_valid && expect_error.size() == 0 &&
+            expect_tracker.size() == 0 && wire_queue.size() == 0 && free_list.size() == 0 &&
+            !free_valid);
+      begin
+        repeat (limit) @(posedge clk);
+        fail($sformatf("%s stalled: %0d outputs, %0d transfers, %0d errors still expected", phase,
+                       expect_out[OUT_QUEUE].size() + expect_out[OUT_CFG].size() +
+                       expect_out[OUT_MSG].size(), expect_xfer.size() + transfer_list.size(),
+                       expect_error.size()));
+      end
+    join_any
+    disable fork;
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Every credit comes back once the buffer is empty
+  task automatic check_credits_returned(string phase);
+    for (int c = 0; c < int'(NUM_CLASSES); c++) begin
+      int hdr_room;
+      int data_room;
+      hdr_room = credit_room(int'(fc_allocated[c].hdr), consumed_hdr[c], 12);
+      data_room = credit_room(int'(fc_allocated[c].data), consumed_data[c], 16);
+      if (hdr_room < fc_floor_hdr[c] || data_room < fc_floor_data[c]) begin
+        fail($sformatf("%s: class %0d holds %0d header and %0d data credits, floors %0d and %0d",
+                       phase, c, hdr_room, data_room, fc_floor_hdr[c], fc_floor_data[c]));
+      end
+    end
+  endtask
+
+  // Advertised credits never exceed the pool
+  always @(posedge clk) begin
+    if (rst_n && link_dl_state == DL_ACTIVE && credits_live && !ignore_credits) begin
+      int hdr_sum;
+      int data_sum;
+      hdr_sum = 0;
+      data_sum = 0;
+      for (int c = 0; c < int'(NUM_CLASSES); c++) begin
+        hdr_sum += credit_room(int'(fc_allocated[c].hdr), consumed_hdr[c], 12);
+        data_sum += credit_room(int'(fc_allocated[c].data), consumed_data[c], 16);
+      end
+      if (hdr_sum > int'(QUADS) * 128 || data_sum > int'(QUADS) * 640) begin
+        fail($sformatf("advertised %0d headers and %0d data credits beyond the pool", hdr_sum,
+                       data_sum));
+      end
+    end
+  end
+
+  task automatic phase_random(int count);
+    $display("ingress slot %0d: %0d random TLPs, %0d%% sent nullified first", SLOT, count,
+             BAD_PERCENT);
+    for (int n = 0; n < count; n++) begin
+      queue_tlp(random_tlp());
+      if (n % 100 == 99) $display("ingress slot %0d: %0d TLPs sent", SLOT, n + 1);
+    end
+    drain("random", 20000);
+    check_credits_returned("random");
+  endtask
+
+  // One egress stops while the partner alternates one-granule writes to it with
+  // seven-granule writes elsewhere, so every stuck granule lands in one sub-bank
+  task automatic phase_skew(int pairs);
+    int stuck;
+    int flowing;
+    logic [63:0] stuck_address;
+    logic [63:0] flowing_address;
+    stuck = UPSTREAM ? 1 : other_port();
+    flowing = UPSTREAM ? 2 : 0;
+    stuck_address = window_address(stuck);
+    flowing_address = UPSTREAM ? window_address(2) : 64'h1000_0000;
+    $display("ingress slot %0d: %0d write pairs with egress %0d stopped", SLOT, pairs, stuck);
+    hold_mask = '0;
+    hold_mask[stuck] = 1'b1;
+    fork
+      for (int n = 0; n < pairs; n++) begin
+        tlp_t tlp;
+        tlp = memory_tlp(1'b1, stuck_address, 4, 1'b0);
+        tlp.tlp_class = CLASS_P;
+        expect_port(tlp, port_t'(stuck));
+        queue_tlp(tlp);
+        tlp = memory_tlp(1'b1, flowing_address, 28, 1'b0);
+        tlp.tlp_class = CLASS_P;
+        expect_port(tlp, port_t'(flowing));
+        queue_tlp(tlp);
+      end
+      repeat (pairs * 40) @(posedge clk);
+    join_any
+    repeat (2000) @(posedge clk);
+    hold_mask = '0;
+    wait fork;
+    drain("skew", 20000);
+    check_credits_returned("skew");
+  endtask
+
+  // Broadcast from the root goes once to the queue and is released by it
+  task automatic phase_broadcast(int count);
+    $display("ingress slot %0d: %0d broadcast messages", SLOT, count);
+    for (int n = 0; n < count; n++) begin
+      tlp_t tlp;
+      tlp = message_tlp(MSG_ROUTE_BROADCAST, MSG_PME_TURN_OFF, 0);
+      tlp.tlp_class = CLASS_P;
+      tlp.out = OUT_QUEUE;
+      tlp.kind = ROUTE_BROADCAST;
+      queue_tlp(tlp);
+      queue_tlp(random_tlp());
+    end
+    drain("broadcast", 20000);
+    check_credits_returned("broadcast");
+  endtask
+
+  // Completer-abort answers built from the descriptor alone
+  task automatic phase_synthesized(int count);
+    $display("ingress slot %0d: %0d completer-abort answers", SLOT, count);
+    for (int n = 0; n < count; n++) begin
+      desc_t desc;
+      tlp_t tlp;
+      logic [31:0] first;
+      desc = '0;
+      desc.route = ROUTE_PORT;
+      desc.egress = 0;
+      desc.tlp_class = CLASS_CPL;
+      desc.rows = 6'd1;
+      desc.synthesized = 1'b1;
+      desc.synth_status = CPL_CA;
+      desc.cpl_info.requester_id = 16'($urandom);
+      desc.cpl_info.tag = 10'($urandom);
+      desc.cpl_info.tc = 3'($urandom);
+      desc.cpl_info.attr = 3'($urandom);
+      desc.cpl_info.lower_address = 7'($urandom);
+      desc.cpl_info.byte_count = 12'($urandom);
+      tlp = blank_tlp();
+      first = dw0(FMT_3DW_NO_DATA, TYPE_CPL, 10'd0, desc.cpl_info.tc, desc.cpl_info.attr, 1'b0);
+      first[23] = desc.cpl_info.tag[9];
+      first[19] = desc.cpl_info.tag[8];
+      tlp.dws.push_back(first);
+      tlp.dws.push_back({route_table[0].secondary_bus, 5'(SLOT - 1), 3'd0, CPL_CA, 1'b0,
+                         desc.cpl_info.byte_count});
+      tlp.dws.push_back({desc.cpl_info.requester_id, desc.cpl_info.tag[7:0], 1'b0,
+                         desc.cpl_info.lower_address});
+      tlp.header_dws = 3;
+      tlp.id = next_id++;
+      transfer_list.push_back(desc);
+      transfer_expect.push_back(tlp);
+      repeat ($urandom_range(0, 5)) @(posedge clk);
+    end
+    drain("synthesized", 20000);
+  endtask
+
+  // Store and forward when the egress link is faster
+  task automatic phase_store_forward(int count);
+    $display("ingress slot %0d: %0d random TLPs stored and forwarded", SLOT, count);
+    route_state.bandwidth[SLOT] = 11'd512;
+    for (int n = 0; n < count; n++) queue_tlp(random_tlp());
+    drain("store and forward", 20000);
+    route_state.bandwidth[SLOT] = 11'd1024;
+    check_credits_returned("store and forward");
+  endtask
+
+  // The link drops inside a long TLP and comes back with fresh credits
+  task automatic phase_link_down(int rounds);
+    $display("ingress slot %0d: %0d link drops inside a TLP", SLOT, rounds);
+    for (int n = 0; n < rounds; n++) begin
+      tlp_t garbage;
+      garbage = memory_tlp(1'b1, UPSTREAM ? 64'h8000_0000 : 64'h1000_0000, 127, 1'b0);
+      garbage.good = 1'b0;
+      nullified.push_back(garbage);
+      send(garbage, 1'b1);
+      wait (wire_queue.size() < 60);
+      link_dl_state = DL_INACTIVE;
+      wire_queue.delete();
+      repeat (20) @(posedge clk);
+      drain("link down", 20000);
+      for (int c = 0; c < int'(NUM_CLASSES); c++) begin
+        consumed_hdr[c] = 0;
+        consumed_data[c] = 0;
+      end
+      link_dl_state = DL_ACTIVE;
+      repeat (5) @(posedge clk);
+      for (int k = 0; k < 20; k++) queue_tlp(random_tlp());
+      drain("after link down", 20000);
+      check_credits_returned("after link down");
+    end
+  endtask
+
+  // Malformed TLPs are dropped and logged, a short payload ends a cut-through packet bad
+  task automatic phase_malformed(int count);
+    $display("ingress slot %0d: %0d malformed TLPs among good ones", SLOT, count);
+    for (int n = 0; n < count; n++) begin
+      tlp_t tlp;
+      logic [63:0] address;
+      address = UPSTREAM ? window_address(other_port()) : 64'h1000_0000;
+      case ($urandom_range(0, 4))
+        0: tlp = memory_tlp(1'b1, address, 160, 1'b0);
+        1: tlp = memory_tlp(1'b1, {address[63:12], 12'hF00}, 128, 1'b0);
+        2: begin
+          tlp = memory_tlp(1'b1, address, 4, 1'b0);
+          tlp.dws[1][7:4] = 4'h0;
+        end
+        3: begin
+          tlp = memory_tlp(1'b0, address, 8, 1'b0);
+          tlp.dws.push_front({3'b100, 5'b00000, 24'h0});
+          tlp.header_dws = 3;
+        end
+        default: begin
+          tlp = memory_tlp(1'b1, address, 127, 1'b0);
+          tlp.dws = tlp.dws[0:tlp.header_dws+99];
+          tlp.good = 1'b0;
+        end
+      endcase
+      tlp.malformed = 1'b1;
+      tlp.tlp_class = class_of(tlp);
+      queue_tlp(tlp);
+      queue_tlp(random_tlp());
+    end
+    drain("malformed", 20000);
+    check_credits_returned("malformed");
+  endtask
+
+  // Requests to a down port are answered or dropped, and peer masks refuse requests
+  task automatic phase_refused(int count);
+    int target;
+    target = other_port();
+    $display("ingress slot %0d: %0d TLPs to down port %0d and through closed masks", SLOT, count,
+             target);
+    route_state.down[target] = 1'b1;
+    for (int n = 0; n < count; n++) begin
+      tlp_t tlp;
+      if (UPSTREAM) begin
+        tlp = memory_tlp($urandom_range(0, 1) == 1, window_address(target), 8, 1'b0);
+      end else begin
+        tlp = completion_tlp({8'(3 * target), 8'($urandom)}, 10'($urandom), 4, 12'd16, 7'd0);
+        tlp.tracker = 1'b1;
+        tlp.tracker_last = 1'b1;
+      end
+      tlp.tlp_class = class_of(tlp);
+      if (tlp.tlp_class == CLASS_NP) begin
+        tlp.out = OUT_QUEUE;
+        tlp.kind = ROUTE_UNSUPPORTED;
+      end
+      queue_tlp(tlp);
+    end
+    drain("down port", 20000);
+    route_state.down[target] = 1'b0;
+    if (!UPSTREAM) begin
+      route_state.p2p_allow[SLOT][target] = 1'b0;
+      for (int n = 0; n < count; n++) begin
+        tlp_t tlp;
+        tlp = memory_tlp($urandom_range(0, 1) == 1, window_address(target), 8, 1'b0);
+        tlp.tlp_class = class_of(tlp);
+        expect_ur(tlp);
+        queue_tlp(tlp);
+      end
+      drain("peer mask", 20000);
+      route_state.p2p_allow[SLOT][target] = 1'b1;
+    end
+    check_credits_returned("refused");
+  endtask
+
+  // The partner overruns its credits: writes that find no room are dropped and
+  // reported, the others arrive intact, and a link restart recovers the credits
+  task automatic phase_overrun(int count);
+    int target;
+    target = UPSTREAM ? 1 : 0;
+    $display("ingress slot %0d: %0d writes sent past the advertised credits", SLOT, count);
+    drain("before overrun", 20000);
+    loose = 1'b1;
+    ignore_credits = 1'b1;
+    overflow_reports = 0;
+    hold_mask = '0;
+    hold_mask[target] = 1'b1;
+    for (int n = 0; n < count; n++) begin
+      tlp_t tlp;
+      tlp = memory_tlp(1'b1, UPSTREAM ? window_address(1) : 64'h1000_0000 + 64'(n * 64), 16, 1'b0);
+      tlp.dws[1][31:16] = 16'(n);
+      tlp.tlp_class = CLASS_P;
+      loose_sent.push_back(tlp);
+      send(tlp, 1'b1);
+    end
+    wait (wire_queue.size() == 0);
+    repeat (200) @(posedge clk);
+    hold_mask = '0;
+    drain("overrun", 20000);
+    if (overflow_reports == 0) fail("no receiver overflow reported while overrunning");
+    $display("ingress slot %0d: %0d receiver overflows reported", SLOT, overflow_reports);
+    loose = 1'b0;
+    ignore_credits = 1'b0;
+    link_dl_state = DL_INACTIVE;
+    repeat (20) @(posedge clk);
+    for (int c = 0; c < int'(NUM_CLASSES); c++) begin
+      consumed_hdr[c] = 0;
+      consumed_data[c] = 0;
+    end
+    link_dl_state = DL_ACTIVE;
+    repeat (5) @(posedge clk);
+    for (int k = 0; k < 50; k++) queue_tlp(random_tlp());
+    drain("after overrun", 20000);
+    check_credits_returned("after overrun");
+  endtask
+
+  // Idle latency of one 64-byte write, from its first beat at the input
+  task automatic phase_latency();
+    tlp_t tlp;
+    start_cycle = -1;
+    desc_cycle = -1;
+    xbar_cycle = -1;
+    tlp = memory_tlp(1'b1, UPSTREAM ? window_address(1) : 64'h1000_0000, 16, 1'b0);
+    expect_port(tlp, UPSTREAM ? port_t'(1) : port_t'(0));
+    tlp.tlp_class = CLASS_P;
+    queue_tlp(tlp);
+    drain("latency", 2000);
+    $display("ingress slot %0d: idle 64-byte write, descriptor %0d cycles and crossbar %0d cycles after its first beat",
+             SLOT, desc_cycle - start_cycle, xbar_cycle - start_cycle);
+  endtask
+
+  initial begin
+    int seed;
+    done = 1'b0;
+    errors = 0;
+    sent_count = 0;
+    retired_count = 0;
+    next_id = 0;
+    outputs_seen = 0;
+    port_down = 1'b0;
+    hold_mask = '0;
+    credits_live = 1'b0;
+    ignore_credits = 1'b0;
+    loose = 1'b0;
+    driven_tlps = 0;
+    driven_dws = 0;
+    counted_tlps = 0;
+    counted_dws = 0;
+    tlp_dws = 0;
+    link_dl_state = DL_INACTIVE;
+    for (int c = 0; c < int'(NUM_CLASSES); c++) begin
+      consumed_hdr[c] = 0;
+      consumed_data[c] = 0;
+    end
+    seed = $urandom(SEED);
+    wait (rst_n);
+    repeat (5) @(posedge clk);
+    link_dl_state = DL_ACTIVE;
+    repeat (5) @(posedge clk);
+    credits_live = 1'b1;
+    for (int c = 0; c < int'(NUM_CLASSES); c++) begin
+      fc_floor_hdr[c] = int'(fc_init[c].hdr);
+      fc_floor_data[c] = int'(fc_init[c].data);
+    end
+    phase_latency();
+    phase_random(TLPS);
+    phase_skew(UPSTREAM ? 600 : 300);
+    if (UPSTREAM) phase_broadcast(20);
+    else phase_synthesized(20);
+    phase_store_forward(100);
+    phase_malformed(40);
+    phase_refused(20);
+    phase_link_down(3);
+    phase_overrun(int'(QUADS) * 200);
+    if (counted_tlps != driven_tlps || counted_dws != driven_dws) begin
+      fail($sformatf("counted %0d TLPs and %0d DWs in, %0d and %0d were sent with a good end",
+                     counted_tlps, counted_dws, driven_tlps, driven_dws));
+    end
+    $display("ingress slot %0d: %0d TLPs, %0d outputs, %0d crossbar packets, %0d errors", SLOT,
+             sent_count, outputs_seen, transfers_done, errors);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,433 @@
+// Crossbar bench for one lane strap
+
+module pza_xbar_bench
+  import pza_pkg::*;
+#(
+    parameter lane_mode_e MODE = LANE_MODE_X16,
+    parameter int unsigned PACKETS = 300,
+    parameter int unsigned STREAM = 200,
+    parameter int unsigned SEED = 1,
+    parameter int unsigned RESET_AT = 0
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic done,
+    output int   error_count
+);
+
+  // Staging rows and strapped beat width of each port, from the architecture tables
+  function automatic int stage_of(int port);
+    if (port <= 2) return 12;
+    if (port <= 4) return 6;
+    return 4;
+  endfunction
+
+  function automatic int width_of(int port);
+    int lanes_dw;
+    if (port == 0) return 32;
+    lanes_dw = (MODE == LANE_MODE_X16) ? 32 : ((MODE == LANE_MODE_X8) ? 16 : 8);
+    if (port >= 5 && lanes_dw > 8) return 8;
+    if (port >= 3 && lanes_dw > 16) return 16;
+    return lanes_dw;
+  endfunction
+
+  function automatic bit active(int port);
+    return port <= ((MODE == LANE_MODE_X16) ? 2 : ((MODE == LANE_MODE_X8) ? 4 : 8));
+  endfunction
+
+  class tb_packet;
+    int source;
+    int egress;
+    int payload_dw;
+    int rows;
+    bit bad;
+    bit stalls;
+    bit stream;
+    int end_row;
+    xbar_side_t side;
+    logic [31:0] payload[];
+    int start_cycle;
+    int staged_cycle;
+    int rows_sent;
+  endclass
+
+  // Core reset of the crossbar alone for three cycles in mid-traffic
+  localparam int ResetCycles = 3;
+  logic dut_rst_n;
+  int   lost;
+
+  function automatic bit in_reset(int at);
+    return RESET_AT != 0 && at >= int'(RESET_AT) && at < int'(RESET_AT) + ResetCycles;
+  endfunction
+
+  assign dut_rst_n = rst_n && !in_reset(cycle);
+
+  // Device under test
+  port_mask_t ingress_xbar_valid;
+  logic [NUM_PORTS-1:0][MAX_BITS-1:0] ingress_xbar_data;
+  port_mask_t ingress_xbar_first;
+  port_mask_t ingress_xbar_last;
+  port_mask_t ingress_xbar_bad_end;
+  xbar_side_t [NUM_PORTS-1:0] ingress_xbar_side;
+  sched_book_t [NUM_PORTS-1:0] sched_book;
+  logic [NUM_PORTS-1:0][4:0] xbar_sched_rows_free;
+  port_mask_t xbar_egress_valid;
+  logic [NUM_PORTS-1:0][MAX_BITS-1:0] xbar_egress_data;
+  port_mask_t xbar_egress_first;
+  port_mask_t xbar_egress_last;
+  port_mask_t xbar_egress_bad_end;
+  xbar_side_t [NUM_PORTS-1:0] xbar_egress_side;
+  port_mask_t egress_xbar_ready;
+
+  pza_xbar u_dut (
+      .clk                 (clk),
+      .rst_n               (dut_rst_n),
+      .strap_lane_mode     (MODE),
+      .ingress_xbar_valid  (ingress_xbar_valid),
+      .ingress_xbar_data   (ingress_xbar_data),
+      .ingress_xbar_first  (ingress_xbar_first),
+      .ingress_xbar_last   (ingress_xbar_last),
+      .ingress_xbar_bad_end(ingress_xbar_bad_end),
+      .ingress_xbar_side   (ingress_xbar_side),
+      .sched_book          (sched_book),
+      .xbar_sched_rows_free(xbar_sched_rows_free),
+      .xbar_egress_valid   (xbar_egress_valid),
+      .xbar_egress_data    (xbar_egress_data),
+      .xbar_egress_first   (xbar_egress_first),
+      .xbar_egress_last    (xbar_egress_last),
+      .xbar_egress_bad_end (xbar_egress_bad_end),
+      .xbar_egress_side    (xbar_egress_side),
+      .egress_xbar_ready   (egress_xbar_ready)
+  );
+
+  tb_packet pending[$];
+  tb_packet sending[NUM_PORTS][$];
+  tb_packet arriving[NUM_PORTS][$];
+  int most_writers;
+  int cut_short;
+  int cycle;
+  int delivered;
+  int booked;
+  int beat_dw_seen[NUM_PORTS];
+  logic [31:0] collected[NUM_PORTS][$];
+  int stream_ready;
+  int stream_busy;
+  int stream_seen;
+
+  function automatic void fail(string message);
+    error_count++;
+    if (error_count <= 10) $display("[xbar mode %0d] ERROR cycle %0d: %s", MODE, cycle, message);
+  endfunction
+
+  // Random packets between active ports
+  initial begin
+    tb_packet packet;
+    int ports;
+    void'($urandom(SEED * 131));
+    ports = (MODE == LANE_MODE_X16) ? 3 : ((MODE == LANE_MODE_X8) ? 5 : 9);
+    for (int index = 0; index < PACKETS; index++) begin
+      packet = new();
+      packet.source = $urandom % ports;
+      packet.egress = $urandom % ports;
+      if (packet.egress == packet.source) packet.egress = (packet.egress + 1) % ports;
+      case ($urandom % 4)
+        0: packet.payload_dw = 0;
+        1: packet.payload_dw = 1 + $urandom % 32;
+        default: packet.payload_dw = 1 + $urandom % 128;
+      endcase
+      packet.rows = (packet.payload_dw + 31) / 32;
+      if (packet.rows == 0) packet.rows = 1;
+      packet.bad = ($urandom % 10 == 0);
+      // A bad packet may end before its last booked row, as when its link drops
+      packet.end_row = (packet.bad && $urandom % 2 == 0) ? $urandom % packet.rows : packet.rows - 1;
+      packet.stalls = ($urandom % 3 == 0);
+      packet.side = '0;
+      packet.side.hdr = {$urandom, $urandom, $urandom, $urandom};
+      packet.side.source = port_t'(packet.source);
+      packet.side.payload_dw = 11'(packet.payload_dw);
+      packet.side.convert_type0 = 1'($urandom);
+      packet.payload = new[packet.payload_dw];
+      foreach (packet.payload[dw]) packet.payload[dw] = $urandom;
+      pending.push_back(packet);
+    end
+
+    // Then 256-byte stored packets from every other port toward port 0
+    for (int index = 0; index < STREAM; index++) begin
+      packet = new();
+      packet.source = 1 + index % (ports - 1);
+      packet.egress = 0;
+      packet.payload_dw = 64;
+      packet.rows = 2;
+      packet.end_row = 1;
+      packet.stream = 1'b1;
+      packet.side = '0;
+      packet.side.hdr = {$urandom, $urandom, $urandom, $urandom};
+      packet.side.source = port_t'(packet.source);
+      packet.side.payload_dw = 11'(packet.payload_dw);
+      packet.payload = new[packet.payload_dw];
+      foreach (packet.payload[dw]) packet.payload[dw] = $urandom;
+      pending.push_back(packet);
+    end
+  end
+
+  // Scheduler model: book in list order when the rows fit
+  always @(posedge clk or negedge rst_n) begin
+    bit [NUM_PORTS-1:0] source_used;
+    bit [NUM_PORTS-1:0] egress_used;
+    tb_packet packet;
+    int rows_left;
+    if (!rst_n) begin
+      sched_book <= '0;
+      booked = 0;
+      most_writers = 0;
+    end else begin
+      source_used = '0;
+      egress_used = '0;
+      for (int port = 0; port < NUM_PORTS; port++) sched_book[port] <= '0;
+      for (
+          int index = 0; index < pending.size() && index < 6 && !in_reset(cycle + 1); index++
+      ) begin
+        packet = pending[index];
+        rows_left = int'(xbar_sched_rows_free[packet.egress]) -
+            (sched_book[packet.egress].valid ? int'(sched_book[packet.egress].rows) : 0);
+        if (!source_used[packet.source] && !egress_used[packet.egress] &&
+            packet.rows <= rows_left &&
+            sending[packet.source].size() < 2 && $urandom % 3 != 0) begin
+          source_used[packet.source] = 1'b1;
+          egress_used[packet.egress] = 1'b1;
+          sched_book[packet.egress] <= '{
+              valid: 1'b1,
+              requester: 4'(packet.source),
+              tlp_class: CLASS_P,
+              rows: 6'(packet.rows),
+              data_credits: '0,
+              intx_op: INTX_NONE,
+              intx_pin: '0
+          };
+          packet.start_cycle = cycle + 3 + $urandom % 4;
+          packet.rows_sent   = 0;
+          sending[packet.source].push_back(packet);
+          arriving[packet.egress].push_back(packet);
+          pending.delete(index);
+          index--;
+          booked++;
+        end
+      end
+    end
+  end
+
+  // Ingress readers: rows in booking order, cut-through packets may stall
+  always @(posedge clk or negedge rst_n) begin
+    tb_packet packet;
+    int writers[NUM_PORTS];
+    if (!rst_n) begin
+      ingress_xbar_valid <= '0;
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      for (int port = 0; port < NUM_PORTS; port++) writers[port] = 0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        ingress_xbar_valid[port] <= 1'b0;
+        if (sending[port].size() != 0 && sending[port][0].start_cycle <= cycle) begin
+          packet = sending[port][0];
+          if (!(packet.stalls && packet.rows_sent != 0 && $urandom % 4 == 0)) begin
+            ingress_xbar_valid[port] <= 1'b1;
+            ingress_xbar_first[port] <= packet.rows_sent == 0;
+            ingress_xbar_last[port] <= packet.rows_sent == packet.end_row;
+            ingress_xbar_bad_end[port] <= packet.bad && packet.rows_sent == packet.end_row;
+            ingress_xbar_side[port] <= packet.side;
+            for (int dw = 0; dw < 32; dw++) begin
+              ingress_xbar_data[port][dw*32+:32] <=
+                  (packet.rows_sent * 32 + dw < packet.payload_dw) ?
+                  packet.payload[packet.rows_sent*32+dw] : $urandom;
+            end
+            packet.rows_sent++;
+            writers[packet.egress]++;
+            if (writers[packet.egress] > most_writers) most_writers = writers[packet.egress];
+            if (packet.rows_sent == ((packet.end_row < 1) ? packet.end_row + 1 : 2)) begin
+              packet.staged_cycle = cycle;
+            end
+            if (packet.rows_sent == packet.end_row + 1) begin
+              void'(sending[port].pop_front());
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Egress model: random ready, rebuild packets per output in booking order
+  always @(posedge clk or negedge rst_n) begin
+    tb_packet packet;
+    int dws_here;
+    if (!rst_n) begin
+      egress_xbar_ready <= '0;
+      delivered = 0;
+      stream_ready = 0;
+      cut_short = 0;
+      lost = 0;
+      stream_busy = 0;
+      stream_seen = 0;
+    end else begin
+      if (in_reset(cycle)) begin
+        if (xbar_egress_valid != '0) fail("output valid during reset");
+      end
+      if (RESET_AT != 0 && cycle == int'(RESET_AT) + ResetCycles) begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (xbar_sched_rows_free[port] != 5'(stage_of(port))) begin
+            fail($sformatf(
+                 "output %0d has %0d rows free after reset", port, xbar_sched_rows_free[port]));
+          end
+        end
+        if (sched_book == '0) fail("no booking in the first cycle after reset");
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        egress_xbar_ready[port] <= (port == 0 && stream_seen != 0) ? ($urandom % 13) != 0 :
+            ($urandom % 4) != 0;
+        if (port == 0 && stream_seen != 0 && stream_seen < STREAM && egress_xbar_ready[port]) begin
+          stream_ready++;
+          if (xbar_egress_valid[port]) stream_busy++;
+        end
+        if (xbar_egress_valid[port] && egress_xbar_ready[port]) begin
+          if (arriving[port].size() == 0) begin
+            fail($sformatf("beat at output %0d with nothing booked", port));
+          end else begin
+            packet = arriving[port][0];
+            if (xbar_egress_first[port] != (collected[port].size() == 0 && beat_dw_seen[port] == 0))
+            begin
+              fail($sformatf("first marker wrong at output %0d", port));
+            end
+            if (xbar_egress_first[port]) begin
+              if (cycle < packet.staged_cycle + 2) begin
+                fail($sformatf(
+                     "output %0d started before two rows were staged: staged %0d rows %0d sent %0d source %0d",
+                     port,
+                     packet.staged_cycle,
+                     packet.rows,
+                     packet.rows_sent,
+                     packet.source
+                     ));
+              end
+              if (xbar_egress_side[port] != packet.side) begin
+                fail($sformatf("sideband differs at output %0d", port));
+              end
+            end
+            dws_here = packet.payload_dw - collected[port].size();
+            if (dws_here > width_of(port)) dws_here = width_of(port);
+            for (int dw = 0; dw < dws_here; dw++) begin
+              collected[port].push_back(xbar_egress_data[port][dw*32+:32]);
+            end
+            for (int dw = width_of(port); dw < 32; dw++) begin
+              if (xbar_egress_data[port][dw*32+:32] != '0) begin
+                fail($sformatf("output %0d drives DWs above its width", port));
+                break;
+              end
+            end
+            beat_dw_seen[port]++;
+            if (xbar_egress_last[port] && packet.end_row != packet.rows - 1) begin
+              // Ended early: only the bad end and the DWs that came are checked
+              if (!xbar_egress_bad_end[port]) fail("a packet cut short was not ended bad");
+              cut_short++;
+              foreach (collected[port][dw]) begin
+                if (dw < packet.payload_dw && collected[port][dw] != packet.payload[dw]) begin
+                  fail($sformatf("output %0d payload DW %0d differs", port, dw));
+                  break;
+                end
+              end
+              void'(arriving[port].pop_front());
+              collected[port].delete();
+              beat_dw_seen[port] = 0;
+              delivered++;
+            end else if (xbar_egress_last[port]) begin
+              if (beat_dw_seen[port] != ((packet.payload_dw == 0) ? 1 :
+                                         (packet.payload_dw + width_of(
+                      port
+                  ) - 1) / width_of(
+                      port
+                  ))) begin
+                fail($sformatf(
+                     "output %0d took %0d beats for %0d DWs",
+                     port,
+                     beat_dw_seen[port],
+                     packet.payload_dw
+                     ));
+              end
+              if (collected[port].size() != packet.payload_dw) begin
+                fail($sformatf(
+                     "output %0d ended after %0d of %0d DWs",
+                     port,
+                     collected[port].size(),
+                     packet.payload_dw
+                     ));
+              end
+              foreach (packet.payload[dw]) begin
+                if (dw < collected[port].size() && collected[port][dw] != packet.payload[dw]) begin
+                  fail($sformatf("output %0d payload DW %0d differs", port, dw));
+                  break;
+                end
+              end
+              if (xbar_egress_bad_end[port] != packet.bad) begin
+                fail($sformatf(
+                     "output %0d bad end %0d, expected %0d",
+                     port,
+                     xbar_egress_bad_end[port],
+                     packet.bad
+                     ));
+              end
+              if (packet.stream) stream_seen++;
+              void'(arriving[port].pop_front());
+              collected[port].delete();
+              beat_dw_seen[port] = 0;
+              delivered++;
+            end else if (xbar_egress_bad_end[port]) begin
+              fail("bad end before the last beat");
+            end
+          end
+        end
+      end
+
+      // Everything in flight is lost with the reset
+      if (in_reset(cycle + 1) && !in_reset(cycle)) begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          lost += arriving[port].size();
+          arriving[port].delete();
+          sending[port].delete();
+          collected[port].delete();
+          beat_dw_seen[port] = 0;
+        end
+      end
+    end
+  end
+
+  // Wait for every packet, then report
+  initial begin
+    done = 1'b0;
+    error_count = 0;
+    wait (rst_n);
+    wait (booked == PACKETS + STREAM && delivered + lost == PACKETS + STREAM);
+    repeat (20) @(posedge clk);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (xbar_sched_rows_free[port] != 5'(stage_of(port))) begin
+        fail($sformatf("output %0d ends with %0d rows free", port, xbar_sched_rows_free[port]));
+      end
+      if (!active(port) && arriving[port].size() != 0) fail("inactive port used");
+    end
+    if (cut_short == 0) fail("no packet was cut short");
+    if (most_writers < ((MODE == LANE_MODE_X16) ? 2 : 3))
+      fail($sformatf("at most %0d packets crossed to one output at once", most_writers));
+
+    // Stored 256-byte packets keep port 0 busy in at least 90% of its ready cycles
+    if (stream_busy * 10 < stream_ready * 9) begin
+      fail($sformatf("port 0 carried data in %0d of %0d ready cycles", stream_busy, stream_ready));
+    end
+    $display(
+        "[xbar mode %0d] %0d packets delivered, port 0 busy in %0d of %0d ready cycles, up to %0d packets crossing to one output, %0d errors",
+        MODE, delivered, stream_busy, stream_ready, most_writers, error_count);
+    if (RESET_AT != 0)
+      $display(
+          "[xbar mode %0d] reset at cycle %0d dropped %0d packets in flight", MODE, RESET_AT, lost
+      );
+    done = 1'b1;
+  end
+
+endmodule

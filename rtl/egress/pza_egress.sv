@@ -1,0 +1,286 @@
+// Egress transaction layer
+
+module pza_egress
+  import pza_pkg::*;
+  import pza_egress_pkg::*;
+#(
+    parameter int unsigned SLOT = 0,
+    parameter int unsigned DW = slot_dw(SLOT),
+    localparam int unsigned BITS = DW * DW_BITS,
+    localparam int unsigned DW_INDEX_W = $clog2(DW)
+) (
+    input logic clk,
+    input logic rst_n,
+    input lane_mode_e strap_lane_mode,
+
+    // Staged packets from the crossbar
+    input logic xbar_egress_valid,
+    input logic [BITS-1:0] xbar_egress_data,
+    input logic xbar_egress_first,
+    input logic xbar_egress_last,
+    input logic xbar_egress_bad_end,
+    input xbar_side_t xbar_egress_side,
+    output logic egress_xbar_ready,
+
+    // TLPs to the link layer
+    output logic egress_link_valid,
+    output logic [BITS-1:0] egress_link_data,
+    output logic egress_link_start,
+    output logic egress_link_end,
+    output logic [DW_INDEX_W-1:0] egress_link_end_dw,
+    output logic egress_link_bad_end,
+    input logic link_egress_ready,
+
+    // Partner credits from the link layer
+    input fc_credit_set_t link_egress_fc_limit,
+    input logic link_egress_fc_valid,
+    input dl_state_e link_dl_state,
+
+    // Scheduler
+    output fc_credit_set_t egress_sched_credit,
+    output logic [NUM_CLASSES-1:0] egress_sched_class_open,
+    output sched_req_t egress_sched_local_req,
+    input logic sched_egress_local_accept,
+    // Rows are the crossbar's business, and only the upstream egress reads the INTx pin.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sched_book_t sched_book,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Local TLP sources
+    input logic queue_egress_ur_valid,
+    input cpl_gen_t queue_egress_ur,
+    output logic egress_queue_ur_ready,
+    input logic cfg_egress_valid,
+    input local_tlp_t cfg_egress_tlp,
+    output logic egress_cfg_ready,
+    input logic [15:0] cfg_egress_completer_id,
+
+    // Tracker of requests sent on a downstream link
+    output logic egress_tracker_alloc_valid,
+    output logic egress_tracker_release_valid,
+    output cpl_info_t egress_tracker_info,
+    output port_t egress_tracker_source,
+    input logic [8:0] tracker_egress_free_count,
+
+    // Port-down handling
+    input  logic hotplug_port_down,
+    input  logic hotplug_upstream_discard,
+    output logic egress_hotplug_stopped,
+
+    // Status and counters
+    output logic egress_cfg_pme_turn_off_sent,
+    output count_event_t egress_count
+);
+
+  localparam bit TRACKED = (SLOT != 0);
+  localparam bit AGGREGATES = (SLOT == 0);
+
+  logic [5:0] beat_dw;
+  logic upstream_discard;
+  logic discard;
+  logic link_lost;
+  logic book_local;
+  logic book_intx;
+  logic [INTX_WIRES-1:0] intx_wires;
+  logic intx_assert;
+  logic [2:0] book_hdr_credits;
+  logic [DATA_CREDIT_W-1:0] book_data_credits;
+  logic epoch;
+  order_entry_t order_push_entry;
+  // Bookings are bounded by staging rows and local entries, so the order queue
+  // always has room; the bound checker asserts it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic order_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic order_valid;
+  order_entry_t order_head;
+  logic order_pop;
+  logic local_valid;
+  local_tlp_t local_tlp;
+  logic local_pop;
+  logic return_valid;
+  tlp_class_e return_class;
+  logic [2:0] return_hdr;
+  logic [DATA_CREDIT_W-1:0] return_data;
+  logic return_epoch;
+  logic posted_start;
+  logic posted_nullified;
+  logic posted_room;
+  logic np_booked;
+  logic np_arrived;
+  logic tx_idle;
+  logic stopped_q;
+
+  assign beat_dw = strapped_dw(strap_lane_mode, SLOT);
+  assign upstream_discard = AGGREGATES && hotplug_upstream_discard;
+  assign discard = hotplug_port_down || upstream_discard;
+  assign link_lost = discard && link_dl_state != DL_ACTIVE;
+
+  // Decide INTx messages at booking
+  assign book_local = sched_book.requester == 4'(LOCAL_REQUESTER);
+  assign book_intx = AGGREGATES && sched_book.valid && sched_book.intx_op != INTX_NONE;
+
+  if (AGGREGATES) begin : g_intx
+    pza_egress_intx u_intx (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .clear_all  (upstream_discard),
+        .book_valid (book_intx),
+        .book_source(book_local ? port_t'(UPSTREAM_PORT) : port_t'(sched_book.requester)),
+        .book_op    (sched_book.intx_op),
+        .book_pin   (sched_book.intx_pin),
+        .send_wires (intx_wires),
+        .send_assert(intx_assert)
+    );
+  end else begin : g_no_intx
+    assign intx_wires  = '0;
+    assign intx_assert = 1'b0;
+  end
+
+  // Queue every booking in order
+  assign book_hdr_credits = book_intx ?
+      3'(intx_wires[0]) + 3'(intx_wires[1]) + 3'(intx_wires[2]) + 3'(intx_wires[3]) : 3'd1;
+  assign book_data_credits = book_intx ? '0 : sched_book.data_credits;
+
+  always_comb begin
+    order_push_entry = '{
+        local_tlp: book_local,
+        tlp_class: sched_book.tlp_class,
+        data_credits: book_data_credits,
+        hdr_credits: book_hdr_credits,
+        epoch: epoch,
+        intx: book_intx,
+        intx_assert: intx_assert,
+        intx_wires: intx_wires
+    };
+  end
+
+  pza_fifo #(
+      .WIDTH($bits(order_entry_t)),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(sched_book.valid),
+      .push_ready(order_push_ready),
+      .push_data (order_push_entry),
+      .pop_valid (order_valid),
+      .pop_ready (order_pop),
+      .pop_data  (order_head)
+  );
+
+  // Account partner credits
+  assign np_booked = TRACKED && sched_book.valid && !book_local && sched_book.tlp_class == CLASS_NP;
+
+  pza_egress_credit #(
+      .TRACKED(TRACKED)
+  ) u_credit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fc_limit          (link_egress_fc_limit),
+      .fc_valid          (link_egress_fc_valid),
+      .port_down         (discard),
+      .debit_valid       (sched_book.valid),
+      .debit_class       (sched_book.tlp_class),
+      .debit_hdr         (book_hdr_credits),
+      .debit_data        (book_data_credits),
+      .return_valid      (return_valid),
+      .return_class      (return_class),
+      .return_hdr        (return_hdr),
+      .return_data       (return_data),
+      .return_epoch      (return_epoch),
+      .epoch             (epoch),
+      .posted_start      (posted_start),
+      .posted_nullified  (posted_nullified),
+      .posted_room       (posted_room),
+      .np_booked         (np_booked),
+      .np_arrived        (np_arrived),
+      .tracker_alloc     (egress_tracker_alloc_valid),
+      .tracker_free_count(tracker_egress_free_count),
+      .credit            (egress_sched_credit),
+      .class_open        (egress_sched_class_open)
+  );
+
+  // Collect local TLPs
+  pza_egress_local #(
+      .AGGREGATES(AGGREGATES)
+  ) u_local (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .queue_egress_ur_valid(queue_egress_ur_valid),
+      .queue_egress_ur      (queue_egress_ur),
+      .egress_queue_ur_ready(egress_queue_ur_ready),
+      .cfg_egress_valid     (cfg_egress_valid),
+      .cfg_egress_tlp       (cfg_egress_tlp),
+      .egress_cfg_ready     (egress_cfg_ready),
+      .completer_id         (cfg_egress_completer_id),
+      .drop_all             (upstream_discard),
+      .drop_unsupported     (hotplug_port_down),
+      .local_req            (egress_sched_local_req),
+      .local_accept         (sched_egress_local_accept),
+      .head_valid           (local_valid),
+      .head_tlp             (local_tlp),
+      .head_pop             (local_pop)
+  );
+
+  // Merge and send
+  pza_egress_tx #(
+      .SLOT(SLOT),
+      .DW  (DW)
+  ) u_tx (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .beat_dw              (beat_dw),
+      .discard              (discard),
+      .link_lost            (link_lost),
+      .idle                 (tx_idle),
+      .order_valid          (order_valid),
+      .order_head           (order_head),
+      .order_pop            (order_pop),
+      .xbar_valid           (xbar_egress_valid),
+      .xbar_data            (xbar_egress_data),
+      .xbar_first           (xbar_egress_first),
+      .xbar_last            (xbar_egress_last),
+      .xbar_bad_end         (xbar_egress_bad_end),
+      .xbar_side            (xbar_egress_side),
+      .xbar_ready           (egress_xbar_ready),
+      .local_valid          (local_valid),
+      .local_tlp            (local_tlp),
+      .local_pop            (local_pop),
+      .intx_requester_id    (cfg_egress_completer_id),
+      .posted_room          (posted_room),
+      .link_valid           (egress_link_valid),
+      .link_data            (egress_link_data),
+      .link_start           (egress_link_start),
+      .link_end             (egress_link_end),
+      .link_end_dw          (egress_link_end_dw),
+      .link_bad_end         (egress_link_bad_end),
+      .link_ready           (link_egress_ready),
+      .return_valid         (return_valid),
+      .return_class         (return_class),
+      .return_hdr           (return_hdr),
+      .return_data          (return_data),
+      .return_epoch         (return_epoch),
+      .posted_start         (posted_start),
+      .posted_nullified     (posted_nullified),
+      .np_arrived           (np_arrived),
+      .tracker_alloc_valid  (egress_tracker_alloc_valid),
+      .tracker_release_valid(egress_tracker_release_valid),
+      .tracker_info         (egress_tracker_info),
+      .tracker_source       (egress_tracker_source),
+      .pme_turn_off_sent    (egress_cfg_pme_turn_off_sent),
+      .count                (egress_count)
+  );
+
+  // Report stopped once nothing is booked, staged or on its way out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped_q <= 1'b0;
+    end else begin
+      stopped_q <= discard && !order_valid && tx_idle && !sched_book.valid;
+    end
+  end
+
+  assign egress_hotplug_stopped = stopped_q;
+
+endmodule

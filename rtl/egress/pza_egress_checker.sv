@@ -1,0 +1,203 @@
+// Egress transaction layer checker
+
+module pza_egress_checker
+  import pza_pkg::*;
+  import pza_egress_pkg::*;
+#(
+    parameter int unsigned DW = 32,
+    parameter int unsigned DW_INDEX_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic link_lost,
+    input logic egress_link_valid,
+    input logic [DW*DW_BITS-1:0] egress_link_data,
+    input logic egress_link_start,
+    input logic egress_link_end,
+    input logic [DW_INDEX_W-1:0] egress_link_end_dw,
+    input logic egress_link_bad_end,
+    input logic link_egress_ready,
+    input fc_credit_set_t link_egress_fc_limit,
+    input logic link_egress_fc_valid,
+    input logic [NUM_CLASSES-1:0] egress_sched_class_open,
+    input logic local_request,
+    input logic sched_egress_local_accept,
+    input logic book_valid,
+    input tlp_class_e book_class,
+    input logic order_push_ready,
+    input logic order_valid,
+    input logic egress_xbar_ready,
+    input logic xbar_egress_valid,
+    input logic egress_tracker_alloc_valid,
+    input logic egress_tracker_release_valid,
+    input logic egress_hotplug_stopped
+);
+
+  logic in_tlp_q;
+  logic accepted;
+  tlp_hdr_t start_hdr;
+  tlp_class_e start_class;
+  logic [DATA_CREDIT_W-1:0] start_data;
+  logic [HDR_CREDIT_W-1:0] sent_hdr_q[NUM_CLASSES];
+  logic [DATA_CREDIT_W-1:0] sent_data_q[NUM_CLASSES];
+  tlp_class_e tlp_class_q;
+  logic [DATA_CREDIT_W-1:0] tlp_data_q;
+
+  assign accepted = egress_link_valid && link_egress_ready;
+  assign start_hdr = egress_link_data[4*DW_BITS-1:0];
+  assign start_class = header_class(start_hdr);
+  assign start_data = hdr_has_data(
+      start_hdr
+  ) ? (DATA_CREDIT_W'(hdr_length(
+      start_hdr
+  )) + DATA_CREDIT_W'(3)) >> 2 : '0;
+
+  // Hold an offered beat until taken, unless the link is lost
+  a_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_link_valid && !link_egress_ready && !link_lost |=>
+      egress_link_valid && $stable(
+      egress_link_data
+  ) && $stable(
+      egress_link_start
+  ) && $stable(
+      egress_link_end
+  ) && $stable(
+      egress_link_end_dw
+  ) && $stable(
+      egress_link_bad_end
+  ));
+
+  // Frame TLPs with no gap between start and end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_tlp_q <= 1'b0;
+    end else if (link_lost && !egress_link_valid) begin
+      in_tlp_q <= 1'b0;
+    end else if (accepted) begin
+      in_tlp_q <= !egress_link_end;
+    end
+  end
+
+  a_start_framed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_link_valid |-> egress_link_start == !in_tlp_q);
+
+  a_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_tlp_q && !link_lost |-> egress_link_valid);
+
+  a_bad_with_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_link_valid && egress_link_bad_end |-> egress_link_end);
+
+  // Never send beyond the partner's credits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tlp_class_q <= CLASS_P;
+      tlp_data_q  <= '0;
+    end else if (accepted && egress_link_start) begin
+      tlp_class_q <= start_class;
+      tlp_data_q  <= start_data;
+    end
+  end
+
+  for (genvar index = 0; index < NUM_CLASSES; index++) begin : g_class
+    logic start_here;
+    logic nullified_here;
+    logic [HDR_CREDIT_W-1:0] hdr_left;
+    logic [DATA_CREDIT_W-1:0] data_left;
+
+    assign start_here = accepted && egress_link_start && start_class == tlp_class_e'(index);
+    assign nullified_here = accepted && egress_link_end && egress_link_bad_end &&
+        (egress_link_start ? start_class : tlp_class_q) == tlp_class_e'(index);
+    assign hdr_left = link_egress_fc_limit[index].hdr - sent_hdr_q[index] - 1'b1;
+    assign data_left = link_egress_fc_limit[index].data - sent_data_q[index] - start_data;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sent_hdr_q[index]  <= '0;
+        sent_data_q[index] <= '0;
+      end else if (!link_egress_fc_valid) begin
+        sent_hdr_q[index]  <= '0;
+        sent_data_q[index] <= '0;
+      end else begin
+        sent_hdr_q[index] <= sent_hdr_q[index] + HDR_CREDIT_W'(start_here) -
+            HDR_CREDIT_W'(nullified_here);
+        sent_data_q[index] <= sent_data_q[index] + (start_here ? start_data : '0) -
+            (nullified_here ? (egress_link_start ? start_data : tlp_data_q) : '0);
+      end
+    end
+
+    a_header_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start_here && !link_egress_fc_limit[index].hdr_infinite |->
+        link_egress_fc_valid && !hdr_left[HDR_CREDIT_W-1]);
+
+    a_data_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start_here && !link_egress_fc_limit[index].data_infinite |->
+        link_egress_fc_valid && !data_left[DATA_CREDIT_W-1]);
+
+    // Book only classes that were open
+    a_booked_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        book_valid && book_class == tlp_class_e'(index) |->
+        egress_sched_class_open[index] || $past(
+        egress_sched_class_open[index]
+    ));
+  end
+
+  // Scheduler and local queue handshakes
+  a_accept_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_egress_local_accept |-> $past(
+      local_request
+  ));
+
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) book_valid |-> order_push_ready);
+
+  a_xbar_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_xbar_ready && xbar_egress_valid |-> order_valid);
+
+  // Tracker pulses share one ID field
+  a_tracker_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(egress_tracker_alloc_valid && egress_tracker_release_valid));
+
+  a_stopped_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_hotplug_stopped |-> !egress_link_valid);
+
+endmodule
+
+bind pza_egress pza_egress_checker #(
+    .DW        (DW),
+    .DW_INDEX_W(DW_INDEX_W)
+) u_checker (
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .link_lost                   (link_lost),
+    .egress_link_valid           (egress_link_valid),
+    .egress_link_data            (egress_link_data),
+    .egress_link_start           (egress_link_start),
+    .egress_link_end             (egress_link_end),
+    .egress_link_end_dw          (egress_link_end_dw),
+    .egress_link_bad_end         (egress_link_bad_end),
+    .link_egress_ready           (link_egress_ready),
+    .link_egress_fc_limit        (link_egress_fc_limit),
+    .link_egress_fc_valid        (link_egress_fc_valid),
+    .egress_sched_class_open     (egress_sched_class_open),
+    .local_request               (egress_sched_local_req.valid),
+    .sched_egress_local_accept   (sched_egress_local_accept),
+    .book_valid                  (sched_book.valid),
+    .book_class                  (sched_book.tlp_class),
+    .order_push_ready            (order_push_ready),
+    .order_valid                 (order_valid),
+    .egress_xbar_ready           (egress_xbar_ready),
+    .xbar_egress_valid           (xbar_egress_valid),
+    .egress_tracker_alloc_valid  (egress_tracker_alloc_valid),
+    .egress_tracker_release_valid(egress_tracker_release_valid),
+    .egress_hotplug_stopped      (egress_hotplug_stopped)
+);

@@ -1,0 +1,173 @@
+// Partner credit accounting
+
+module pza_egress_credit
+  import pza_pkg::*;
+  import pza_egress_pkg::*;
+#(
+    parameter bit TRACKED = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Partner limits
+    input fc_credit_set_t fc_limit,
+    input logic fc_valid,
+    input logic port_down,
+
+    // Debit at booking, return of TLPs not sent
+    input logic debit_valid,
+    input tlp_class_e debit_class,
+    input logic [2:0] debit_hdr,
+    input logic [DATA_CREDIT_W-1:0] debit_data,
+    input logic return_valid,
+    input tlp_class_e return_class,
+    input logic [2:0] return_hdr,
+    input logic [DATA_CREDIT_W-1:0] return_data,
+    input logic return_epoch,
+    output logic epoch,
+
+    // Posted headers on the link, for switch messages sent without a booking
+    input  logic posted_start,
+    input  logic posted_nullified,
+    output logic posted_room,
+
+    // Non-posted requests waiting for a tracker entry
+    input logic np_booked,
+    input logic np_arrived,
+    input logic tracker_alloc,
+    input logic [8:0] tracker_free_count,
+
+    // Published to the scheduler
+    output fc_credit_set_t credit,
+    output logic [NUM_CLASSES-1:0] class_open
+);
+
+  // Available count of a modular counter, zero when consumed runs ahead
+  function automatic logic [DATA_CREDIT_W-1:0] room_of(logic [DATA_CREDIT_W-1:0] difference,
+                                                       int unsigned width);
+    logic negative;
+    negative = difference[width-1] && (difference & ((1 << (width - 1)) - 1)) != '0;
+    return negative ? '0 : difference;
+  endfunction
+
+  fc_credit_set_t consumed_q;
+  fc_credit_set_t credit_q;
+  logic [NUM_CLASSES-1:0] class_open_q;
+  logic fc_valid_q;
+  logic epoch_q;
+  logic [HDR_CREDIT_W-1:0] posted_sent_q;
+  logic [HDR_CREDIT_W-1:0] posted_left;
+  logic return_current;
+  logic [NP_PENDING_W-1:0] np_pending_q;
+  logic [NP_PENDING_W-1:0] np_pending_next;
+  logic tracker_alloc_q;
+  logic [9:0] tracker_room;
+  logic np_open;
+
+  assign return_current = return_valid && return_epoch == epoch_q;
+
+  // Count consumed credits per class, cleared while the limits are invalid
+  for (genvar index = 0; index < NUM_CLASSES; index++) begin : g_class
+    logic [ HDR_CREDIT_W-1:0] hdr_debit;
+    logic [ HDR_CREDIT_W-1:0] hdr_return;
+    logic [DATA_CREDIT_W-1:0] data_debit;
+    logic [DATA_CREDIT_W-1:0] data_return;
+    logic [ HDR_CREDIT_W-1:0] hdr_next;
+    logic [DATA_CREDIT_W-1:0] data_next;
+    logic [ HDR_CREDIT_W-1:0] hdr_room;
+    logic [DATA_CREDIT_W-1:0] data_room;
+
+    assign hdr_debit = (debit_valid && debit_class == tlp_class_e'(index)) ?
+        HDR_CREDIT_W'(debit_hdr) : '0;
+    assign data_debit = (debit_valid && debit_class == tlp_class_e'(index)) ? debit_data : '0;
+    assign hdr_return = (return_current && return_class == tlp_class_e'(index)) ?
+        HDR_CREDIT_W'(return_hdr) : '0;
+    assign data_return = (return_current && return_class == tlp_class_e'(index)) ? return_data : '0;
+    assign hdr_next = consumed_q[index].hdr + hdr_debit - hdr_return;
+    assign data_next = consumed_q[index].data + data_debit - data_return;
+
+    // One sum of four terms, so a single carry chain
+    assign hdr_room = fc_limit[index].hdr - consumed_q[index].hdr - hdr_debit + hdr_return;
+    assign data_room = fc_limit[index].data - consumed_q[index].data - data_debit + data_return;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        consumed_q[index] <= '0;
+        credit_q[index]   <= '0;
+      end else if (!fc_valid) begin
+        consumed_q[index] <= '0;
+        credit_q[index]   <= '0;
+      end else begin
+        consumed_q[index] <= '{
+            hdr_infinite: 1'b0,
+            data_infinite: 1'b0,
+            hdr: hdr_next,
+            data: data_next
+        };
+        credit_q[index] <= '{
+            hdr_infinite: fc_limit[index].hdr_infinite,
+            data_infinite: fc_limit[index].data_infinite,
+            hdr: HDR_CREDIT_W'(room_of(DATA_CREDIT_W'(hdr_room), HDR_CREDIT_W)),
+            data: room_of(data_room, DATA_CREDIT_W)
+        };
+      end
+    end
+  end
+
+  // Start a new epoch each time the limits become valid
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fc_valid_q <= 1'b0;
+      epoch_q <= 1'b0;
+    end else begin
+      fc_valid_q <= fc_valid;
+      epoch_q <= epoch_q ^ (fc_valid && !fc_valid_q);
+    end
+  end
+
+  assign epoch = epoch_q;
+
+  // Count posted headers actually sent
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_sent_q <= '0;
+    end else if (!fc_valid || posted_start != posted_nullified) begin
+      posted_sent_q <= !fc_valid ? '0 : (posted_start ? posted_sent_q + 1'b1 : posted_sent_q - 1'b1);
+    end
+  end
+
+  assign posted_left = fc_limit[CLASS_P].hdr - posted_sent_q;
+  assign posted_room = fc_limit[CLASS_P].hdr_infinite || (posted_left != '0 && room_of(
+      DATA_CREDIT_W'(posted_left), HDR_CREDIT_W
+  ) != '0);
+
+  // Keep one spare tracker entry for a booking in flight
+  assign np_pending_next = np_pending_q + NP_PENDING_W'(np_booked) - NP_PENDING_W'(np_arrived);
+  assign tracker_room = {1'b0, tracker_free_count} - 10'(tracker_alloc) - 10'(tracker_alloc_q);
+  assign np_open = !TRACKED || (!tracker_room[9] && tracker_room > 10'(np_pending_next) + 10'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      np_pending_q <= '0;
+      tracker_alloc_q <= 1'b0;
+    end else begin
+      np_pending_q <= np_pending_next;
+      tracker_alloc_q <= tracker_alloc;
+    end
+  end
+
+  // Open classes only on a live link
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_open_q <= '0;
+    end else begin
+      class_open_q[CLASS_P]   <= fc_valid && !port_down;
+      class_open_q[CLASS_NP]  <= fc_valid && !port_down && np_open;
+      class_open_q[CLASS_CPL] <= fc_valid && !port_down;
+    end
+  end
+
+  assign credit = credit_q;
+  assign class_open = class_open_q;
+
+endmodule

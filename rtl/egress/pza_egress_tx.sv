@@ -1,0 +1,532 @@
+// Egress TLP merge and transmit
+
+module pza_egress_tx
+  import pza_pkg::*;
+  import pza_egress_pkg::*;
+#(
+    parameter int unsigned SLOT = 0,
+    parameter int unsigned DW = slot_dw(SLOT),
+    localparam int unsigned BITS = DW * DW_BITS,
+    localparam int unsigned DW_INDEX_W = $clog2(DW),
+    localparam bit TRACKED = (SLOT != 0),
+    localparam bit AGGREGATES = (SLOT == 0)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [5:0] beat_dw,
+
+    // Port-down handling
+    input  logic discard,
+    input  logic link_lost,
+    output logic idle,
+
+    // Booked TLPs in order
+    input logic order_valid,
+    input order_entry_t order_head,
+    output logic order_pop,
+
+    // Staged packets from the crossbar
+    input logic xbar_valid,
+    input logic [BITS-1:0] xbar_data,
+    input logic xbar_first,
+    input logic xbar_last,
+    input logic xbar_bad_end,
+    // The INTx fields of the sideband repeat the booking, which the egress
+    // already holds.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input xbar_side_t xbar_side,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic xbar_ready,
+
+    // Booked local TLP
+    input logic local_valid,
+    input local_tlp_t local_tlp,
+    output logic local_pop,
+
+    // INTx messages of the upstream port
+    input logic [15:0] intx_requester_id,
+    input logic posted_room,
+
+    // TLPs to the link layer
+    output logic link_valid,
+    output logic [BITS-1:0] link_data,
+    output logic link_start,
+    output logic link_end,
+    output logic [DW_INDEX_W-1:0] link_end_dw,
+    output logic link_bad_end,
+    input logic link_ready,
+
+    // Credit events
+    output logic return_valid,
+    output tlp_class_e return_class,
+    output logic [2:0] return_hdr,
+    output logic [DATA_CREDIT_W-1:0] return_data,
+    output logic return_epoch,
+    output logic posted_start,
+    output logic posted_nullified,
+
+    // Tracker events
+    output logic np_arrived,
+    output logic tracker_alloc_valid,
+    output logic tracker_release_valid,
+    output cpl_info_t tracker_info,
+    output port_t tracker_source,
+
+    // Status
+    output logic pme_turn_off_sent,
+    output count_event_t count
+);
+
+  typedef enum logic [2:0] {
+    TX_IDLE,
+    TX_BODY,
+    TX_TAIL,
+    TX_DROP,
+    TX_INTX
+  } tx_state_e;
+
+  typedef logic [DW-1:0][DW_BITS-1:0] beat_t;
+  typedef logic [3:0][DW_BITS-1:0] quad_dw_t;
+
+  tx_state_e state_q;
+  tx_state_e state_next;
+
+  // Output register
+  logic out_valid_q;
+  beat_t out_data_q;
+  logic out_start_q;
+  logic out_end_q;
+  logic [DW_INDEX_W-1:0] out_end_dw_q;
+  logic out_bad_q;
+  logic out_pme_q;
+  logic out_free;
+  logic load;
+  beat_t load_data;
+  logic load_start;
+  logic load_end;
+  logic [DW_INDEX_W-1:0] load_end_dw;
+  logic load_bad;
+  logic load_pme;
+  logic withdraw;
+
+  // Merge state
+  quad_dw_t carry_q;
+  logic hdr4_q;
+  logic [10:0] payload_q;
+  logic [DW_INDEX_W-1:0] tail_end_dw_q;
+  logic tail_bad_q;
+  logic alloc_q;
+  cpl_info_t tracked_info_q;
+  port_t tracked_source_q;
+  logic [INTX_WIRES-1:0] intx_left_q;
+  logic [INTX_WIRES-1:0] intx_left_next;
+  logic take;
+
+  beat_t in_dw;
+  tlp_hdr_t xbar_hdr;
+  logic starting;
+  logic hdr4;
+  logic [10:0] payload;
+  quad_dw_t tail8;
+  quad_dw_t tail16;
+  quad_dw_t tail32;
+  quad_dw_t tail4;
+  quad_dw_t carry_next;
+  beat_t merged;
+  beat_t tail_beat;
+  logic [5:0] last_dw;
+  logic [6:0] tlp_end;
+  logic spill;
+  logic [DW_INDEX_W-1:0] end_dw_here;
+  logic [DW_INDEX_W-1:0] end_dw_tail;
+  logic tracked_np;
+  logic alloc;
+  logic release_entry;
+  logic head_posted;
+  logic xbar_pme;
+  cpl_info_t xbar_info;
+
+  beat_t local_beat;
+  logic local_hdr4;
+  logic local_data;
+  logic [DW_INDEX_W-1:0] local_end_dw;
+  logic [1:0] intx_wire;
+  beat_t intx_beat;
+  logic [2:0] intx_count;
+
+  // Message code check for the PME_Turn_Off report
+  function automatic logic is_pme_turn_off(tlp_hdr_t hdr);
+    return hdr_type(hdr) == {TYPE_MSG_BASE[4:3], MSG_ROUTE_BROADCAST} &&
+        hdr_message_code(hdr) == MSG_PME_TURN_OFF;
+  endfunction
+
+  assign out_free = !out_valid_q || link_ready;
+  assign xbar_pme = is_pme_turn_off(xbar_hdr);
+  assign xbar_info = request_cpl_info(xbar_hdr);
+  assign in_dw = xbar_data;
+  assign starting = state_q == TX_IDLE;
+  assign head_posted = order_head.tlp_class == CLASS_P;
+  assign tracked_np = TRACKED && order_head.tlp_class == CLASS_NP;
+
+  // Convert Type 1 configuration requests to Type 0
+  always_comb begin
+    xbar_hdr = xbar_side.hdr;
+    if (xbar_side.convert_type0) begin
+      xbar_hdr[0][24] = 1'b0;
+    end
+  end
+
+  assign hdr4 = starting ? hdr_is_4dw(xbar_hdr) : hdr4_q;
+  assign payload = starting ? xbar_side.payload_dw : payload_q;
+
+  // Shift payload behind the header, carrying the beat's last DWs
+  assign tail8 = in_dw[7:4];
+  if (DW >= 16) begin : g_tail16
+    assign tail16 = in_dw[15:12];
+  end else begin : g_no_tail16
+    assign tail16 = tail8;
+  end
+  if (DW >= 32) begin : g_tail32
+    assign tail32 = in_dw[31:28];
+  end else begin : g_no_tail32
+    assign tail32 = tail16;
+  end
+
+  assign tail4 = (beat_dw >= 6'd32) ? tail32 : ((beat_dw >= 6'd16) ? tail16 : tail8);
+  assign carry_next = hdr4 ? tail4 : {tail4[3], tail4[3:1]};
+
+  always_comb begin
+    for (int index = 0; index < DW; index++) begin
+      if (index < 3) begin
+        merged[index] = starting ? xbar_hdr[index] : carry_q[index];
+      end else if (index == 3) begin
+        merged[index] = hdr4 ? (starting ? xbar_hdr[3] : carry_q[3]) : in_dw[0];
+      end else begin
+        merged[index] = hdr4 ? in_dw[index-4] : in_dw[index-3];
+      end
+      tail_beat[index] = (index < 4) ? carry_q[index] : '0;
+    end
+  end
+
+  // Find where the TLP ends in the last beat
+  assign last_dw = ({1'b0, payload[4:0]} & (beat_dw - 1'b1)) != '0 ?
+      ({1'b0, payload[4:0]} & (beat_dw - 1'b1)) : ((payload == '0) ? 6'd0 : beat_dw);
+  assign tlp_end = 7'(last_dw) + (hdr4 ? 7'd4 : 7'd3);
+  assign spill = tlp_end > 7'(beat_dw);
+  assign end_dw_here = DW_INDEX_W'(tlp_end - 1'b1);
+  assign end_dw_tail = DW_INDEX_W'(tlp_end - 7'(beat_dw) - 1'b1);
+
+  // Build a local TLP of one beat
+  assign local_hdr4 = hdr_is_4dw(local_tlp.hdr);
+  assign local_data = hdr_has_data(local_tlp.hdr);
+  assign local_end_dw = DW_INDEX_W'((local_hdr4 ? 3 : 2) + int'(local_data));
+
+  always_comb begin
+    local_beat = '0;
+    local_beat[3:0] = local_tlp.hdr;
+    if (local_hdr4) begin
+      local_beat[4] = local_tlp.data;
+    end else begin
+      local_beat[3] = local_tlp.data;
+    end
+  end
+
+  // Build the next INTx message
+  always_comb begin
+    intx_wire = 2'd0;
+    for (int pin = INTX_WIRES - 1; pin >= 0; pin--) begin
+      if (intx_left_q[pin]) begin
+        intx_wire = 2'(pin);
+      end
+    end
+    intx_beat = '0;
+    intx_beat[3:0] = intx_header(order_head.intx_assert, intx_wire, intx_requester_id);
+    intx_count = 3'(intx_left_q[0]) + 3'(intx_left_q[1]) + 3'(intx_left_q[2]) + 3'(intx_left_q[3]);
+  end
+
+  // Step through each booked TLP
+  always_comb begin
+    state_next = state_q;
+    xbar_ready = 1'b0;
+    order_pop = 1'b0;
+    local_pop = 1'b0;
+    take = 1'b0;
+    load = 1'b0;
+    load_data = merged;
+    load_start = 1'b0;
+    load_end = 1'b0;
+    load_end_dw = end_dw_here;
+    load_bad = 1'b0;
+    load_pme = 1'b0;
+    withdraw = 1'b0;
+    return_valid = 1'b0;
+    return_hdr = order_head.hdr_credits;
+    posted_start = 1'b0;
+    posted_nullified = 1'b0;
+    np_arrived = 1'b0;
+    alloc = 1'b0;
+    release_entry = 1'b0;
+    intx_left_next = intx_left_q;
+
+    case (state_q)
+      TX_IDLE: begin
+        if (order_valid && order_head.local_tlp) begin
+          if (local_valid && discard) begin
+            local_pop = 1'b1;
+            order_pop = 1'b1;
+            return_valid = 1'b1;
+          end else if (local_valid && AGGREGATES && order_head.intx) begin
+            local_pop = 1'b1;
+            if (order_head.intx_wires == '0) begin
+              order_pop = 1'b1;
+            end else begin
+              intx_left_next = order_head.intx_wires;
+              state_next = TX_INTX;
+            end
+          end else if (local_valid && out_free) begin
+            local_pop = 1'b1;
+            order_pop = 1'b1;
+            load = 1'b1;
+            load_data = local_beat;
+            load_start = 1'b1;
+            load_end = 1'b1;
+            load_end_dw = local_end_dw;
+            posted_start = head_posted;
+          end
+        end else if (order_valid && xbar_valid && xbar_first) begin
+          if (discard) begin
+            xbar_ready = 1'b1;
+            np_arrived = tracked_np;
+            alloc = tracked_np && !(xbar_last && xbar_bad_end);
+            if (xbar_last) begin
+              order_pop = 1'b1;
+              return_valid = 1'b1;
+            end else begin
+              state_next = TX_DROP;
+            end
+          end else if (AGGREGATES && order_head.intx) begin
+            xbar_ready = 1'b1;
+            if (order_head.intx_wires == '0) begin
+              order_pop = 1'b1;
+            end else begin
+              intx_left_next = order_head.intx_wires;
+              state_next = TX_INTX;
+            end
+          end else if (out_free) begin
+            xbar_ready = 1'b1;
+            take = 1'b1;
+            np_arrived = tracked_np;
+            alloc = tracked_np && !(xbar_last && xbar_bad_end);
+            load = 1'b1;
+            load_start = 1'b1;
+            load_pme = xbar_pme;
+            posted_start = head_posted;
+            if (!xbar_last) begin
+              state_next = TX_BODY;
+            end else if (spill) begin
+              state_next = TX_TAIL;
+            end else begin
+              load_end = 1'b1;
+              load_bad = xbar_bad_end;
+              order_pop = 1'b1;
+              return_valid = xbar_bad_end;
+              posted_nullified = xbar_bad_end && head_posted;
+            end
+          end
+        end
+      end
+
+      TX_BODY: begin
+        if (link_lost) begin
+          withdraw   = 1'b1;
+          state_next = TX_DROP;
+        end else if (out_free && xbar_valid) begin
+          xbar_ready = 1'b1;
+          take = 1'b1;
+          load = 1'b1;
+          if (xbar_last && spill) begin
+            state_next = TX_TAIL;
+          end else if (xbar_last) begin
+            load_end = 1'b1;
+            load_bad = xbar_bad_end;
+            order_pop = 1'b1;
+            return_valid = xbar_bad_end;
+            release_entry = xbar_bad_end && alloc_q;
+            posted_nullified = xbar_bad_end && head_posted;
+            state_next = TX_IDLE;
+          end
+        end
+      end
+
+      TX_TAIL: begin
+        if (link_lost) begin
+          withdraw   = 1'b1;
+          order_pop  = 1'b1;
+          state_next = TX_IDLE;
+        end else if (out_free) begin
+          load = 1'b1;
+          load_data = tail_beat;
+          load_end = 1'b1;
+          load_end_dw = tail_end_dw_q;
+          load_bad = tail_bad_q;
+          order_pop = 1'b1;
+          return_valid = tail_bad_q;
+          release_entry = tail_bad_q && alloc_q;
+          posted_nullified = tail_bad_q && head_posted;
+          state_next = TX_IDLE;
+        end
+      end
+
+      TX_DROP: begin
+        xbar_ready = 1'b1;
+        if (xbar_valid && xbar_last) begin
+          order_pop = 1'b1;
+          return_valid = 1'b1;
+          release_entry = xbar_bad_end && alloc_q;
+          state_next = TX_IDLE;
+        end
+      end
+
+      TX_INTX: begin
+        if (discard) begin
+          order_pop = 1'b1;
+          return_valid = 1'b1;
+          return_hdr = intx_count;
+          state_next = TX_IDLE;
+        end else if (out_free && posted_room) begin
+          load = 1'b1;
+          load_data = intx_beat;
+          load_start = 1'b1;
+          load_end = 1'b1;
+          load_end_dw = DW_INDEX_W'(3);
+          posted_start = 1'b1;
+          intx_left_next[intx_wire] = 1'b0;
+          if (intx_count == 3'd1) begin
+            order_pop  = 1'b1;
+            state_next = TX_IDLE;
+          end
+        end
+      end
+
+      default: state_next = TX_IDLE;
+    endcase
+  end
+
+  assign return_class = order_head.tlp_class;
+  assign return_data  = order_head.data_credits;
+  assign return_epoch = order_head.epoch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= TX_IDLE;
+      intx_left_q <= '0;
+    end else begin
+      state_q <= state_next;
+      intx_left_q <= intx_left_next;
+    end
+  end
+
+  // Keep what later beats of the TLP need
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_q <= '0;
+      hdr4_q <= 1'b0;
+      payload_q <= '0;
+      tail_end_dw_q <= '0;
+      tail_bad_q <= 1'b0;
+    end else if (take) begin
+      carry_q <= carry_next;
+      hdr4_q <= hdr4;
+      payload_q <= payload;
+      tail_end_dw_q <= end_dw_tail;
+      tail_bad_q <= xbar_bad_end;
+    end
+  end
+
+  // Register the beat toward the link layer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (withdraw) begin
+      out_valid_q <= 1'b0;
+    end else if (out_free) begin
+      out_valid_q <= load;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_start_q <= 1'b0;
+      out_end_q <= 1'b0;
+      out_end_dw_q <= '0;
+      out_bad_q <= 1'b0;
+      out_pme_q <= 1'b0;
+    end else if (out_free && load) begin
+      out_start_q <= load_start;
+      out_end_q <= load_end;
+      out_end_dw_q <= load_end_dw;
+      out_bad_q <= load_bad;
+      out_pme_q <= load_pme;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_free && load) begin
+      out_data_q <= load_data;
+    end
+  end
+
+  assign link_valid = out_valid_q;
+  assign link_data = out_data_q;
+  assign link_start = out_start_q;
+  assign link_end = out_end_q;
+  assign link_end_dw = out_end_dw_q;
+  assign link_bad_end = out_bad_q;
+  assign idle = state_q == TX_IDLE && !out_valid_q;
+
+  // Report tracker allocation at the header and release at a bad end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q <= 1'b0;
+      tracked_info_q <= '0;
+      tracked_source_q <= '0;
+    end else if (state_q == TX_IDLE && xbar_ready) begin
+      alloc_q <= alloc;
+      tracked_info_q <= xbar_info;
+      tracked_source_q <= xbar_side.source;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracker_alloc_valid <= 1'b0;
+      tracker_release_valid <= 1'b0;
+      tracker_info <= '0;
+      tracker_source <= '0;
+    end else begin
+      tracker_alloc_valid   <= alloc;
+      tracker_release_valid <= release_entry;
+      if (alloc) begin
+        tracker_info   <= xbar_info;
+        tracker_source <= xbar_side.source;
+      end else if (release_entry) begin
+        tracker_info   <= tracked_info_q;
+        tracker_source <= tracked_source_q;
+      end
+    end
+  end
+
+  // Count TLPs and DWs handed to the link layer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count <= '0;
+      pme_turn_off_sent <= 1'b0;
+    end else begin
+      count.tlps <= 4'(out_valid_q && link_ready && out_end_q && !out_bad_q);
+      count.dws <= !(out_valid_q && link_ready) ? 6'd0 :
+          (out_end_q ? 6'(out_end_dw_q) + 6'd1 : beat_dw);
+      pme_turn_off_sent <= out_valid_q && link_ready && out_end_q && !out_bad_q && out_pme_q;
+    end
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/hotplug/pza_hotplug_tracker_checker.sv
+rtl/hotplug/pza_hotplug_checker.sv

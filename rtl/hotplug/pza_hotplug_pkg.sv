@@ -1,0 +1,33 @@
+// Hot-plug unit definitions
+
+package pza_hotplug_pkg;
+  import pza_pkg::*;
+
+  // Tracker geometry
+  localparam int unsigned TRACKER_ENTRIES = 256;
+  localparam int unsigned TRACKER_GROUP = 16;
+  localparam int unsigned TRACKER_KEY_W = 26;
+
+  // Age-out runs on epochs of 256 cycles, four to a timeout unit
+  localparam int unsigned EPOCH_CYCLES_W = 8;
+  localparam int unsigned EPOCH_W = 20;
+
+  // Cycles after port-down rises before the drain handshake is trusted
+  localparam int unsigned SETTLE_CYCLES = 16;
+
+  // Payload of one tracker entry
+  typedef struct packed {
+    logic [EPOCH_W-1:0] stamp;
+    port_t source;
+    cpl_info_t info;
+  } tracker_payload_t;
+
+  // Down handling of one downstream port
+  typedef enum logic [1:0] {
+    DOWN_IDLE  = 2'd0,  // port up
+    DOWN_DRAIN = 2'd1,  // queues draining, egress stopping
+    DOWN_SWEEP = 2'd2,  // tracker answering its entries
+    DOWN_DONE  = 2'd3   // handling finished, port held down
+  } down_state_e;
+
+endpackage

@@ -1,0 +1,123 @@
+// Non-posted tracker checker
+
+module pza_hotplug_tracker_checker
+  import pza_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 256,
+    parameter int unsigned INDEX_W = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic alloc_valid,
+    input logic release_valid,
+    input logic alloc_take,
+    input logic prefetch_valid,
+    input logic [INDEX_W-1:0] alloc_index,
+    input logic [ENTRIES-1:0] entry_valid_q,
+    input logic [ENTRIES-1:0] entry_busy_q,
+    input logic [ENTRIES-1:0] entry_freeing,
+    input logic free_release,
+    input logic free_complete,
+    input logic free_scan,
+    input logic [INDEX_W-1:0] last_alloc_index_q,
+    input logic [INDEX_W-1:0] found_index,
+    input logic [INDEX_W-1:0] scan_index_q3,
+    input logic [1:0] free_number_q1,
+    input logic [1:0] free_number_q2,
+    input logic [INDEX_W:0] free_count_q,
+    input logic sweep,
+    input logic answer_valid,
+    input logic answer_ready,
+    input cpl_gen_t answer
+);
+
+  int unsigned valid_entries;
+
+  assign valid_entries = $countones(entry_valid_q);
+
+  // The egress never allocates beyond the free count it was shown
+  a_alloc_finds_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |=> prefetch_valid);
+
+  a_alloc_release_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(alloc_valid && release_valid));
+
+  // An allocation takes a reserved entry that is not valid
+  a_alloc_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_take |-> entry_busy_q[alloc_index] && !entry_valid_q[alloc_index]);
+
+  a_valid_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) (entry_valid_q & ~entry_busy_q) == '0);
+
+  // Each entry is freed once: only valid entries, one source per entry and cycle
+  a_free_valid_only :
+  assert property (@(posedge clk) disable iff (!rst_n) (entry_freeing & ~entry_valid_q) == '0);
+
+  a_free_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_release |-> !(free_complete && found_index == last_alloc_index_q)
+      && !(free_scan && scan_index_q3 == last_alloc_index_q));
+
+  a_free_complete_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_complete |-> !(free_scan && scan_index_q3 == found_index));
+
+  a_freed_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_freeing != '0 |=> (entry_valid_q & $past(
+      entry_freeing
+  )) == '0);
+
+  // The free count stays in bounds and equals the free entries, frees counted late
+  a_free_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count_q <= (INDEX_W + 1)'(ENTRIES));
+
+  a_free_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(free_count_q) == int'(ENTRIES - valid_entries) - int'(free_number_q1)
+      - int'(free_number_q2));
+
+  // Answers are held until taken and come only from a sweep
+  a_answer_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_valid && !answer_ready |=> answer_valid && $stable(
+      answer
+  ));
+
+  a_answer_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_valid |-> answer.status == CPL_CA);
+
+  a_no_alloc_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(sweep, 4) && sweep |-> !alloc_take);
+
+endmodule
+
+bind pza_hotplug_tracker pza_hotplug_tracker_checker #(
+    .ENTRIES(ENTRIES),
+    .INDEX_W(IndexWidth)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc_valid(alloc_valid),
+    .release_valid(release_valid),
+    .alloc_take(alloc_take),
+    .prefetch_valid(prefetch_valid),
+    .alloc_index(alloc_index),
+    .entry_valid_q(entry_valid_q),
+    .entry_busy_q(entry_busy_q),
+    .entry_freeing(entry_freeing),
+    .free_release(free_release),
+    .free_complete(free_complete),
+    .free_scan(free_scan),
+    .last_alloc_index_q(last_alloc_index_q),
+    .found_index(found_index),
+    .scan_index_q3(scan_index_q3),
+    .free_number_q1(free_number_q1),
+    .free_number_q2(free_number_q2),
+    .free_count_q(free_count_q),
+    .sweep(sweep),
+    .answer_valid(answer_valid),
+    .answer_ready(answer_ready),
+    .answer(answer)
+);

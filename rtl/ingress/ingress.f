@@ -1,0 +1,10 @@
+rtl/ingress/pza_ingress_pkg.sv
+rtl/ingress/pza_ingress_free_list.sv
+rtl/ingress/pza_ingress_parse.sv
+rtl/ingress/pza_ingress_store.sv
+rtl/ingress/pza_ingress_route.sv
+rtl/ingress/pza_ingress_record_fifo.sv
+rtl/ingress/pza_ingress_check.sv
+rtl/ingress/pza_ingress_reader.sv
+rtl/ingress/pza_ingress_credit.sv
+rtl/ingress/pza_ingress.sv

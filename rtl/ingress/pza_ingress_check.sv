@@ -1,0 +1,545 @@
+// Check and route stage
+
+module pza_ingress_check
+  import pza_pkg::*;
+  import pza_ingress_pkg::*;
+#(
+  parameter int unsigned SLOT = 0,
+  parameter int unsigned QUADS = 4,
+  localparam int unsigned HEADERS = QUADS * RX_HDR_ROWS * RX_HDR_BANKS,
+  localparam int unsigned HDR_BANK_ROWS = QUADS * RX_HDR_ROWS
+) (
+  input  logic clk,
+  input  logic rst_n,
+
+  // In-order records from the write side
+  input  logic [RX_HDR_BANKS-1:0] store_record_push,
+  input  order_record_t [RX_HDR_BANKS-1:0] store_record,
+  input  end_status_t [HEADERS-1:0] store_end_status,
+
+  // Header bank reads, the reader goes first
+  input  logic [RX_HDR_BANKS-1:0] reader_hdr_read,
+  output logic [RX_HDR_BANKS-1:0] check_hdr_read_q,
+  output hdr_row_t check_hdr_row_q,
+  input  tlp_hdr_t [RX_HDR_BANKS-1:0] hdr_read_data,
+
+  // First payload DW of consumed requests
+  output logic [RX_HDR_BANKS-1:0] check_first_read,
+  output hdr_row_t [RX_HDR_BANKS-1:0] check_first_row,
+  input  logic [RX_HDR_BANKS-1:0][DW_BITS-1:0] store_check_first_dw,
+
+  // Routing inputs
+  input  route_table_t cfg_route_table,
+  input  route_state_t route_state,
+
+  // Descriptors to the ordering queues
+  output logic ingress_queue_valid,
+  output desc_t ingress_queue_desc,
+  input  logic queue_ingress_ready,
+
+  // Configuration requests
+  output logic ingress_cfg_valid,
+  output tlp_hdr_t ingress_cfg_hdr,
+  output logic [DW_BITS-1:0] ingress_cfg_data,
+  input  logic cfg_ingress_ready,
+  input  logic cfg_ingress_done,
+
+  // Messages consumed by the switch
+  output logic ingress_msg_valid,
+  output tlp_hdr_t ingress_msg_hdr,
+  output logic [DW_BITS-1:0] ingress_msg_data,
+  input  logic msg_ingress_ready,
+
+  // Storage of TLPs dropped here
+  output logic check_reader_free_valid,
+  output reader_job_t check_reader_free_job,
+  input  logic reader_check_free_ready,
+
+  // Completions for the tracker
+  output logic ingress_tracker_cpl_valid,
+  output logic [15:0] ingress_tracker_cpl_requester_id,
+  output logic [9:0] ingress_tracker_cpl_tag,
+  output logic ingress_tracker_cpl_last,
+
+  // Errors found in headers
+  output logic check_malformed,
+  output logic check_poisoned,
+  output logic check_unsupported,
+  output logic check_unexpected_completion,
+  output header_log_t check_header_log,
+  output logic [2:0] ingress_cfg_err_message
+);
+
+  localparam int unsigned PIPE_DEPTH = 4;
+  localparam bit UPSTREAM = (SLOT == UPSTREAM_PORT);
+  localparam int unsigned HEADER_INDEX_W = $clog2(HEADERS);
+
+  // In-order records, one queue per header bank
+  logic [RX_HDR_BANKS-1:0] record_valid;
+  order_record_t [RX_HDR_BANKS-1:0] record;
+  logic [RX_HDR_BANKS-1:0] record_pop;
+  // Records never outnumber the header rows, so the queues always take them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RX_HDR_BANKS-1:0] record_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_records
+    pza_ingress_record_fifo #(
+      .WIDTH($bits(order_record_t)),
+      .DEPTH(HDR_BANK_ROWS)
+    ) u_records (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(store_record_push[bank]),
+      .push_ready(record_push_ready[bank]),
+      .push_data (store_record[bank]),
+      .pop_valid (record_valid[bank]),
+      .pop_ready (record_pop[bank]),
+      .pop_data  (record[bank])
+    );
+  end
+
+  // Stage 0: take the next record in arrival order
+  logic [HDR_BANK_W-1:0] next_bank_q;
+  logic [2:0] reserved_q;
+  logic cfg_block_q;
+  logic take;
+  logic issue;
+  logic pop_done;
+  order_record_t head_record;
+
+  assign head_record = record[next_bank_q];
+  assign take = record_valid[next_bank_q] && !cfg_block_q &&
+      (!head_record.stored || (reserved_q < 3'(PIPE_DEPTH) && !reader_hdr_read[next_bank_q]));
+  assign issue = take && head_record.stored;
+
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RX_HDR_BANKS-1:0] issue_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    record_pop = '0;
+    record_pop[next_bank_q] = take;
+    issue_bank = '0;
+    issue_bank[next_bank_q] = issue;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_bank_q <= '0;
+      reserved_q <= '0;
+    end else begin
+      if (take) begin
+        next_bank_q <= next_bank_q + 1'b1;
+      end
+      reserved_q <= reserved_q + 3'(issue) - 3'(pop_done);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_hdr_read_q <= '0;
+    end else begin
+      check_hdr_read_q <= '0;
+      check_hdr_read_q[next_bank_q] <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      check_hdr_row_q <= head_record.row;
+    end
+  end
+
+  // Stages 1 and 2: wait for the header bank
+  typedef struct packed {
+    hdr_index_t index;
+    order_record_t record;
+  } pipe_t;
+
+  logic [1:0] pipe_valid_q;
+  pipe_t [1:0] pipe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_q <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[0], issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pipe_q[0] <= '{index: make_hdr_index(head_record.row, next_bank_q), record: head_record};
+    pipe_q[1] <= pipe_q[0];
+  end
+
+  // Stage 3: checks and route lookup
+  tlp_hdr_t stage_hdr;
+  logic route_valid;
+  route_result_t route_result;
+  tlp_hdr_t hdr_q3;
+  pipe_t pipe_q3;
+
+  assign stage_hdr = hdr_read_data[hdr_index_bank(pipe_q[1].index)];
+
+  pza_ingress_route #(
+    .SLOT(SLOT)
+  ) u_route (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .check_route_valid (pipe_valid_q[1]),
+    .check_route_hdr   (stage_hdr),
+    .cfg_route_table   (cfg_route_table),
+    .route_active      (route_state.active),
+    .route_down        (route_state.down),
+    .route_p2p_allow   (route_state.p2p_allow),
+    .route_check_valid (route_valid),
+    .route_check_result(route_result)
+  );
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid_q[1]) begin
+      hdr_q3 <= stage_hdr;
+      pipe_q3 <= pipe_q[1];
+    end
+  end
+
+  // Hold routed headers for the action stage
+  typedef struct packed {
+    tlp_hdr_t hdr;
+    pipe_t pipe;
+    route_result_t result;
+    logic cut_through;
+  } routed_t;
+
+  logic routed_valid;
+  routed_t routed;
+  // Headers are issued only against free places, so the queue always takes them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic routed_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  routed_t routed_push;
+
+  always_comb begin
+    routed_push.hdr = hdr_q3;
+    routed_push.pipe = pipe_q3;
+    routed_push.result = route_result;
+    routed_push.cut_through = (route_result.kind == ROUTE_PORT) &&
+        (route_state.bandwidth[SLOT] >= port_bandwidth(route_state.bandwidth, route_result.egress));
+  end
+
+  pza_fifo #(
+    .WIDTH($bits(routed_t)),
+    .DEPTH(PIPE_DEPTH)
+  ) u_routed (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(route_valid),
+    .push_ready(routed_push_ready),
+    .push_data (routed_push),
+    .pop_valid (routed_valid),
+    .pop_ready (pop_done),
+    .pop_data  (routed)
+  );
+
+  // Stage 4: act on the head once its end is known
+  typedef enum logic [2:0] {
+    ACT_START,
+    ACT_WAIT_END,
+    ACT_READ_DATA,
+    ACT_SEND,
+    ACT_WAIT_CFG
+  } action_state_e;
+
+  action_state_e state_q;
+  logic sent_q;
+  end_status_t status;
+  logic tlp_good;
+  logic tlp_bad;
+  tlp_hdr_t hdr;
+  route_result_t result;
+  hdr_index_t index;
+  logic [HDR_BANK_W-1:0] head_bank;
+  logic [10:0] payload_dw;
+  logic is_cpl;
+
+  assign hdr = routed.hdr;
+  assign result = routed.result;
+  assign index = routed.pipe.index;
+  assign head_bank = hdr_index_bank(index);
+  assign status = store_end_status[HEADER_INDEX_W'(index)];
+  assign tlp_good = status.done && status.link_good && status.length_ok && !status.overflow;
+  assign tlp_bad = status.done && !tlp_good;
+  assign payload_dw = stored_payload_dw(hdr_has_data(hdr), hdr[0][9:0], hdr_td(hdr));
+  assign is_cpl = (result.tlp_class == CLASS_CPL);
+
+  // Descriptor of the head
+  desc_t head_desc;
+
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [12:0] byte_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [1:0] byte_offset;
+    logic memory_read;
+    head_desc = '0;
+    head_desc.hdr_index = index;
+    head_desc.group_index = routed.pipe.record.group_row;
+    head_desc.route = result.kind;
+    head_desc.egress = result.egress;
+    head_desc.tlp_class = result.tlp_class;
+    head_desc.payload_dw = payload_dw;
+    head_desc.rows = (payload_dw == '0) ? 6'd1 : 6'((payload_dw + 11'd31) >> 5);
+    head_desc.relaxed_order = hdr_attr(hdr)[1];
+    head_desc.id_based_order = hdr_attr(hdr)[2];
+    head_desc.pass_posted = is_cpl && (hdr_attr(hdr)[1] ||
+        (!hdr_has_data(hdr) && hdr_cpl_status(hdr) == CPL_SC));
+    head_desc.cut_through = routed.cut_through;
+    head_desc.convert_type0 = result.convert_type0;
+    head_desc.poisoned = hdr_ep(hdr);
+    head_desc.synth_status = CPL_UR;
+    head_desc.intx_op = result.intx_op;
+    head_desc.intx_pin = result.intx_pin;
+
+    // Answer fields for an Unsupported Request completion
+    memory_read = (hdr_type(hdr) == TYPE_MEM || hdr_type(hdr) == TYPE_MEM_LOCKED) &&
+        !hdr_has_data(hdr);
+    byte_count = request_byte_count(hdr_length(hdr), hdr_first_be(hdr), hdr_last_be(hdr));
+    // A byte count of 4,096 is sent as 0
+    byte_offset = first_byte_offset(hdr_first_be(hdr));
+    head_desc.cpl_info.requester_id = hdr_requester_id(hdr);
+    head_desc.cpl_info.tag = hdr_request_tag(hdr);
+    head_desc.cpl_info.tc = hdr_tc(hdr);
+    head_desc.cpl_info.attr = hdr_attr(hdr);
+    head_desc.cpl_info.lower_address = memory_read ?
+        {hdr_address(hdr)[6:2], byte_offset} : 7'd0;
+    head_desc.cpl_info.byte_count = memory_read ? byte_count[11:0] : 12'd4;
+  end
+
+  // Output registers
+  logic queue_load;
+  logic cfg_load;
+  logic msg_load;
+  logic free_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_queue_valid <= 1'b0;
+      ingress_cfg_valid <= 1'b0;
+      ingress_msg_valid <= 1'b0;
+      check_reader_free_valid <= 1'b0;
+    end else begin
+      if (queue_load) begin
+        ingress_queue_valid <= 1'b1;
+      end else if (queue_ingress_ready) begin
+        ingress_queue_valid <= 1'b0;
+      end
+      if (cfg_load) begin
+        ingress_cfg_valid <= 1'b1;
+      end else if (cfg_ingress_ready) begin
+        ingress_cfg_valid <= 1'b0;
+      end
+      if (msg_load) begin
+        ingress_msg_valid <= 1'b1;
+      end else if (msg_ingress_ready) begin
+        ingress_msg_valid <= 1'b0;
+      end
+      if (free_load) begin
+        check_reader_free_valid <= 1'b1;
+      end else if (reader_check_free_ready) begin
+        check_reader_free_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_load) begin
+      ingress_queue_desc <= head_desc;
+    end
+    if (cfg_load) begin
+      ingress_cfg_hdr <= hdr;
+      ingress_cfg_data <= store_check_first_dw[head_bank];
+    end
+    if (msg_load) begin
+      ingress_msg_hdr <= hdr;
+      ingress_msg_data <= store_check_first_dw[head_bank];
+    end
+    if (free_load) begin
+      check_reader_free_job <= '{transfer: 1'b0, release_storage: 1'b1, internal: 1'b1,
+                                 desc: head_desc};
+    end
+  end
+
+  logic queue_free;
+  logic cfg_free;
+  logic msg_free;
+  logic free_free;
+
+  assign queue_free = !ingress_queue_valid || queue_ingress_ready;
+  assign cfg_free = !ingress_cfg_valid || cfg_ingress_ready;
+  assign msg_free = !ingress_msg_valid || msg_ingress_ready;
+  assign free_free = !check_reader_free_valid || reader_check_free_ready;
+
+  // Act on the head
+  logic report;
+  logic needs_data;
+  logic to_queue;
+  logic cfg_write_head;
+
+  assign to_queue = (result.kind == ROUTE_PORT) || (result.kind == ROUTE_BROADCAST) ||
+      (result.kind == ROUTE_UNSUPPORTED);
+  assign needs_data = (result.kind == ROUTE_CONFIG) || (result.kind == ROUTE_MESSAGE);
+  assign cfg_write_head = routed.pipe.record.cfg_write;
+
+  always_comb begin
+    queue_load = 1'b0;
+    cfg_load = 1'b0;
+    msg_load = 1'b0;
+    free_load = 1'b0;
+    pop_done = 1'b0;
+    report = 1'b0;
+    check_first_read = '0;
+    check_first_row = '0;
+    check_first_row[head_bank] = hdr_index_row(index);
+    case (state_q)
+      ACT_START: begin
+        if (routed_valid) begin
+          if (routed.cut_through && !tlp_bad) begin
+            queue_load = queue_free;
+          end
+        end
+      end
+      ACT_WAIT_END: begin
+        if (tlp_bad) begin
+          // A forwarded TLP ends bad in the transfer, which frees it
+          if (sent_q) begin
+            pop_done = 1'b1;
+          end else begin
+            free_load = free_free;
+            pop_done = free_free;
+          end
+        end else if (tlp_good) begin
+          if (needs_data) begin
+            check_first_read[head_bank] = 1'b1;
+          end else if (to_queue && !sent_q) begin
+            queue_load = queue_free && (free_free || result.kind != ROUTE_UNSUPPORTED);
+            free_load = queue_load && (result.kind == ROUTE_UNSUPPORTED);
+            pop_done = queue_load;
+            report = queue_load;
+          end else if (to_queue) begin
+            pop_done = 1'b1;
+            report = 1'b1;
+          end else begin
+            free_load = free_free;
+            pop_done = free_free;
+            report = free_free;
+          end
+        end
+      end
+      ACT_SEND: begin
+        if (result.kind == ROUTE_CONFIG) begin
+          cfg_load = cfg_free && free_free;
+        end else begin
+          msg_load = msg_free && free_free;
+        end
+        free_load = cfg_load || msg_load;
+        report = free_load;
+        pop_done = free_load && !(cfg_write_head && result.kind == ROUTE_CONFIG);
+      end
+      ACT_WAIT_CFG: begin
+        pop_done = cfg_ingress_done;
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ACT_START;
+      sent_q <= 1'b0;
+    end else begin
+      case (state_q)
+        ACT_START: begin
+          if (routed_valid && (!routed.cut_through || tlp_bad || queue_free)) begin
+            state_q <= ACT_WAIT_END;
+            sent_q <= routed.cut_through && !tlp_bad;
+          end
+        end
+        ACT_WAIT_END: begin
+          if (pop_done) begin
+            state_q <= ACT_START;
+            sent_q <= 1'b0;
+          end else if (check_first_read != '0) begin
+            state_q <= ACT_READ_DATA;
+          end
+        end
+        ACT_READ_DATA: state_q <= ACT_SEND;
+        ACT_SEND: begin
+          if (pop_done) begin
+            state_q <= ACT_START;
+          end else if (free_load) begin
+            state_q <= ACT_WAIT_CFG;
+          end
+        end
+        ACT_WAIT_CFG: begin
+          if (cfg_ingress_done) begin
+            state_q <= ACT_START;
+          end
+        end
+        default: state_q <= ACT_START;
+      endcase
+    end
+  end
+
+  // Hold later headers behind a configuration write until it commits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_block_q <= 1'b0;
+    end else if (take && head_record.cfg_write && UPSTREAM) begin
+      cfg_block_q <= 1'b1;
+    end else if (pop_done && cfg_write_head) begin
+      cfg_block_q <= 1'b0;
+    end
+  end
+
+  // Errors, error messages and tracker reports of good TLPs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_malformed <= 1'b0;
+      check_poisoned <= 1'b0;
+      check_unsupported <= 1'b0;
+      check_unexpected_completion <= 1'b0;
+      check_header_log <= '0;
+      ingress_cfg_err_message <= '0;
+      ingress_tracker_cpl_valid <= 1'b0;
+    end else begin
+      logic length_error;
+      length_error = pop_done && status.done && status.link_good && !status.length_ok &&
+          !status.overflow;
+      check_malformed <= (report && result.malformed) || length_error;
+      check_poisoned <= report && result.poisoned && !result.malformed;
+      check_unsupported <= report && result.unsupported;
+      check_unexpected_completion <= report && result.unexpected_completion;
+      check_header_log.valid <= (report && (result.malformed || result.poisoned ||
+                                            result.unsupported || result.unexpected_completion)) ||
+          length_error;
+      check_header_log.hdr <= hdr;
+      ingress_cfg_err_message <= report ? result.error_message : '0;
+      ingress_tracker_cpl_valid <= !UPSTREAM && report && is_cpl && !result.malformed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [12:0] carried;
+    logic [12:0] count;
+    carried = {hdr_length(hdr), 2'b00} - 13'(hdr_cpl_lower_address(hdr)[1:0]);
+    count = (hdr_cpl_byte_count(hdr) == '0) ? 13'h1000 : {1'b0, hdr_cpl_byte_count(hdr)};
+    if (report) begin
+      ingress_tracker_cpl_requester_id <= hdr_cpl_requester_id(hdr);
+      ingress_tracker_cpl_tag <= hdr_cpl_tag(hdr);
+      ingress_tracker_cpl_last <= !hdr_has_data(hdr) || (count <= carried);
+    end
+  end
+
+endmodule

@@ -1,0 +1,920 @@
+// Receive buffer reader
+
+module pza_ingress_reader
+  import pza_pkg::*;
+  import pza_ingress_pkg::*;
+#(
+  parameter int unsigned SLOT = 0,
+  parameter int unsigned QUADS = 4,
+  localparam int unsigned HEADERS = QUADS * RX_HDR_ROWS * RX_HDR_BANKS,
+  localparam int unsigned GROUP_ROWS = QUADS * RX_GROUP_ROWS,
+  localparam int unsigned WRITE_QUEUE = 4
+) (
+  input  logic clk,
+  input  logic rst_n,
+
+  // Transfers of accepted bookings
+  input  logic queue_ingress_xfer_valid,
+  input  desc_t queue_ingress_xfer_desc,
+  output logic ingress_queue_xfer_ready,
+  output logic ingress_queue_xfer_lead,
+
+  // Storage released by the ordering queues and by the check stage
+  input  logic queue_ingress_free_valid,
+  input  desc_t queue_ingress_free_desc,
+  output logic ingress_queue_free_ready,
+  input  logic check_reader_free_valid,
+  input  reader_job_t check_reader_free_job,
+  output logic reader_check_free_ready,
+
+  // Bridge IDs
+  input  route_table_t cfg_route_table,
+
+  // Write side state
+  input  end_status_t [HEADERS-1:0] store_end_status,
+  input  logic store_open_valid,
+  input  hdr_index_t store_open_index,
+  input  granule_count_t store_open_placed,
+  input  group_index_t store_active_row,
+  input  group_row_t store_active_entries,
+  input  logic [WRITE_QUEUE-1:0] store_pending_valid,
+  input  group_write_t [WRITE_QUEUE-1:0] store_pending,
+  input  logic store_group_write_q4,
+  input  group_index_t store_group_index_q4,
+  input  group_index_t store_link_next_q4,
+
+  // Start details and final counts per header bank
+  output logic [RX_HDR_BANKS-1:0] reader_start_read_q,
+  output hdr_row_t [RX_HDR_BANKS-1:0] reader_start_row_q,
+  input  start_info_t [RX_HDR_BANKS-1:0] store_reader_start_info,
+  output logic [RX_HDR_BANKS-1:0] reader_count_read_q,
+  output hdr_row_t [RX_HDR_BANKS-1:0] reader_count_row_q,
+  input  granule_count_t [RX_HDR_BANKS-1:0] store_reader_count,
+
+  // Bank reads
+  output logic [RX_HDR_BANKS-1:0] reader_hdr_read,
+  output logic [RX_HDR_BANKS-1:0] reader_hdr_read_q,
+  output hdr_row_t reader_hdr_row_q,
+  input  tlp_hdr_t [RX_HDR_BANKS-1:0] hdr_read_data,
+  output logic reader_group_read_q,
+  output group_index_t reader_group_index_q,
+  input  logic [RX_GROUP_BITS-1:0] group_read_data,
+  output logic [SUB_BANKS-1:0] reader_payload_read_q,
+  output granule_addr_t [SUB_BANKS-1:0] reader_payload_addr_q,
+  input  logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] payload_read_data,
+
+  // Storage returned to the free lists
+  output logic reader_hdr_free_valid,
+  output hdr_index_t reader_hdr_free_index,
+  output logic [SUB_BANKS-1:0] reader_granule_free_valid,
+  output granule_addr_t [SUB_BANKS-1:0] reader_granule_free_addr,
+  output logic reader_group_free_valid,
+  output group_index_t reader_group_free_index,
+
+  // Credits returned
+  output logic reader_release_valid,
+  output tlp_class_e reader_release_class,
+  output granule_count_t reader_release_credits,
+
+  // Crossbar input
+  output logic ingress_xbar_valid,
+  output logic [MAX_BITS-1:0] ingress_xbar_data,
+  output logic ingress_xbar_first,
+  output logic ingress_xbar_last,
+  output logic ingress_xbar_bad_end,
+  output xbar_side_t ingress_xbar_side
+);
+
+  localparam int unsigned JOBS = 4;
+  localparam int unsigned JOB_W = 2;
+  localparam int unsigned ROW_FIFO = 4;
+  localparam int unsigned HEADER_INDEX_W = $clog2(HEADERS);
+  localparam int unsigned GROUP_INDEX_LOCAL_W = $clog2(GROUP_ROWS);
+
+  // Job in the walk queue
+  typedef struct packed {
+    reader_job_t job;
+    tlp_hdr_t hdr;
+    logic [SUB_BANK_W-1:0] first_bank;
+    tlp_class_e tlp_class;
+    granule_count_t credits;
+    granule_count_t expected;
+    granule_count_t actual;
+    logic actual_valid;
+    logic count_asked;
+  } walk_t;
+
+  function automatic granule_count_t granules_of(logic [10:0] payload_dw);
+    return granule_count_t'((payload_dw + 11'd3) >> 2);
+  endfunction
+
+  function automatic granule_count_t rows_of(logic [SUB_BANK_W-1:0] first_bank,
+                                             granule_count_t granules);
+    if (granules == '0) return '0;
+    return granule_count_t'((10'(first_bank) + 10'(granules) + 10'd7) >> 3);
+  endfunction
+
+  // Bridge ID of this port
+  logic [15:0] bridge_id;
+
+  always_comb begin
+    if (SLOT == UPSTREAM_PORT) begin
+      bridge_id = {cfg_route_table[UPSTREAM_PORT].primary_bus, 8'h00};
+    end else begin
+      bridge_id = {cfg_route_table[UPSTREAM_PORT].secondary_bus, 5'(SLOT - 1), 3'b000};
+    end
+  end
+
+  // Header of a switch-generated TLP, from the answer fields only
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic tlp_hdr_t synthesized_hdr(desc_t desc, logic [15:0] own_id);
+    tlp_hdr_t hdr;
+    hdr = '0;
+    if (desc.intx_op == INTX_CLEAR) begin
+      hdr[0][31:29] = FMT_4DW_NO_DATA;
+      hdr[0][28:24] = {2'b10, MSG_ROUTE_LOCAL};
+      hdr[1][31:16] = own_id;
+      hdr[1][7:0] = MSG_DEASSERT_INTA + 8'(desc.intx_pin);
+    end else begin
+      hdr[0][31:29] = FMT_3DW_NO_DATA;
+      hdr[0][28:24] = TYPE_CPL;
+      hdr[0][23] = desc.cpl_info.tag[9];
+      hdr[0][22:20] = desc.cpl_info.tc;
+      hdr[0][19] = desc.cpl_info.tag[8];
+      hdr[0][18] = desc.cpl_info.attr[2];
+      hdr[0][13:12] = desc.cpl_info.attr[1:0];
+      hdr[1][31:16] = own_id;
+      hdr[1][15:13] = desc.synth_status;
+      hdr[1][11:0] = desc.cpl_info.byte_count;
+      hdr[2][31:16] = desc.cpl_info.requester_id;
+      hdr[2][15:8] = desc.cpl_info.tag[7:0];
+      hdr[2][6:0] = desc.cpl_info.lower_address;
+    end
+    return hdr;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Walk queue occupancy
+  walk_t [JOBS-1:0] walk_q;
+  logic [JOB_W-1:0] walk_tail_q;
+  logic [JOB_W-1:0] walk_fetch_q;
+  logic [JOB_W-1:0] walk_head_q;
+  logic [2:0] walk_count_q;
+  logic [2:0] fetch_pending_q;
+  logic [1:0] start_stage_valid_q;
+  reader_job_t [1:0] start_stage_job_q;
+  logic walk_push;
+  logic walk_pop;
+  logic fetch_next_job;
+
+  // Stage J0: accept one job, transfers first
+  logic job_take;
+  reader_job_t job_in;
+  logic [2:0] jobs_held;
+
+  assign jobs_held = walk_count_q + 3'(start_stage_valid_q[0]) + 3'(start_stage_valid_q[1]);
+  assign job_take = (jobs_held < 3'(JOBS - 1)) &&
+      (queue_ingress_xfer_valid || queue_ingress_free_valid || check_reader_free_valid);
+  assign ingress_queue_xfer_ready = (jobs_held < 3'(JOBS - 1));
+  assign ingress_queue_free_ready = (jobs_held < 3'(JOBS - 1)) && !queue_ingress_xfer_valid;
+  assign reader_check_free_ready = (jobs_held < 3'(JOBS - 1)) && !queue_ingress_xfer_valid &&
+      !queue_ingress_free_valid;
+
+  always_comb begin
+    if (queue_ingress_xfer_valid) begin
+      job_in = '{transfer: 1'b1, release_storage: queue_ingress_xfer_desc.route != ROUTE_BROADCAST &&
+                 !queue_ingress_xfer_desc.synthesized, internal: 1'b0,
+                 desc: queue_ingress_xfer_desc};
+    end else if (queue_ingress_free_valid) begin
+      job_in = '{transfer: 1'b0, release_storage: 1'b1, internal: 1'b0,
+                 desc: queue_ingress_free_desc};
+    end else begin
+      job_in = check_reader_free_job;
+    end
+  end
+
+  logic [HDR_BANK_W-1:0] job_bank;
+  logic job_reads;
+  assign job_bank = hdr_index_bank(job_in.desc.hdr_index);
+  assign job_reads = job_take && !job_in.desc.synthesized;
+
+  always_comb begin
+    reader_hdr_read = '0;
+    reader_hdr_read[job_bank] = job_reads && job_in.transfer;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_hdr_read_q <= '0;
+      reader_start_read_q <= '0;
+      start_stage_valid_q <= '0;
+    end else begin
+      reader_hdr_read_q <= reader_hdr_read;
+      reader_start_read_q <= '0;
+      reader_start_read_q[job_bank] <= job_reads;
+      start_stage_valid_q <= {start_stage_valid_q[0], job_take};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_take) begin
+      reader_hdr_row_q <= hdr_index_row(job_in.desc.hdr_index);
+      reader_start_row_q[job_bank] <= hdr_index_row(job_in.desc.hdr_index);
+    end
+    start_stage_job_q[0] <= job_in;
+    start_stage_job_q[1] <= start_stage_job_q[0];
+  end
+
+  // Stage J2: header and start details arrive
+  walk_t walk_in;
+
+  always_comb begin
+    reader_job_t job;
+    logic [HDR_BANK_W-1:0] bank;
+    job = start_stage_job_q[1];
+    bank = hdr_index_bank(job.desc.hdr_index);
+    walk_in = '0;
+    walk_in.job = job;
+    if (job.desc.synthesized) begin
+      walk_in.hdr = synthesized_hdr(job.desc, bridge_id);
+    end else begin
+      walk_in.hdr = hdr_read_data[bank];
+      walk_in.first_bank = store_reader_start_info[bank].first_bank;
+      walk_in.tlp_class = store_reader_start_info[bank].tlp_class;
+      walk_in.credits = store_reader_start_info[bank].credits;
+      walk_in.expected = granules_of(job.desc.payload_dw);
+    end
+  end
+
+  assign walk_push = start_stage_valid_q[1];
+
+  // End status of the fetch and head jobs
+  // Each stage looks at the fields of its own job only
+  /* verilator lint_off UNUSEDSIGNAL */
+  walk_t fetch_job;
+  walk_t head_job;
+  end_status_t fetch_status;
+  end_status_t head_status;
+  logic fetch_valid;
+  logic head_valid;
+
+  assign fetch_job = walk_q[walk_fetch_q];
+  assign head_job = walk_q[walk_head_q];
+  assign fetch_valid = (fetch_pending_q != '0);
+  assign head_valid = (walk_count_q != '0);
+  assign fetch_status = store_end_status[HEADER_INDEX_W'(fetch_job.job.desc.hdr_index)];
+  assign head_status = store_end_status[HEADER_INDEX_W'(head_job.job.desc.hdr_index)];
+
+  function automatic logic status_bad(end_status_t status);
+    return status.done && !(status.link_good && status.length_ok && !status.overflow);
+  endfunction
+
+  // Ask for the final granule count once a dropped or bad TLP has ended
+  logic count_ask;
+  logic [JOB_W-1:0] count_ask_job;
+  logic [1:0] count_stage_valid_q;
+  logic [1:0][JOB_W-1:0] count_stage_job_q;
+
+  walk_t count_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    count_ask = 1'b0;
+    count_ask_job = walk_fetch_q;
+    if (head_valid && !head_job.job.desc.synthesized && !head_job.count_asked &&
+        head_status.done && (!head_job.job.transfer || status_bad(head_status))) begin
+      count_ask = 1'b1;
+      count_ask_job = walk_head_q;
+    end else if (fetch_valid && !fetch_job.job.desc.synthesized && !fetch_job.count_asked &&
+                 fetch_status.done && (!fetch_job.job.transfer || status_bad(fetch_status))) begin
+      count_ask = 1'b1;
+    end
+    count_job = walk_q[count_ask_job];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_count_read_q <= '0;
+      count_stage_valid_q <= '0;
+    end else begin
+      reader_count_read_q <= '0;
+      reader_count_read_q[hdr_index_bank(count_job.job.desc.hdr_index)] <= count_ask;
+      count_stage_valid_q <= {count_stage_valid_q[0], count_ask};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (count_ask) begin
+      reader_count_row_q[hdr_index_bank(count_job.job.desc.hdr_index)] <=
+          hdr_index_row(count_job.job.desc.hdr_index);
+    end
+    count_stage_job_q <= {count_stage_job_q[0], count_ask_job};
+  end
+
+  // Granules the fetch may use
+  logic fetch_known;
+  granule_count_t fetch_granules;
+  logic fetch_aborted;
+
+  always_comb begin
+    fetch_aborted = fetch_job.job.transfer && status_bad(fetch_status);
+    if (fetch_job.job.desc.synthesized) begin
+      fetch_known = 1'b1;
+      fetch_granules = '0;
+    end else if (!fetch_job.job.transfer || fetch_aborted) begin
+      fetch_known = fetch_job.actual_valid;
+      fetch_granules = fetch_job.actual;
+    end else begin
+      fetch_known = 1'b1;
+      fetch_granules = fetch_job.expected;
+    end
+  end
+
+  // Stage F: fetch group rows in order, one per cycle
+  granule_count_t fetch_row_q;
+  logic link_read;
+  // Quad bits above the slot's own quads are always zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  group_index_t link_address;
+  /* verilator lint_on UNUSEDSIGNAL */
+  group_index_t link_data;
+  logic link_bypass_q;
+  group_index_t link_bypass_next_q;
+  group_index_t next_index;
+  logic fetch_issue;
+  logic [2:0] rows_in_flight_q;
+  logic [2:0] row_fifo_count_q;
+  logic [1:0] row_pop_count;
+  granule_count_t fetch_rows;
+  granule_count_t fetch_need;
+  logic fetch_allowed;
+
+  assign fetch_rows = rows_of(fetch_job.first_bank, fetch_granules);
+  assign next_index = link_bypass_q ? link_bypass_next_q : link_data;
+
+  always_comb begin
+    logic [GRANULE_COUNT_W+1:0] row_end;
+    row_end = ((GRANULE_COUNT_W + 2)'(fetch_row_q) << 3) + 11'd8 - 11'(fetch_job.first_bank);
+    fetch_need = (row_end > 11'(fetch_job.expected)) ? fetch_job.expected :
+        granule_count_t'(row_end);
+    if (fetch_status.done) begin
+      fetch_allowed = fetch_known;
+    end else begin
+      fetch_allowed = store_open_valid && (store_open_index == fetch_job.job.desc.hdr_index) &&
+          (store_open_placed >= fetch_need);
+    end
+    fetch_issue = fetch_valid && fetch_allowed && (fetch_row_q < fetch_rows) &&
+        (rows_in_flight_q + row_fifo_count_q < 3'(ROW_FIFO));
+    fetch_next_job = fetch_valid && fetch_known && (fetch_row_q >= fetch_rows) &&
+        (fetch_status.done || fetch_job.job.transfer);
+  end
+
+  // Follow the links of the TLP's rows
+  group_index_t fetch_address;
+  assign fetch_address = (fetch_row_q == '0) ? fetch_job.job.desc.group_index : next_index;
+  assign link_read = fetch_issue;
+  assign link_address = fetch_address;
+
+  pza_ram_2p #(
+    .WIDTH(GROUP_INDEX_W),
+    .DEPTH(GROUP_ROWS)
+  ) u_links (
+    .clk          (clk),
+    .read_enable  (link_read),
+    .read_address (link_address[GROUP_INDEX_LOCAL_W-1:0]),
+    .read_data    (link_data),
+    .write_enable (store_group_write_q4),
+    .write_address(store_group_index_q4[GROUP_INDEX_LOCAL_W-1:0]),
+    .write_data   (store_link_next_q4)
+  );
+
+  // Rows not yet in the group table come from the write side
+  logic row_bypass;
+  group_row_t row_bypass_entries;
+  logic next_bypass;
+  group_index_t next_bypass_index;
+
+  always_comb begin
+    row_bypass = 1'b0;
+    row_bypass_entries = '0;
+    next_bypass = 1'b0;
+    next_bypass_index = '0;
+    if (store_group_write_q4 && store_group_index_q4 == fetch_address) begin
+      next_bypass = 1'b1;
+      next_bypass_index = store_link_next_q4;
+    end
+    for (int unsigned entry = 0; entry < WRITE_QUEUE; entry++) begin
+      if (store_pending_valid[entry] && store_pending[entry].index == fetch_address) begin
+        row_bypass = 1'b1;
+        row_bypass_entries = store_pending[entry].row;
+        next_bypass = 1'b1;
+        next_bypass_index = store_pending[entry].next;
+      end
+    end
+    if (fetch_address == store_active_row) begin
+      row_bypass = 1'b1;
+      row_bypass_entries = store_active_entries;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_row_q <= '0;
+      link_bypass_q <= 1'b0;
+      reader_group_read_q <= 1'b0;
+    end else begin
+      if (fetch_next_job) begin
+        fetch_row_q <= '0;
+      end else if (fetch_issue) begin
+        fetch_row_q <= fetch_row_q + 1'b1;
+      end
+      if (fetch_issue) begin
+        link_bypass_q <= next_bypass;
+      end
+      reader_group_read_q <= fetch_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_issue) begin
+      link_bypass_next_q <= next_bypass_index;
+      reader_group_index_q <= fetch_address;
+    end
+  end
+
+  // Carry bypassed rows beside the group table read
+  logic [1:0] row_stage_valid_q;
+  logic [1:0] row_stage_bypass_q;
+  group_row_t [1:0] row_stage_entries_q;
+  group_index_t [1:0] row_stage_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_stage_valid_q <= '0;
+    end else begin
+      row_stage_valid_q <= {row_stage_valid_q[0], fetch_issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_stage_bypass_q <= {row_stage_bypass_q[0], row_bypass};
+    row_stage_entries_q <= {row_stage_entries_q[0], row_bypass_entries};
+    row_stage_index_q <= {row_stage_index_q[0], fetch_address};
+  end
+
+  // Rows ready for the read stage
+  typedef struct packed {
+    group_index_t index;
+    group_row_t entries;
+  } fetched_row_t;
+
+  fetched_row_t [ROW_FIFO-1:0] row_fifo_q;
+  fetched_row_t row_arrival;
+
+  assign row_arrival.index = row_stage_index_q[1];
+  assign row_arrival.entries = row_stage_bypass_q[1] ? row_stage_entries_q[1] :
+      unpack_group_row(group_read_data);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_in_flight_q <= '0;
+      row_fifo_count_q <= '0;
+    end else begin
+      rows_in_flight_q <= rows_in_flight_q + 3'(fetch_issue) - 3'(row_stage_valid_q[1]);
+      row_fifo_count_q <= row_fifo_count_q + 3'(row_stage_valid_q[1]) - 3'(row_pop_count);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [1:0] kept;
+    kept = 2'(row_fifo_count_q - 3'(row_pop_count));
+    for (int unsigned entry = 0; entry < ROW_FIFO; entry++) begin
+      if (3'(entry) + 3'(row_pop_count) < row_fifo_count_q) begin
+        row_fifo_q[entry] <= row_fifo_q[3'(entry)+3'(row_pop_count)];
+      end
+    end
+    if (row_stage_valid_q[1]) begin
+      row_fifo_q[kept] <= row_arrival;
+    end
+  end
+
+  // Stage A: one crossbar row or one free step per cycle
+  granule_count_t out_index_q;
+  logic carry_valid_q;
+  fetched_row_t carry_row_q;
+  logic head_aborted_q;
+  logic head_sent_q;
+
+  logic head_known;
+  granule_count_t head_granules;
+  granule_count_t head_outputs;
+  logic [SUB_BANK_W-1:0] s0;
+  logic head_bad;
+  logic head_transfer;
+
+  assign s0 = head_job.first_bank;
+  assign head_bad = !head_job.job.desc.synthesized && status_bad(head_status);
+  assign head_transfer = head_job.job.transfer && !head_aborted_q;
+
+  always_comb begin
+    if (head_job.job.desc.synthesized) begin
+      head_known = 1'b1;
+      head_granules = '0;
+    end else if (!head_transfer) begin
+      head_known = head_job.actual_valid;
+      head_granules = head_job.actual;
+    end else begin
+      head_known = 1'b1;
+      head_granules = head_job.expected;
+    end
+    head_outputs = granule_count_t'((10'(head_granules) + 10'd7) >> 3);
+  end
+
+  // Rows of the current output
+  logic lo_needed;
+  fetched_row_t hi_row;
+  fetched_row_t lo_row;
+  logic rows_ready;
+  logic [1:0] pops_needed;
+  logic last_output;
+  logic [GRANULE_COUNT_W+1:0] out_start;
+
+  always_comb begin
+    out_start = (GRANULE_COUNT_W + 2)'(out_index_q) << 3;
+    lo_needed = (s0 != '0) && ((GRANULE_COUNT_W + 2)'(head_granules) > out_start + 11'd8 - 11'(s0));
+    hi_row = carry_valid_q ? carry_row_q : row_fifo_q[0];
+    lo_row = carry_valid_q ? row_fifo_q[0] : row_fifo_q[1];
+    pops_needed = 2'(!carry_valid_q) + 2'(lo_needed);
+    rows_ready = (row_fifo_count_q >= 3'(pops_needed));
+    last_output = (out_index_q + 1'b1 >= head_outputs);
+  end
+
+  // Decide the step
+  logic step_output;
+  logic step_free;
+  logic step_abort;
+  logic step_header_only;
+  logic step_finish;
+  logic release_now;
+
+  always_comb begin
+    step_output = 1'b0;
+    step_free = 1'b0;
+    step_abort = 1'b0;
+    step_header_only = 1'b0;
+    step_finish = 1'b0;
+    row_pop_count = '0;
+    if (head_valid && head_known) begin
+      if (head_transfer && !head_job.job.desc.synthesized && head_bad) begin
+        // The TLP ended bad: close the packet and keep freeing
+        step_abort = 1'b1;
+      end else if (out_index_q < head_outputs) begin
+        if (rows_ready && (!last_output || head_status.done || !head_transfer)) begin
+          step_output = head_transfer;
+          step_free = !head_transfer;
+          row_pop_count = pops_needed;
+        end
+      end else if (head_transfer && !head_sent_q) begin
+        step_header_only = head_status.done || head_job.job.desc.synthesized;
+      end else if (!head_job.job.release_storage || head_status.done) begin
+        step_finish = 1'b1;
+      end
+    end
+  end
+
+  assign release_now = head_job.job.release_storage;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_index_q <= '0;
+      carry_valid_q <= 1'b0;
+      head_aborted_q <= 1'b0;
+      head_sent_q <= 1'b0;
+    end else begin
+      if (step_output || step_free) begin
+        out_index_q <= out_index_q + 1'b1;
+        carry_valid_q <= lo_needed && !last_output;
+        head_sent_q <= 1'b1;
+      end
+      if (step_header_only) begin
+        head_sent_q <= 1'b1;
+      end
+      if (step_abort) begin
+        head_aborted_q <= 1'b1;
+        head_sent_q <= 1'b1;
+      end
+      if (step_finish) begin
+        out_index_q <= '0;
+        carry_valid_q <= 1'b0;
+        head_aborted_q <= 1'b0;
+        head_sent_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((step_output || step_free) && lo_needed) begin
+      carry_row_q <= lo_row;
+    end
+  end
+
+  assign walk_pop = step_finish;
+
+  // Granules of the current output by sub-bank
+  logic [SUB_BANKS-1:0] granule_used;
+  granule_addr_t [SUB_BANKS-1:0] granule_address;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < SUB_BANKS; bank++) begin
+      logic [GRANULE_COUNT_W+1:0] index;
+      if (3'(bank) >= s0) begin
+        index = out_start + 11'(bank) - 11'(s0);
+        granule_address[bank] = hi_row.entries[bank];
+      end else begin
+        index = out_start + 11'd8 + 11'(bank) - 11'(s0);
+        granule_address[bank] = lo_row.entries[bank];
+      end
+      granule_used[bank] = (index < (GRANULE_COUNT_W + 2)'(head_granules));
+    end
+  end
+
+  // Read payload of crossbar rows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_payload_read_q <= '0;
+    end else begin
+      reader_payload_read_q <= step_output ? granule_used : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_output) begin
+      reader_payload_addr_q <= granule_address;
+    end
+  end
+
+  // Free granules and rows behind the read
+  logic [SUB_BANKS-1:0] granule_free;
+  assign granule_free = ((step_output || step_free) && release_now) ? granule_used : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_granule_free_valid <= '0;
+    end else begin
+      reader_granule_free_valid <= granule_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    reader_granule_free_addr <= granule_address;
+  end
+
+  // Count freed positions per row and return full rows
+  logic [GROUP_ROWS-1:0][3:0] row_freed_q;
+  logic hi_done;
+  logic lo_done;
+  logic [3:0] hi_count;
+  logic [3:0] lo_count;
+
+  always_comb begin
+    logic [GRANULE_COUNT_W+1:0] hi_end;
+    logic [GRANULE_COUNT_W+1:0] total_end;
+    hi_done = (step_output || step_free) && release_now;
+    lo_done = hi_done && lo_needed && last_output;
+    total_end = 11'(s0) + 11'(head_granules);
+    hi_end = out_start + 11'd8;
+    if (out_index_q == '0) begin
+      hi_count = 4'((total_end < 11'd8 ? total_end : 11'd8) - 11'(s0));
+    end else begin
+      hi_count = 4'((total_end - out_start) < 11'd8 ? (total_end - out_start) : 11'd8);
+    end
+    lo_count = 4'(total_end - hi_end);
+  end
+
+  logic [1:0] row_release;
+  group_index_t [1:0] row_release_index;
+
+  always_comb begin
+    row_release[0] = hi_done &&
+        (row_freed_q[GROUP_INDEX_LOCAL_W'(hi_row.index)] + hi_count == 4'd8);
+    row_release[1] = lo_done &&
+        (row_freed_q[GROUP_INDEX_LOCAL_W'(lo_row.index)] + lo_count == 4'd8);
+    row_release_index[0] = hi_row.index;
+    row_release_index[1] = lo_row.index;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_freed_q <= '0;
+    end else begin
+      if (hi_done) begin
+        row_freed_q[GROUP_INDEX_LOCAL_W'(hi_row.index)] <= row_release[0] ? 4'd0 :
+            row_freed_q[GROUP_INDEX_LOCAL_W'(hi_row.index)] + hi_count;
+      end
+      if (lo_done) begin
+        row_freed_q[GROUP_INDEX_LOCAL_W'(lo_row.index)] <= row_release[1] ? 4'd0 :
+            row_freed_q[GROUP_INDEX_LOCAL_W'(lo_row.index)] + lo_count;
+      end
+    end
+  end
+
+  // Queue row returns, one per cycle to the free list
+  localparam int unsigned RELEASE_QUEUE = 4;
+  group_index_t [RELEASE_QUEUE-1:0] release_queue_q;
+  logic [2:0] release_count_q;
+  logic [2:0] release_kept;
+  logic release_pop;
+
+  assign release_pop = (release_count_q != '0);
+  assign release_kept = release_count_q - 3'(release_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_count_q <= '0;
+    end else begin
+      release_count_q <= release_kept + 3'(row_release[0]) + 3'(row_release[1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_pop) begin
+      for (int unsigned entry = 0; entry + 1 < RELEASE_QUEUE; entry++) begin
+        release_queue_q[entry] <= release_queue_q[entry+1];
+      end
+    end
+    if (row_release[0]) begin
+      release_queue_q[release_kept[1:0]] <= row_release_index[0];
+    end
+    if (row_release[1]) begin
+      release_queue_q[release_kept[1:0]+2'(row_release[0])] <= row_release_index[1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_group_free_valid <= 1'b0;
+    end else begin
+      reader_group_free_valid <= release_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    reader_group_free_index <= release_queue_q[0];
+  end
+
+  // Return the header and the credits at the end of the job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_hdr_free_valid <= 1'b0;
+      reader_release_valid <= 1'b0;
+    end else begin
+      reader_hdr_free_valid <= step_finish && release_now;
+      reader_release_valid <= step_finish && release_now && head_status.link_good;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    reader_hdr_free_index <= head_job.job.desc.hdr_index;
+    reader_release_class <= head_job.tlp_class;
+    reader_release_credits <= head_job.credits;
+  end
+
+  // Walk queue bookkeeping
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_tail_q <= '0;
+      walk_fetch_q <= '0;
+      walk_head_q <= '0;
+      walk_count_q <= '0;
+      fetch_pending_q <= '0;
+    end else begin
+      if (walk_push) begin
+        walk_tail_q <= walk_tail_q + 1'b1;
+      end
+      if (fetch_next_job) begin
+        walk_fetch_q <= walk_fetch_q + 1'b1;
+      end
+      if (walk_pop) begin
+        walk_head_q <= walk_head_q + 1'b1;
+      end
+      walk_count_q <= walk_count_q + 3'(walk_push) - 3'(walk_pop);
+      fetch_pending_q <= fetch_pending_q + 3'(walk_push) - 3'(fetch_next_job);
+    end
+  end
+
+  // Final counts land on their own entry; the count's bank is the job's header bank
+  granule_count_t count_arrival;
+
+  always_comb begin
+    count_arrival = '0;
+    for (int unsigned entry = 0; entry < JOBS; entry++) begin
+      if (count_stage_job_q[1] == JOB_W'(entry)) begin
+        count_arrival = store_reader_count[hdr_index_bank(walk_q[entry].job.desc.hdr_index)];
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < JOBS; entry++) begin : g_walk
+    always_ff @(posedge clk) begin
+      if (walk_push && walk_tail_q == JOB_W'(entry)) begin
+        walk_q[entry] <= walk_in;
+      end else begin
+        if (count_ask && count_ask_job == JOB_W'(entry)) begin
+          walk_q[entry].count_asked <= 1'b1;
+        end
+        if (count_stage_valid_q[1] && count_stage_job_q[1] == JOB_W'(entry)) begin
+          walk_q[entry].actual <= count_arrival;
+          walk_q[entry].actual_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Stage D: payload returns two cycles after the read decision
+  typedef struct packed {
+    logic output_valid;
+    logic first;
+    logic last;
+    logic bad_end;
+    logic [SUB_BANK_W-1:0] first_bank;
+    xbar_side_t side;
+  } token_t;
+
+  token_t token;
+  token_t [1:0] token_q;
+
+  always_comb begin
+    token = '0;
+    token.output_valid = step_output || step_abort || step_header_only;
+    token.first = !head_sent_q;
+    token.last = step_abort || step_header_only || (step_output && last_output);
+    token.bad_end = step_abort ||
+        (step_output && last_output && head_bad) || (step_header_only && head_bad);
+    token.first_bank = s0;
+    token.side.hdr = head_job.hdr;
+    token.side.source = port_t'(SLOT);
+    token.side.payload_dw = head_job.job.desc.payload_dw;
+    token.side.convert_type0 = head_job.job.desc.convert_type0;
+    token.side.intx_op = head_job.job.desc.intx_op;
+    token.side.intx_pin = head_job.job.desc.intx_pin;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_q <= '0;
+    end else begin
+      token_q <= {token_q[0], token};
+    end
+  end
+
+  // Put granules back in TLP order
+  logic [MAX_BITS-1:0] rotated;
+
+  always_comb begin
+    rotated = '0;
+    for (int unsigned lane = 0; lane < SUB_BANKS; lane++) begin
+      logic [SUB_BANK_W-1:0] bank;
+      bank = token_q[1].first_bank + SUB_BANK_W'(lane);
+      rotated[lane*RX_GRANULE_BITS+:RX_GRANULE_BITS] = payload_read_data[bank];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_xbar_valid <= 1'b0;
+      ingress_xbar_first <= 1'b0;
+      ingress_xbar_last <= 1'b0;
+      ingress_xbar_bad_end <= 1'b0;
+    end else begin
+      ingress_xbar_valid <= token_q[1].output_valid;
+      ingress_xbar_first <= token_q[1].output_valid && token_q[1].first;
+      ingress_xbar_last <= token_q[1].output_valid && token_q[1].last;
+      ingress_xbar_bad_end <= token_q[1].output_valid && token_q[1].bad_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (token_q[1].output_valid) begin
+      ingress_xbar_data <= rotated;
+      ingress_xbar_side <= token_q[1].side;
+    end
+  end
+
+  // Request only when nothing ahead can stall the crossbar
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_queue_xfer_lead <= 1'b1;
+    end else begin
+      logic pending_transfer;
+      pending_transfer = 1'b0;
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        pending_transfer = pending_transfer ||
+            (start_stage_valid_q[slot] && start_stage_job_q[slot].transfer);
+      end
+      ingress_queue_xfer_lead <= !pending_transfer && !queue_ingress_xfer_valid &&
+          (!head_valid || !head_job.job.transfer || head_status.done ||
+           head_job.job.desc.synthesized) && (walk_count_q < 3'd2);
+    end
+  end
+
+endmodule

@@ -1,0 +1,859 @@
+// Receive buffer write side
+
+module pza_ingress_store
+  import pza_pkg::*;
+  import pza_ingress_pkg::*;
+#(
+  parameter int unsigned QUADS = 4,
+  localparam int unsigned HEADERS = QUADS * RX_HDR_ROWS * RX_HDR_BANKS,
+  localparam int unsigned HDR_BANK_ROWS = QUADS * RX_HDR_ROWS,
+  localparam int unsigned GROUP_ROWS = QUADS * RX_GROUP_ROWS,
+  localparam int unsigned SUB_ROWS = QUADS * RX_SUB_ROWS,
+  localparam int unsigned WRITE_QUEUE = 4,
+  localparam int unsigned HEADER_INDEX_W = $clog2(HEADERS)
+) (
+  input  logic clk,
+  input  logic rst_n,
+  input  logic [2:0] active_quads,
+
+  // Parsed beat
+  input  logic parse_store_valid_q3,
+  input  logic parse_store_force_end_q3,
+  input  logic [MAX_BEAT_HEADERS-1:0] parse_store_hdr_valid_q3,
+  input  parse_hdr_t [MAX_BEAT_HEADERS-1:0] parse_store_hdr_q3,
+  input  logic [MAX_BEAT_GRANULES-1:0] parse_store_granule_valid_q3,
+  input  parse_granule_t [MAX_BEAT_GRANULES-1:0] parse_store_granule_q3,
+  input  logic [MAX_BEAT_HEADERS-1:0] parse_store_end_valid_q3,
+  input  parse_end_t [MAX_BEAT_HEADERS-1:0] parse_store_end_q3,
+
+  // Bank writes, registered
+  output logic [RX_HDR_BANKS-1:0] store_hdr_write_q4,
+  output hdr_row_t [RX_HDR_BANKS-1:0] store_hdr_row_q4,
+  output tlp_hdr_t [RX_HDR_BANKS-1:0] store_hdr_data_q4,
+  output logic [SUB_BANKS-1:0] store_payload_write_q4,
+  output granule_addr_t [SUB_BANKS-1:0] store_payload_addr_q4,
+  output logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] store_payload_data_q4,
+  output logic store_group_write_q4,
+  output group_index_t store_group_index_q4,
+  output logic [RX_GROUP_BITS-1:0] store_group_data_q4,
+  output group_index_t store_link_next_q4,
+
+  // Start details and in-order records per header bank
+  output logic [RX_HDR_BANKS-1:0] store_record_push,
+  output order_record_t [RX_HDR_BANKS-1:0] store_record,
+  input  logic [RX_HDR_BANKS-1:0] reader_start_read,
+  input  hdr_row_t [RX_HDR_BANKS-1:0] reader_start_row,
+  output start_info_t [RX_HDR_BANKS-1:0] store_reader_start_info,
+  input  logic [RX_HDR_BANKS-1:0] reader_count_read,
+  input  hdr_row_t [RX_HDR_BANKS-1:0] reader_count_row,
+  output granule_count_t [RX_HDR_BANKS-1:0] store_reader_count,
+  input  logic [RX_HDR_BANKS-1:0] check_first_read,
+  input  hdr_row_t [RX_HDR_BANKS-1:0] check_first_row,
+  output logic [RX_HDR_BANKS-1:0][DW_BITS-1:0] store_check_first_dw,
+
+  // End status of every header
+  output end_status_t [HEADERS-1:0] store_end_status,
+
+  // Open TLP and group rows not yet in the group table
+  output logic store_open_valid,
+  output hdr_index_t store_open_index,
+  output granule_count_t store_open_placed,
+  output group_index_t store_active_row,
+  output group_row_t store_active_entries,
+  output logic [WRITE_QUEUE-1:0] store_pending_valid,
+  output group_write_t [WRITE_QUEUE-1:0] store_pending,
+
+  // Free lists, returned from the reader
+  input  logic reader_hdr_free_valid,
+  input  hdr_index_t reader_hdr_free_index,
+  input  logic [SUB_BANKS-1:0] reader_granule_free_valid,
+  input  granule_addr_t [SUB_BANKS-1:0] reader_granule_free_addr,
+  input  logic reader_group_free_valid,
+  input  group_index_t reader_group_free_index,
+  output logic [RX_HDR_BANKS-1:0][$clog2(HDR_BANK_ROWS+1)-1:0] store_hdr_free_count,
+  output logic [SUB_BANKS-1:0][$clog2(SUB_ROWS+1)-1:0] store_granule_free_count,
+  output logic [$clog2(GROUP_ROWS+1)-1:0] store_group_free_count,
+
+  // Credits consumed and returned at once, per class
+  output logic [NUM_CLASSES-1:0][3:0] store_consumed_hdr,
+  output logic [NUM_CLASSES-1:0][12:0] store_consumed_data,
+  output logic [NUM_CLASSES-1:0][3:0] store_released_hdr,
+  output logic [NUM_CLASSES-1:0][12:0] store_released_data,
+
+  // Errors and counters
+  output logic store_overflow,
+  output logic store_truncated,
+  output count_event_t store_count
+);
+
+  localparam int unsigned CONTINUING = MAX_BEAT_HEADERS;
+
+  // Header free lists, one per bank
+  logic [RX_HDR_BANKS-1:0][1:0] hdr_head_valid;
+  hdr_row_t [RX_HDR_BANKS-1:0][1:0] hdr_head_row;
+  logic [RX_HDR_BANKS-1:0] hdr_pop;
+
+  for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_hdr_free
+    pza_ingress_free_list #(
+      .QUADS(QUADS),
+      .ROWS_PER_QUAD(RX_HDR_ROWS),
+      .ROW_W(RX_HDR_ADDR_W)
+    ) u_free (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .active_quads(active_quads),
+      .head_valid  (hdr_head_valid[bank]),
+      .head_addr   (hdr_head_row[bank]),
+      .pop         ({1'b0, hdr_pop[bank]}),
+      .push_valid  (reader_hdr_free_valid && hdr_index_bank(reader_hdr_free_index) == 3'(bank)),
+      .push_addr   (hdr_index_row(reader_hdr_free_index)),
+      .free_count  (store_hdr_free_count[bank])
+    );
+  end
+
+  // Granule free lists, one per sub-bank
+  logic [SUB_BANKS-1:0][1:0] granule_head_valid;
+  granule_addr_t [SUB_BANKS-1:0][1:0] granule_head_addr;
+  logic [SUB_BANKS-1:0][1:0] granule_pop;
+
+  for (genvar bank = 0; bank < SUB_BANKS; bank++) begin : g_granule_free
+    pza_ingress_free_list #(
+      .QUADS(QUADS),
+      .ROWS_PER_QUAD(RX_SUB_ROWS),
+      .ROW_W(RX_SUB_ADDR_W)
+    ) u_free (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .active_quads(active_quads),
+      .head_valid  (granule_head_valid[bank]),
+      .head_addr   (granule_head_addr[bank]),
+      .pop         (granule_pop[bank]),
+      .push_valid  (reader_granule_free_valid[bank]),
+      .push_addr   (reader_granule_free_addr[bank]),
+      .free_count  (store_granule_free_count[bank])
+    );
+  end
+
+  // Group row free list
+  logic [1:0] group_head_valid;
+  group_index_t [1:0] group_head_index;
+  logic [1:0] group_pop;
+
+  pza_ingress_free_list #(
+    .QUADS(QUADS),
+    .ROWS_PER_QUAD(RX_GROUP_ROWS),
+    .ROW_W(RX_GROUP_ADDR_W)
+  ) u_group_free (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .active_quads(active_quads),
+    .head_valid  (group_head_valid),
+    .head_addr   (group_head_index),
+    .pop         (group_pop),
+    .push_valid  (reader_group_free_valid),
+    .push_addr   (reader_group_free_index),
+    .free_count  (store_group_free_count)
+  );
+
+  // Stream state
+  logic [HDR_BANK_W-1:0] hdr_next_bank_q;
+  logic [SUB_BANK_W-1:0] position_q;
+  logic active_valid_q;
+  group_index_t active_row_q;
+  group_row_t active_entries_q;
+  logic open_valid_q;
+  logic open_stored_q;
+  logic open_suppressed_q;
+  hdr_index_t open_index_q;
+  granule_count_t open_placed_q;
+
+  logic beat;
+  assign beat = parse_store_valid_q3;
+
+  // Allocate headers, each slot to the next bank in turn
+  logic [MAX_BEAT_HEADERS-1:0] hdr_stored;
+  hdr_index_t [MAX_BEAT_HEADERS-1:0] hdr_index;
+  logic [MAX_BEAT_HEADERS-1:0][HDR_BANK_W-1:0] hdr_bank;
+  logic [3:0] hdr_total;
+
+  always_comb begin
+    hdr_pop = '0;
+    hdr_total = '0;
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      hdr_bank[slot] = hdr_next_bank_q + HDR_BANK_W'(slot);
+      hdr_stored[slot] = parse_store_hdr_valid_q3[slot] && hdr_head_valid[hdr_bank[slot]][0];
+      hdr_index[slot] = make_hdr_index(hdr_head_row[hdr_bank[slot]][0], hdr_bank[slot]);
+      if (hdr_stored[slot]) begin
+        hdr_pop[hdr_bank[slot]] = 1'b1;
+      end
+      hdr_total = hdr_total + 4'(parse_store_hdr_valid_q3[slot]);
+    end
+  end
+
+  // Keep granules of TLPs that still have storage
+  logic [MAX_BEAT_GRANULES-1:0] granule_keep;
+  logic [MAX_BEAT_GRANULES-1:0][3:0] granule_tag;
+  logic [MAX_BEAT_GRANULES:0][3:0] kept_ahead;
+
+  always_comb begin
+    logic [3:0] kept_running;
+    kept_running = '0;
+    for (int unsigned slot = 0; slot < MAX_BEAT_GRANULES; slot++) begin
+      kept_ahead[slot] = kept_running;
+      granule_tag[slot] = parse_store_granule_q3[slot].continuing ? 4'(CONTINUING) :
+          {1'b0, parse_store_granule_q3[slot].header};
+      if (parse_store_granule_q3[slot].continuing) begin
+        granule_keep[slot] = parse_store_granule_valid_q3[slot] && open_valid_q && open_stored_q &&
+            !open_suppressed_q;
+      end else begin
+        granule_keep[slot] = parse_store_granule_valid_q3[slot] &&
+            hdr_stored[parse_store_granule_q3[slot].header];
+      end
+      kept_running = kept_running + 4'(granule_keep[slot]);
+    end
+    kept_ahead[MAX_BEAT_GRANULES] = kept_running;
+  end
+
+  // Place kept granules up to the first that finds no room
+  logic [4:0] row_limit;
+  logic [3:0] place_limit;
+  logic [3:0] placed;
+  logic [MAX_BEAT_GRANULES-1:0] granule_placed;
+  logic [MAX_BEAT_GRANULES-1:0] granule_refused;
+  logic [MAX_BEAT_GRANULES-1:0][3:0] granule_position;
+  logic [4:0] end_position;
+
+  always_comb begin
+    logic [1:0] rows_free;
+    rows_free = 2'(group_head_valid[0]) + 2'(group_head_valid[1]);
+    row_limit = 5'd7 - 5'(position_q) + (5'(rows_free) << 3);
+    place_limit = (row_limit > 5'd9) ? 4'd9 : row_limit[3:0];
+    if (!active_valid_q) begin
+      place_limit = '0;
+    end
+    for (int unsigned slot = 0; slot < MAX_BEAT_GRANULES; slot++) begin
+      logic [3:0] position;
+      logic [SUB_BANK_W-1:0] bank;
+      position = kept_ahead[slot];
+      bank = position_q + SUB_BANK_W'(position);
+      granule_position[slot] = position;
+      if (granule_keep[slot] && position < place_limit &&
+          !granule_head_valid[bank][position[3]]) begin
+        place_limit = position;
+      end
+    end
+    placed = (kept_ahead[MAX_BEAT_GRANULES] < place_limit) ? kept_ahead[MAX_BEAT_GRANULES] :
+        place_limit;
+    for (int unsigned slot = 0; slot < MAX_BEAT_GRANULES; slot++) begin
+      granule_placed[slot] = granule_keep[slot] && (granule_position[slot] < placed);
+      granule_refused[slot] = granule_keep[slot] && !granule_placed[slot];
+    end
+    end_position = 5'(position_q) + 5'(placed);
+  end
+
+  // Take addresses from the heads of the sub-bank lists
+  granule_addr_t [MAX_BEAT_GRANULES-1:0] granule_addr;
+
+  always_comb begin
+    granule_pop = '0;
+    for (int unsigned slot = 0; slot < MAX_BEAT_GRANULES; slot++) begin
+      logic [SUB_BANK_W-1:0] bank;
+      bank = position_q + SUB_BANK_W'(granule_position[slot]);
+      granule_addr[slot] = granule_head_addr[bank][granule_position[slot][3]];
+      if (granule_placed[slot]) begin
+        granule_pop[bank][granule_position[slot][3]] = 1'b1;
+      end
+    end
+  end
+
+  // Fill group rows and close the rows the stream leaves
+  group_row_t current_entries;
+  group_row_t next_entries;
+  logic close_current;
+  logic close_next;
+
+  always_comb begin
+    current_entries = active_entries_q;
+    next_entries = '0;
+    for (int unsigned slot = 0; slot < MAX_BEAT_GRANULES; slot++) begin
+      logic [4:0] stream_position;
+      stream_position = 5'(position_q) + 5'(granule_position[slot]);
+      if (granule_placed[slot]) begin
+        if (stream_position < 5'd8) begin
+          current_entries[stream_position[2:0]] = granule_addr[slot];
+        end else begin
+          next_entries[stream_position[2:0]] = granule_addr[slot];
+        end
+      end
+    end
+    close_current = beat && (end_position >= 5'd8);
+    close_next = beat && (end_position >= 5'd16);
+    group_pop = {close_next, close_current || (!active_valid_q && group_head_valid[0])};
+  end
+
+  // Queue closed rows for the group table and the link table
+  logic [WRITE_QUEUE-1:0] pending_valid;
+  group_write_t [WRITE_QUEUE-1:0] pending_q;
+  logic pending_pop;
+  logic [1:0] pending_push_count;
+  group_write_t [1:0] pending_push;
+
+  assign pending_pop = pending_valid[0];
+  assign pending_push_count = 2'(close_current) + 2'(close_next);
+  assign pending_push[0] = '{index: active_row_q, row: current_entries, next: group_head_index[0]};
+  assign pending_push[1] = '{index: group_head_index[0], row: next_entries, next: group_head_index[1]};
+
+  logic [2:0] pending_count_q;
+  logic [2:0] pending_kept;
+
+  assign pending_kept = pending_count_q - 3'(pending_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_count_q <= '0;
+    end else if (pending_pop || pending_push_count != '0) begin
+      pending_count_q <= pending_kept + 3'(pending_push_count);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < WRITE_QUEUE; entry++) begin
+      pending_valid[entry] = (pending_count_q > 3'(entry));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pending_pop) begin
+      for (int unsigned entry = 0; entry + 1 < WRITE_QUEUE; entry++) begin
+        pending_q[entry] <= pending_q[entry+1];
+      end
+    end
+    if (close_current) begin
+      pending_q[pending_kept[1:0]] <= pending_push[0];
+    end
+    if (close_next) begin
+      pending_q[pending_kept[1:0]+2'd1] <= pending_push[1];
+    end
+  end
+
+  assign store_pending_valid = pending_valid;
+  assign store_pending = pending_q;
+
+  // Advance the stream
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_next_bank_q <= '0;
+      position_q <= '0;
+      active_valid_q <= 1'b0;
+      active_row_q <= '0;
+    end else begin
+      if (beat) begin
+        hdr_next_bank_q <= hdr_next_bank_q + HDR_BANK_W'(hdr_total);
+        position_q <= end_position[2:0];
+      end
+      if (!active_valid_q && group_head_valid[0]) begin
+        active_valid_q <= 1'b1;
+        active_row_q <= group_head_index[0];
+      end else if (close_next) begin
+        active_row_q <= group_head_index[1];
+      end else if (close_current) begin
+        active_row_q <= group_head_index[0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_next) begin
+      active_entries_q <= '0;
+    end else if (close_current) begin
+      active_entries_q <= next_entries;
+    end else if (beat) begin
+      active_entries_q <= current_entries;
+    end
+  end
+
+  // Count placed granules and refusals per TLP
+  logic [MAX_BEAT_HEADERS-1:0][3:0] tag_placed;
+  logic [MAX_BEAT_HEADERS-1:0] tag_refused;
+  logic [3:0] continuing_placed;
+  logic continuing_refused;
+
+  always_comb begin
+    tag_placed = '0;
+    tag_refused = '0;
+    continuing_placed = '0;
+    continuing_refused = 1'b0;
+    for (int unsigned slot = 0; slot < MAX_BEAT_GRANULES; slot++) begin
+      if (granule_tag[slot] == 4'(CONTINUING)) begin
+        continuing_placed = continuing_placed + 4'(granule_placed[slot]);
+        continuing_refused = continuing_refused || granule_refused[slot];
+      end
+      for (int unsigned tag = 0; tag < MAX_BEAT_HEADERS; tag++) begin
+        if (granule_tag[slot] == 4'(tag)) begin
+          tag_placed[tag] = tag_placed[tag] + 4'(granule_placed[slot]);
+          tag_refused[tag] = tag_refused[tag] || granule_refused[slot];
+        end
+      end
+    end
+  end
+
+  // Where each TLP of the beat puts its first granule
+  logic [MAX_BEAT_HEADERS-1:0][4:0] first_position;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      logic [3:0] kept_before;
+      kept_before = '0;
+      for (int unsigned ahead = 0; ahead <= MAX_BEAT_GRANULES; ahead++) begin
+        if (parse_store_hdr_q3[slot].granules_before == 4'(ahead)) begin
+          kept_before = kept_ahead[ahead];
+        end
+      end
+      first_position[slot] = 5'(position_q) + 5'((kept_before < placed) ? kept_before : placed);
+    end
+  end
+
+  // Write headers, start details and records
+  logic [RX_HDR_BANKS-1:0] start_write;
+  hdr_row_t [RX_HDR_BANKS-1:0] start_row;
+  start_info_t [RX_HDR_BANKS-1:0] start_data;
+
+  always_comb begin
+    store_record_push = '0;
+    store_record = '0;
+    start_write = '0;
+    start_row = '0;
+    start_data = '0;
+    for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
+      for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+        if (parse_store_hdr_valid_q3[slot] && hdr_bank[slot] == HDR_BANK_W'(bank)) begin
+          store_record_push[bank] = 1'b1;
+          store_record[bank] = '{
+              stored: hdr_stored[slot],
+              cfg_write: parse_store_hdr_q3[slot].cfg_write,
+              row: hdr_index_row(hdr_index[slot]),
+              group_row: (first_position[slot] < 5'd8) ? active_row_q :
+                  group_head_index[(first_position[slot] < 5'd16) ? 0 : 1]};
+          start_write[bank] = hdr_stored[slot];
+          start_row[bank] = hdr_index_row(hdr_index[slot]);
+          start_data[bank] = '{
+              first_bank: first_position[slot][2:0],
+              tlp_class: parse_store_hdr_q3[slot].tlp_class,
+              credits: parse_store_hdr_q3[slot].credits};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_hdr_write_q4 <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
+        store_hdr_write_q4[bank] <= start_write[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      if (hdr_stored[slot]) begin
+        store_hdr_row_q4[hdr_bank[slot]] <= hdr_index_row(hdr_index[slot]);
+        store_hdr_data_q4[hdr_bank[slot]] <= parse_store_hdr_q3[slot].hdr;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_start_info
+    pza_ram_2p #(
+      .WIDTH($bits(start_info_t)),
+      .DEPTH(HDR_BANK_ROWS)
+    ) u_start (
+      .clk          (clk),
+      .read_enable  (reader_start_read[bank]),
+      .read_address (reader_start_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
+      .read_data    (store_reader_start_info[bank]),
+      .write_enable (start_write[bank]),
+      .write_address(start_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
+      .write_data   (start_data[bank])
+    );
+  end
+
+  // Write granules, one per sub-bank and cycle, the second of a beat through the skid
+  logic [SUB_BANKS-1:0] skid_valid_q;
+  granule_addr_t [SUB_BANKS-1:0] skid_addr_q;
+  logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] skid_data_q;
+  logic [SUB_BANKS-1:0] first_valid;
+  granule_addr_t [SUB_BANKS-1:0] first_addr;
+  logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] first_data;
+  logic [SUB_BANKS-1:0] second_valid;
+  granule_addr_t [SUB_BANKS-1:0] second_addr;
+  logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] second_data;
+
+  always_comb begin
+    first_valid = '0;
+    first_addr = '0;
+    first_data = '0;
+    second_valid = '0;
+    second_addr = '0;
+    second_data = '0;
+    for (int unsigned slot = 0; slot < MAX_BEAT_GRANULES; slot++) begin
+      logic [SUB_BANK_W-1:0] bank;
+      bank = position_q + SUB_BANK_W'(granule_position[slot]);
+      if (granule_placed[slot]) begin
+        if (granule_position[slot][3]) begin
+          second_valid[bank] = 1'b1;
+          second_addr[bank] = granule_addr[slot];
+          second_data[bank] = parse_store_granule_q3[slot].data;
+        end else begin
+          first_valid[bank] = 1'b1;
+          first_addr[bank] = granule_addr[slot];
+          first_data[bank] = parse_store_granule_q3[slot].data;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= '0;
+      store_payload_write_q4 <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < SUB_BANKS; bank++) begin
+        store_payload_write_q4[bank] <= skid_valid_q[bank] || first_valid[bank];
+        skid_valid_q[bank] <= skid_valid_q[bank] ? first_valid[bank] : second_valid[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned bank = 0; bank < SUB_BANKS; bank++) begin
+      if (skid_valid_q[bank]) begin
+        store_payload_addr_q4[bank] <= skid_addr_q[bank];
+        store_payload_data_q4[bank] <= skid_data_q[bank];
+        if (first_valid[bank]) begin
+          skid_addr_q[bank] <= first_addr[bank];
+          skid_data_q[bank] <= first_data[bank];
+        end
+      end else begin
+        if (first_valid[bank]) begin
+          store_payload_addr_q4[bank] <= first_addr[bank];
+          store_payload_data_q4[bank] <= first_data[bank];
+        end
+        if (second_valid[bank]) begin
+          skid_addr_q[bank] <= second_addr[bank];
+          skid_data_q[bank] <= second_data[bank];
+        end
+      end
+    end
+  end
+
+  // Group table and link table writes from the queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_group_write_q4 <= 1'b0;
+    end else begin
+      store_group_write_q4 <= pending_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pending_pop) begin
+      store_group_index_q4 <= pending_q[0].index;
+      store_group_data_q4 <= pack_group_row(pending_q[0].row);
+      store_link_next_q4 <= pending_q[0].next;
+    end
+  end
+
+  // Track the TLP that runs into the next beat
+  logic [MAX_BEAT_HEADERS-1:0] hdr_ends_here;
+  logic continuing_ends;
+  logic [2:0] last_hdr_slot;
+
+  always_comb begin
+    hdr_ends_here = '0;
+    continuing_ends = parse_store_force_end_q3;
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      if (parse_store_end_valid_q3[slot] && parse_store_end_q3[slot].has_header) begin
+        if (parse_store_end_q3[slot].continuing) begin
+          continuing_ends = 1'b1;
+        end else begin
+          hdr_ends_here[parse_store_end_q3[slot].header] = 1'b1;
+        end
+      end
+    end
+    last_hdr_slot = '0;
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      if (parse_store_hdr_valid_q3[slot]) begin
+        last_hdr_slot = 3'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_q <= 1'b0;
+      open_stored_q <= 1'b0;
+      open_suppressed_q <= 1'b0;
+      open_index_q <= '0;
+      open_placed_q <= '0;
+    end else if (beat) begin
+      if (parse_store_hdr_valid_q3 != '0 && !hdr_ends_here[last_hdr_slot]) begin
+        open_valid_q <= 1'b1;
+        open_stored_q <= hdr_stored[last_hdr_slot];
+        open_suppressed_q <= tag_refused[last_hdr_slot];
+        open_index_q <= hdr_index[last_hdr_slot];
+        open_placed_q <= granule_count_t'(tag_placed[last_hdr_slot]);
+      end else if (open_valid_q && !continuing_ends) begin
+        open_suppressed_q <= open_suppressed_q || continuing_refused;
+        open_placed_q <= open_placed_q + granule_count_t'(continuing_placed);
+      end else begin
+        open_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Finish the TLPs that end in this beat
+  logic [MAX_BEAT_HEADERS-1:0] end_known;
+  hdr_index_t [MAX_BEAT_HEADERS-1:0] end_index;
+  end_status_t [MAX_BEAT_HEADERS-1:0] end_state;
+  granule_count_t [MAX_BEAT_HEADERS-1:0] end_count;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      end_state[slot] = '0;
+      if (parse_store_end_q3[slot].continuing) begin
+        end_known[slot] = parse_store_end_valid_q3[slot] && open_valid_q && open_stored_q;
+        end_index[slot] = open_index_q;
+        end_count[slot] = open_placed_q + granule_count_t'(continuing_placed);
+        end_state[slot].overflow = open_suppressed_q || continuing_refused;
+      end else begin
+        end_known[slot] = parse_store_end_valid_q3[slot] && parse_store_end_q3[slot].has_header &&
+            hdr_stored[parse_store_end_q3[slot].header];
+        end_index[slot] = hdr_index[parse_store_end_q3[slot].header];
+        end_count[slot] = granule_count_t'(tag_placed[parse_store_end_q3[slot].header]);
+        end_state[slot].overflow = tag_refused[parse_store_end_q3[slot].header];
+      end
+      end_state[slot].done = 1'b1;
+      end_state[slot].link_good = parse_store_end_q3[slot].link_good;
+      end_state[slot].length_ok = parse_store_end_q3[slot].length_ok;
+    end
+  end
+
+  // Force the open TLP bad when the link drops
+  logic force_known;
+  assign force_known = parse_store_force_end_q3 && open_valid_q && open_stored_q;
+
+  // Delay end status two cycles so the granules are in their banks first
+  logic [1:0][MAX_BEAT_HEADERS:0] end_delay_valid_q;
+  hdr_index_t [1:0][MAX_BEAT_HEADERS:0] end_delay_index_q;
+  end_status_t [1:0][MAX_BEAT_HEADERS:0] end_delay_state_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_delay_valid_q <= '0;
+    end else begin
+      end_delay_valid_q[0] <= {force_known, end_known};
+      end_delay_valid_q[1] <= end_delay_valid_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    end_delay_index_q[0] <= {open_index_q, end_index};
+    end_delay_state_q[0] <= {end_status_t'{done: 1'b1, link_good: 1'b0, length_ok: 1'b0,
+                                            overflow: open_suppressed_q}, end_state};
+    end_delay_index_q[1] <= end_delay_index_q[0];
+    end_delay_state_q[1] <= end_delay_state_q[0];
+  end
+
+  // End status per header, cleared when the header is stored again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_end_status <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+        if (hdr_stored[slot]) begin
+          store_end_status[HEADER_INDEX_W'(hdr_index[slot])] <= '0;
+        end
+      end
+      for (int unsigned slot = 0; slot <= MAX_BEAT_HEADERS; slot++) begin
+        if (end_delay_valid_q[1][slot]) begin
+          store_end_status[HEADER_INDEX_W'(end_delay_index_q[1][slot])] <= end_delay_state_q[1][slot];
+        end
+      end
+    end
+  end
+
+  // Final granule count per header, read by the reader
+  logic [RX_HDR_BANKS-1:0] count_write;
+  hdr_row_t [RX_HDR_BANKS-1:0] count_row;
+  granule_count_t [RX_HDR_BANKS-1:0] count_data;
+
+  always_comb begin
+    count_write = '0;
+    count_row = '0;
+    count_data = '0;
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      if (end_known[slot]) begin
+        count_write[hdr_index_bank(end_index[slot])] = 1'b1;
+        count_row[hdr_index_bank(end_index[slot])] = hdr_index_row(end_index[slot]);
+        count_data[hdr_index_bank(end_index[slot])] = end_count[slot];
+      end
+    end
+    if (force_known) begin
+      count_write[hdr_index_bank(open_index_q)] = 1'b1;
+      count_row[hdr_index_bank(open_index_q)] = hdr_index_row(open_index_q);
+      count_data[hdr_index_bank(open_index_q)] = open_placed_q;
+    end
+  end
+
+  for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_count
+    pza_ram_2p #(
+      .WIDTH(GRANULE_COUNT_W),
+      .DEPTH(HDR_BANK_ROWS)
+    ) u_count (
+      .clk          (clk),
+      .read_enable  (reader_count_read[bank]),
+      .read_address (reader_count_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
+      .read_data    (store_reader_count[bank]),
+      .write_enable (count_write[bank]),
+      .write_address(count_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
+      .write_data   (count_data[bank])
+    );
+  end
+
+  // First payload DW of every TLP, for requests the switch consumes
+  logic [RX_HDR_BANKS-1:0] dw0_write;
+  hdr_row_t [RX_HDR_BANKS-1:0] dw0_row;
+  logic [RX_HDR_BANKS-1:0][DW_BITS-1:0] dw0_data;
+
+  always_comb begin
+    dw0_write = '0;
+    dw0_row = '0;
+    dw0_data = '0;
+    for (int slot = MAX_BEAT_GRANULES - 1; slot >= 0; slot--) begin
+      if (granule_placed[slot]) begin
+        if (granule_tag[slot] == 4'(CONTINUING)) begin
+          if (open_placed_q == '0) begin
+            dw0_write[hdr_index_bank(open_index_q)] = 1'b1;
+            dw0_row[hdr_index_bank(open_index_q)] = hdr_index_row(open_index_q);
+            dw0_data[hdr_index_bank(open_index_q)] = parse_store_granule_q3[slot].data[31:0];
+          end
+        end else begin
+          dw0_write[hdr_bank[granule_tag[slot][2:0]]] = 1'b1;
+          dw0_row[hdr_bank[granule_tag[slot][2:0]]] = hdr_index_row(hdr_index[granule_tag[slot][2:0]]);
+          dw0_data[hdr_bank[granule_tag[slot][2:0]]] = parse_store_granule_q3[slot].data[31:0];
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_first
+    pza_ram_2p #(
+      .WIDTH(DW_BITS),
+      .DEPTH(HDR_BANK_ROWS)
+    ) u_first (
+      .clk          (clk),
+      .read_enable  (check_first_read[bank]),
+      .read_address (check_first_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
+      .read_data    (store_check_first_dw[bank]),
+      .write_enable (dw0_write[bank]),
+      .write_address(dw0_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
+      .write_data   (dw0_data[bank])
+    );
+  end
+
+  // Open TLP seen by the reader two cycles late, like its granules
+  logic [1:0] open_delay_valid_q;
+  hdr_index_t [1:0] open_delay_index_q;
+  granule_count_t [1:0] open_delay_placed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_delay_valid_q <= '0;
+      open_delay_index_q <= '0;
+      open_delay_placed_q <= '0;
+    end else begin
+      open_delay_valid_q <= {open_delay_valid_q[0], open_valid_q && open_stored_q};
+      open_delay_index_q <= {open_delay_index_q[0], open_index_q};
+      open_delay_placed_q <= {open_delay_placed_q[0], open_placed_q};
+    end
+  end
+
+  assign store_open_valid = open_delay_valid_q[1];
+  assign store_open_index = open_delay_index_q[1];
+  assign store_open_placed = open_delay_placed_q[1];
+  assign store_active_row = active_row_q;
+  assign store_active_entries = active_entries_q;
+
+  // Credits by class at the good end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_consumed_hdr <= '0;
+      store_consumed_data <= '0;
+      store_released_hdr <= '0;
+      store_released_data <= '0;
+    end else begin
+      for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        logic [3:0] hdr_sum;
+        logic [12:0] data_sum;
+        logic [3:0] hdr_free;
+        logic [12:0] data_free;
+        hdr_sum = '0;
+        data_sum = '0;
+        hdr_free = '0;
+        data_free = '0;
+        for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+          if (parse_store_end_valid_q3[slot] && parse_store_end_q3[slot].link_good && parse_store_end_q3[slot].has_header &&
+              parse_store_end_q3[slot].tlp_class == tlp_class_e'(class_index)) begin
+            hdr_sum = hdr_sum + 1'b1;
+            data_sum = data_sum + 13'(parse_store_end_q3[slot].credits);
+            if (!end_known[slot]) begin
+              hdr_free = hdr_free + 1'b1;
+              data_free = data_free + 13'(parse_store_end_q3[slot].credits);
+            end
+          end
+        end
+        store_consumed_hdr[class_index] <= hdr_sum;
+        store_consumed_data[class_index] <= data_sum;
+        store_released_hdr[class_index] <= hdr_free;
+        store_released_data[class_index] <= data_free;
+      end
+    end
+  end
+
+  // Errors and traffic counts
+  logic [12:0] count_backlog_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_overflow <= 1'b0;
+      store_truncated <= 1'b0;
+      store_count <= '0;
+      count_backlog_q <= '0;
+    end else begin
+      logic [3:0] tlps;
+      logic [12:0] dws;
+      logic truncated;
+      logic [12:0] backlog;
+      tlps = '0;
+      dws = '0;
+      truncated = 1'b0;
+      for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+        if (parse_store_end_valid_q3[slot] && parse_store_end_q3[slot].link_good) begin
+          tlps = tlps + 1'b1;
+          dws = dws + 13'(parse_store_end_q3[slot].dws);
+          truncated = truncated || !parse_store_end_q3[slot].has_header;
+        end
+      end
+      backlog = count_backlog_q + dws;
+      store_overflow <= beat && ((tag_refused != '0) || continuing_refused ||
+                                 ((parse_store_hdr_valid_q3 & ~hdr_stored) != '0));
+      store_truncated <= truncated;
+      store_count.tlps <= tlps;
+      store_count.dws <= (backlog > 13'd63) ? 6'd63 : backlog[5:0];
+      count_backlog_q <= (backlog > 13'd63) ? backlog - 13'd63 : '0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,59 @@
+// Receive buffer write side checker
+
+module pza_ingress_store_checker
+  import pza_pkg::*;
+  import pza_ingress_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+  input logic [SUB_BANKS-1:0] skid_valid,
+  input logic [SUB_BANKS-1:0] first_valid,
+  input logic [SUB_BANKS-1:0] second_valid,
+  input logic [2:0] pending_count,
+  input logic [1:0] pending_push_count,
+  input logic pending_pop,
+  input logic [MAX_BEAT_GRANULES-1:0] granule_refused,
+  input logic store_overflow,
+  input logic beat,
+  input logic [4:0] end_position
+);
+
+  // One write per sub-bank and cycle is enough with a one-granule skid
+  a_skid_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (skid_valid & first_valid & second_valid) == '0);
+
+  a_second_only_with_first_or_skid_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (skid_valid & second_valid) == '0);
+
+  // Closed rows wait in a short queue for the group table
+  a_pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pending_count - 3'(pending_pop) + 3'(pending_push_count) <= 3'd4);
+
+  // A beat moves the stream by at most nine granules
+  a_stream_step :
+  assert property (@(posedge clk) disable iff (!rst_n) beat |-> end_position <= 5'd16);
+
+  // Refusals are reported
+  a_refusal_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat && granule_refused != '0 |=> store_overflow);
+
+endmodule
+
+bind pza_ingress_store pza_ingress_store_checker u_store_checker (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .skid_valid        (skid_valid_q),
+  .first_valid       (first_valid),
+  .second_valid      (second_valid),
+  .pending_count     (pending_count_q),
+  .pending_push_count(pending_push_count),
+  .pending_pop       (pending_pop),
+  .granule_refused   (granule_refused),
+  .store_overflow    (store_overflow),
+  .beat              (beat),
+  .end_position      (end_position)
+);

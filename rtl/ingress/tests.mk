@@ -1,0 +1,3 @@
+# Unit test of the ingress transaction layer
+
+TESTS += ingress_unit:pza_ingress_tb:dv/unit/ingress/pza_ingress_tb.f

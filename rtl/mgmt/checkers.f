@@ -1,0 +1,1 @@
+rtl/mgmt/pza_mgmt_checker.sv

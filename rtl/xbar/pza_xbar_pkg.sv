@@ -1,0 +1,55 @@
+// Crossbar definitions
+
+package pza_xbar_pkg;
+  import pza_pkg::*;
+
+  // Output staging
+  localparam int unsigned ROW_ADDR_W = 4;
+  localparam int unsigned ROWS_FREE_W = 5;
+  localparam int unsigned BOOK_ROWS_W = 6;
+
+  typedef logic [ROW_ADDR_W-1:0] row_addr_t;
+  typedef logic [BOOK_ROWS_W-1:0] book_rows_t;
+
+  // Staging rows per slot
+  function automatic int unsigned stage_rows(int unsigned slot);
+    if (slot <= 2) return 12;
+    if (slot <= 4) return 6;
+    return 4;
+  endfunction
+
+  // Strapped beat width of a slot in DWs
+  function automatic logic [5:0] beat_dw(lane_mode_e mode, int unsigned slot);
+    int unsigned strapped;
+    case (mode)
+      LANE_MODE_X16: strapped = 32;
+      LANE_MODE_X8: strapped = 16;
+      default: strapped = 8;
+    endcase
+    if (slot == 0 || strapped > slot_dw(slot)) strapped = slot_dw(slot);
+    return 6'(strapped);
+  endfunction
+
+  // One staged row, with the packet's markers and sideband
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic bad_end;
+    xbar_side_t side;
+    logic [MAX_BITS-1:0] data;
+  } xbar_row_t;
+
+  // Where the next packet of an ingress goes
+  typedef struct packed {
+    port_t egress;
+    row_addr_t base;
+    book_rows_t rows;
+  } xbar_route_t;
+
+  // Packet booked at an output
+  typedef struct packed {
+    row_addr_t  base;
+    book_rows_t rows;
+  } xbar_slot_t;
+
+endpackage
