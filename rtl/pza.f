@@ -38,6 +38,7 @@ rtl/egress/pza_egress_intx.sv
 rtl/egress/pza_egress_tx.sv
 rtl/egress/pza_egress.sv
 rtl/link/pza_link_crc_pkg.sv
+rtl/link/pza_link_rx_dllp.sv
 rtl/link/pza_link_rx.sv
 rtl/link/pza_link_tx.sv
 rtl/link/pza_link_tx_pack.sv

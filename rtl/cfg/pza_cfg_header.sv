@@ -32,7 +32,7 @@ module pza_cfg_header
 );
 
   // Field masks
-  localparam logic [31:0] CommandWriteMask = 32'h0000_0545;
+  localparam logic [31:0] CommandWriteMask = 32'h0000_0547;
   localparam logic [31:0] StatusClearMask = 32'hF900_0000;
   localparam logic [31:0] StatusCapabilityList = 32'h0010_0000;
   localparam logic [31:0] HeaderTypeValue = 32'h0001_0000;

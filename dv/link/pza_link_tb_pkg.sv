@@ -1,0 +1,11 @@
+// Link testbench classes
+
+package pza_link_tb_pkg;
+
+  `include "pza_dv_tlp.svh"
+  `include "pza_dv_vectors.svh"
+  `include "pza_dv_link.svh"
+  `include "pza_dv_bridge.svh"
+  `include "pza_dv_model.svh"
+
+endpackage

@@ -1,0 +1,453 @@
+// Link layer tests
+
+int phase;
+longint phase_cycle;
+int traffic_count = 300;
+int tlp_max_dw = 64;
+bit small_tlps;
+int quiet_cycles;
+bit expect_replay_rollover;
+bit expect_nullified;
+bit expect_bad_tlp;
+bit expect_link_drop;
+bit check_scaled;
+bit check_infinite;
+bit seq_wrap;
+bit dllp_burst_done;
+int force_replay_period;
+int corrupt_period;
+int drop_period;
+bit pm_test;
+bit relink_queued;
+longint relink_active_cycle;
+longint relink_accept_cycle;
+bit pm_upstream_test;
+bit pm_enter_seen;
+bit stream_error_test;
+int stream_errors_made;
+bit fc_refresh_test;
+bit pm_ack_seen;
+bit pm_l1_seen;
+bit pm_queued;
+int pm_egress_before;
+longint pm_exit_cycle;
+
+function automatic void set_phase(int next);
+  phase = next;
+  phase_cycle = cycle;
+endfunction
+
+// Queue traffic in both directions
+function automatic void queue_traffic(int count);
+  for (int i = 0; i < count; i++) begin
+    partner.send(random_tlp(tlp_max_dw, small_tlps));
+    egress_queue.push_back(random_tlp(tlp_max_dw, small_tlps));
+    egress_nullify.push_back(nullify_percent > 0 && $urandom_range(99) < nullify_percent);
+  end
+endfunction
+
+function automatic bit all_done();
+  return partner.tx_queue.size() == 0 && partner.replay_buffer.size() == 0 && partner.wire_queue.size() == 0
+      && delivered == partner.sent_log.size() && egress_queue.size() == 0 && !egress_busy
+      && partner.received.size() == egress_sent.size() && dut.u_tx.tx_all_acked;
+endfunction
+
+function automatic void test_setup();
+  partner.adv_hdr  = '{32, 32, 0};
+  partner.adv_data = '{512, 32, 0};
+  case (test_name)
+    "basic": ;
+    "small": begin
+      small_tlps = 1;
+      traffic_count = 600;
+    end
+    "lcrc": begin
+      corrupt_period   = 40;
+      corrupt_tx_every = 15;
+      expect_bad_tlp   = 1;
+    end
+    "dllp_drop": drop_period = 60;
+    "replay_timeout": begin
+      traffic_count = 10;
+      expect_replay_rollover = 1;
+    end
+    "seq_wrap": begin
+      seq_wrap = 1;
+      small_tlps = 1;
+      traffic_count = 4300;
+      max_cycles = 400000;
+    end
+    "ack_delay": begin
+      partner.ack_delay_min = 400;
+      partner.ack_delay_max = 440;
+      traffic_count = 200;
+    end
+    "nullify": begin
+      nullify_percent  = 10;
+      expect_nullified = 1;
+    end
+    "duplicate": force_replay_period = 97;
+    "pm": begin
+      pm_test = 1;
+      traffic_count = 50;
+    end
+    "pm_upstream": begin
+      pm_upstream_test = 1;
+      traffic_count = 50;
+    end
+    "stream_error": begin
+      stream_error_test = 1;
+      traffic_count = 300;
+    end
+    "fc_refresh": begin
+      fc_refresh_test = 1;
+      traffic_count = 50;
+      max_cycles = 60000;
+    end
+    "link_drop": begin
+      expect_link_drop = 1;
+      traffic_count = 200;
+    end
+    "initfc_scaled": begin
+      check_scaled = 1;
+      partner.offer_scaled_fc = 1;
+      partner.adv_hdr = '{300, 100, 0};
+      partner.adv_data = '{4000, 0, 0};
+      ingress_link_fc_init[CLASS_P].hdr = 12'd300;
+      ingress_link_fc_init[CLASS_P].data = 16'd4000;
+    end
+    "initfc_infinite": begin
+      check_infinite = 1;
+      partner.adv_hdr = '{0, 0, 0};
+      partner.adv_data = '{0, 0, 0};
+      ingress_link_fc_init[CLASS_NP].data_infinite = 1'b1;
+      ingress_link_fc_init[CLASS_NP].data = 16'd0;
+      ingress_link_fc_init[CLASS_CPL].hdr_infinite = 1'b1;
+      ingress_link_fc_init[CLASS_CPL].data_infinite = 1'b1;
+      ingress_link_fc_init[CLASS_CPL].hdr = 12'd0;
+      ingress_link_fc_init[CLASS_CPL].data = 16'd0;
+    end
+    default: fail($sformatf("unknown test %s", test_name));
+  endcase
+  set_phase(0);
+endfunction
+
+function automatic void test_step();
+  case (phase)
+    // Wait for DL_Active on both sides
+    0: begin
+      if (link_dl_state == DL_ACTIVE && partner.active()) begin
+        note($sformatf(
+             "DL_Active, egress limits P %0d/%0d NP %0d/%0d CPL %0d/%0d",
+             link_egress_fc_limit[0].hdr,
+             link_egress_fc_limit[0].data,
+             link_egress_fc_limit[1].hdr,
+             link_egress_fc_limit[1].data,
+             link_egress_fc_limit[2].hdr,
+             link_egress_fc_limit[2].data
+             ));
+        check_init();
+        if (expect_replay_rollover) partner.hold_acks = 1;
+
+        queue_traffic(traffic_count);
+        set_phase(1);
+      end else if (cycle > 3000) begin
+        fail("link never reached DL_Active");
+        finished = 1;
+      end
+    end
+
+    // Traffic with the test's faults
+    1: begin
+      if (corrupt_period > 0 && cycle % corrupt_period == 0) partner.corrupt_next_lcrc = 1;
+      if (drop_period > 0 && cycle % drop_period == 0)
+        partner.drop_next_dllps = 1 + $urandom_range(2);
+      if (force_replay_period > 0 && cycle % force_replay_period == 0 && partner.replay_buffer.size() > 0
+          && partner.replay_index < 0)
+        partner.start_replay();
+      if (small_tlps && !dllp_burst_done && partner.wire_queue.size() == 0 && cycle - phase_cycle > 200) begin
+        // A beat full of DLLPs: repeated Acks and NOPs
+        for (int i = 0; i < lanes / 2; i++) begin
+          partner.push_dllp(i % 2 == 0 ? dllp_ack(partner.next_rx_seq - 1) : 32'h3100_0000);
+        end
+        dllp_burst_done = 1;
+      end
+      if (expect_replay_rollover && retrain_requests > 0 && partner.hold_acks) begin
+        note($sformatf(
+             "%0d replay timeouts and a retrain request, partner sends Acks again", replay_timeouts
+             ));
+        partner.hold_acks = 0;
+      end
+      if (seq_wrap) wrap_faults();
+      // Drop the link in the middle of a partner TLP once traffic runs both ways
+      if (expect_link_drop && lost_to_link_down == 0 && cycle - phase_cycle == 150)
+        partner.drop_link_after_dws = 12;
+      // While the link is down, queue TLPs so one is offered in the first DL_Active cycle
+      if (expect_link_drop && lost_to_link_down > 0 && link_dl_state != DL_ACTIVE && !relink_queued) begin
+        note("link is down, TLPs wait for its return");
+        queue_traffic(100);
+        relink_queued = 1;
+      end
+      if (relink_queued && relink_active_cycle == 0 && link_dl_state == DL_ACTIVE) begin
+        relink_active_cycle = cycle;
+      end
+      if (relink_queued && relink_accept_cycle == 0 && egress_accepted) begin
+        relink_accept_cycle = cycle;
+        note($sformatf(
+             "first TLP taken %0d cycles after DL_Active returned",
+             relink_accept_cycle - relink_active_cycle
+             ));
+        expect_link_drop = 0;
+      end
+      if (all_done() && !partner.hold_acks && !expect_link_drop) begin
+        quiet_cycles++;
+        if (quiet_cycles > 200 && pm_test) begin
+          note("partner sends PM_Enter_L1");
+          partner.push_dllp(32'h2000_0000);
+          pm_egress_before = partner.received.size();
+          set_phase(2);
+        end else if (quiet_cycles > 200 && pm_upstream_test && phase == 1) begin
+          note("upstream bridge enters D3hot");
+          cfg_link_d3hot <= 1'b1;
+          pm_egress_before = partner.received.size();
+          set_phase(4);
+        end else if (quiet_cycles > 200 && fc_refresh_test) begin
+          note("link stays idle for 40000 cycles, the partner checks UpdateFC refresh");
+          set_phase(3);
+        end else if (quiet_cycles > 200) finished = 1;
+      end else begin
+        quiet_cycles = 0;
+      end
+    end
+    // Power management: PM_Request_Ack once all is acknowledged, no TLP until the partner talks again
+    2: begin
+      if (link_l1_active) pm_l1_seen = 1;
+      if (pm_ack_seen && pm_l1_seen && !pm_queued) begin
+        egress_queue.push_back(random_tlp(8));
+        egress_nullify.push_back(0);
+        pm_queued = 1;
+      end
+      if (pm_l1_seen && link_l1_active && partner.received.size() > pm_egress_before)
+        fail("switch sent a TLP while in L1");
+      if (pm_l1_seen && !link_l1_active && pm_exit_cycle == 0) begin
+        pm_exit_cycle = cycle;
+        note("switch leaves L1 after the partner's next DLLP or TLP");
+      end
+      if (pm_exit_cycle > 0 && all_done()) finished = 1;
+      if (cycle - phase_cycle > 20000) begin
+        fail("power management sequence did not finish");
+        finished = 1;
+      end
+    end
+
+    // Upstream D3hot: PM_Enter_L1 once all is acknowledged, L1 after PM_Request_Ack, no TLP in L1
+    4: begin
+      if (pm_enter_seen && !pm_ack_seen) begin
+        partner.push_dllp(32'h2400_0000);
+        pm_ack_seen = 1;
+        note("partner answers with PM_Request_Ack");
+      end
+      if (link_l1_active && !pm_l1_seen) begin
+        pm_l1_seen = 1;
+        egress_queue.push_back(random_tlp(8));
+        egress_nullify.push_back(0);
+        note("upstream port in L1, a TLP waits at the egress");
+      end
+      if (link_l1_active && partner.received.size() > pm_egress_before)
+        fail("switch sent a TLP while in L1");
+      if (pm_l1_seen && cycle - phase_cycle > 2000 && cfg_link_d3hot) begin
+        cfg_link_d3hot <= 1'b0;
+        pm_exit_cycle = cycle;
+        note("upstream bridge leaves D3hot");
+      end
+      if (pm_exit_cycle > 0 && all_done()) finished = 1;
+      if (cycle - phase_cycle > 20000) begin
+        fail("upstream power management sequence did not finish");
+        finished = 1;
+      end
+    end
+
+    // Idle link: UpdateFC must keep coming
+    3: begin
+      if (cycle - phase_cycle > 40000) finished = 1;
+    end
+    default: ;
+  endcase
+  check_egress_delivery();
+endfunction
+
+// Watch the switch's DLLPs for PM_Request_Ack
+function automatic void watch_tx_dllps(beat_t beat);
+  for (int k = 0; k + 1 < lanes; k++) begin
+    if (beat.dllp_start[k] && beat.data[k] == 32'h2000_0000 && !pm_enter_seen) begin
+      pm_enter_seen = 1;
+      note("switch sends PM_Enter_L1");
+    end
+    if (!pm_upstream_test && beat.dllp_start[k] && beat.data[k] == 32'h2400_0000 && !pm_ack_seen) begin
+      pm_ack_seen = 1;
+      note("switch answers with PM_Request_Ack");
+    end
+  end
+endfunction
+
+// Sequence wrap: Nak of the oldest entry while the replay runs with credits starved
+bit wrap_starved;
+bit wrap_rx_armed;
+bit wrap_rx_held;
+longint wrap_starved_cycle;
+longint wrap_rx_cycle;
+int wrap_naks;
+
+function automatic void wrap_faults();
+  int tx_seq = int'(dut.u_tx.next_transmit_seq_q);
+
+  // Partner side: its TLP FFF is corrupted, and the switch returns no credits during the replay
+  if (!wrap_rx_armed && partner.next_tx_seq >= 12'hFF0) begin
+    partner.corrupt_seq = 12'hFFF;
+    wrap_rx_armed = 1;
+    wrap_naks = partner.naks_received;
+  end
+  if (wrap_rx_armed && !wrap_rx_held && partner.naks_received > wrap_naks) begin
+    hold_credits  = 1;
+    wrap_rx_held  = 1;
+    wrap_rx_cycle = cycle;
+    note(
+        "switch Naks the partner's oldest TLP at the wrap and holds its credits during the replay");
+  end
+  if (wrap_rx_held && hold_credits && cycle - wrap_rx_cycle > 2000) begin
+    hold_credits = 0;
+    note("switch returns credits again");
+  end
+
+  // Switch side: its TLP FFE is corrupted, and the partner returns no credits during the replay
+  if (!wrap_starved && tx_seq >= 12'hFF0 && corrupt_tx_seq < 0 && corrupted_tx == 0)
+    corrupt_tx_seq = 12'hFFE;
+  if (!wrap_starved && corrupted_tx > 0) begin
+    for (int c = 0; c < 3; c++) partner.hold_release[c] = 1;
+    wrap_starved = 1;
+    wrap_starved_cycle = cycle;
+    note("switch TLP FFE corrupted, partner holds the switch's credits during the replay");
+  end
+  if (wrap_starved && partner.hold_release[0] && cycle - wrap_starved_cycle > 3000) begin
+    for (int c = 0; c < 3; c++) partner.hold_release[c] = 0;
+    note("partner returns credits again");
+  end
+endfunction
+
+function automatic void check_init();
+  for (int c = 0; c < 3; c++) begin
+    bit infinite_hdr = (partner.adv_hdr[c] == 0);
+    bit infinite_data = (partner.adv_data[c] == 0);
+    if (link_egress_fc_limit[c].hdr_infinite != infinite_hdr
+        || (!infinite_hdr && link_egress_fc_limit[c].hdr != 12'(partner.adv_hdr[c])))
+      fail($sformatf(
+           "class %0d header limit %0d (infinite %0d), partner advertised %0d",
+           c,
+           link_egress_fc_limit[c].hdr,
+           link_egress_fc_limit[c].hdr_infinite,
+           partner.adv_hdr[c]
+           ));
+    if (link_egress_fc_limit[c].data_infinite != infinite_data
+        || (!infinite_data && link_egress_fc_limit[c].data != 16'(partner.adv_data[c])))
+      fail($sformatf(
+           "class %0d data limit %0d (infinite %0d), partner advertised %0d",
+           c,
+           link_egress_fc_limit[c].data,
+           link_egress_fc_limit[c].data_infinite,
+           partner.adv_data[c]
+           ));
+    if (!ingress_link_fc_init[c].hdr_infinite && partner.peer_init_hdr[c] != int'(ingress_link_fc_init[c].hdr))
+      fail($sformatf(
+           "partner saw %0d header credits of class %0d, switch has %0d",
+           partner.peer_init_hdr[c],
+           c,
+           ingress_link_fc_init[c].hdr
+           ));
+    if (!ingress_link_fc_init[c].data_infinite
+        && partner.peer_init_data[c] != int'(ingress_link_fc_init[c].data))
+      fail($sformatf(
+           "partner saw %0d data credits of class %0d, switch has %0d",
+           partner.peer_init_data[c],
+           c,
+           ingress_link_fc_init[c].data
+           ));
+  end
+  if (check_scaled && !partner.scaled) fail("Scaled Flow Control was not negotiated");
+endfunction
+
+function automatic void test_finish();
+  note($sformatf(
+       "delivered %0d of %0d partner TLPs, partner received %0d of %0d switch TLPs",
+       delivered,
+       partner.sent_log.size(),
+       partner.received.size(),
+       egress_sent.size()
+       ));
+  note($sformatf(
+       "bad TLPs %0d, bad DLLPs %0d, replay timeouts %0d, rollovers %0d, retrain requests %0d",
+       bad_tlps,
+       bad_dllps,
+       replay_timeouts,
+       replay_rollovers,
+       retrain_requests
+       ));
+  note($sformatf(
+       "partner: Naks sent %0d received %0d, duplicates %0d, nullified %0d, replays %0d",
+       partner.naks_sent,
+       partner.naks_received,
+       partner.duplicates,
+       partner.nullified_received,
+       partner.replays
+       ));
+  note($sformatf(
+       "receive beats: up to %0d TLP starts and %0d DLLP starts, ingress up to %0d starts",
+       max_rx_tlp_starts,
+       max_rx_dllp_starts,
+       max_ingress_starts
+       ));
+  if (!all_done()) fail("traffic did not complete");
+  if (dl_protocol_errors != 0) fail($sformatf("%0d Data Link Protocol Errors", dl_protocol_errors));
+  // No test corrupts a DLLP, so every bad DLLP is the switch's mistake
+  if (bad_dllps != 0) fail($sformatf("%0d bad DLLPs reported", bad_dllps));
+  if (!stream_error_test && receiver_errors != 0)
+    fail($sformatf("%0d receiver errors", receiver_errors));
+  if (stream_error_test && (receiver_errors == 0 || stream_errors_made == 0))
+    fail("a broken receive beat was not reported as a receiver error");
+  if (pm_upstream_test && (!pm_enter_seen || !pm_l1_seen || pm_exit_cycle == 0))
+    fail("no PM_Enter_L1, L1 and exit on the upstream port");
+  if (expect_replay_rollover && (replay_timeouts < 4 || replay_rollovers < 1 || retrain_requests != replay_rollovers))
+    fail("replay timeouts did not roll REPLAY_NUM over with a retrain request");
+  if (expect_bad_tlp && (bad_tlps == 0 || partner.naks_received == 0 || corrupted_tx == 0 || partner.naks_sent == 0))
+    fail("LCRC corruption did not lead to Naks in both directions");
+  if (expect_nullified && (partner.nullified_received != egress_nullified || egress_nullified == 0))
+    fail($sformatf(
+         "partner saw %0d nullified TLPs, %0d were sent",
+         partner.nullified_received,
+         egress_nullified
+         ));
+  if (small_tlps && lanes >= 8 && max_rx_tlp_starts < (lanes + 4) / 5)
+    fail($sformatf("no receive beat with %0d TLP starts", (lanes + 4) / 5));
+  if (small_tlps && max_rx_dllp_starts < lanes / 2)
+    fail($sformatf("no receive beat with %0d DLLPs", lanes / 2));
+  if (seq_wrap && (delivered < 4096 || partner.received.size() < 4096 || !wrap_rx_held || corrupted_tx == 0))
+    fail("sequence numbers did not wrap with a Nak of the oldest entry in both directions");
+  if (test_name == "link_drop" && lost_to_link_down == 0) fail("link never dropped");
+  // The egress offers a TLP as soon as DL_Active is seen, and it is taken in the next cycle
+  if (test_name == "link_drop" && (relink_accept_cycle == 0 || relink_accept_cycle - relink_active_cycle > 2))
+    fail("no TLP taken in the first cycles after the link returned");
+  if (test_name == "duplicate" && partner.replays == 0) fail("partner never replayed");
+  if (stream_error_test && partner.replays == 0)
+    fail("partner never replayed after the broken beat");
+  // Duplicates never reach the ingress, not even with a bad end
+  if (test_name == "duplicate" && bad_ends != 0)
+    fail($sformatf("%0d TLPs reached the ingress with a bad end", bad_ends));
+  // Bad LCRCs the channel made on purpose are counted by the partner as errors
+  if (pm_test && (!pm_ack_seen || !pm_l1_seen || pm_exit_cycle == 0))
+    fail("no PM_Request_Ack, L1 and exit");
+  if (partner.errors != expected_partner_errors)
+    fail($sformatf(
+         "partner found %0d errors, %0d of them expected", partner.errors, expected_partner_errors
+         ));
+  if (errors == 0) $display("PASS %s", test_name);
+  else $display("FAIL %s with %0d errors", test_name, errors);
+endfunction

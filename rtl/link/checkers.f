@@ -1,0 +1,1 @@
+rtl/link/pza_link_checker.sv

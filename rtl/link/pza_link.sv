@@ -1,0 +1,281 @@
+// Data link layer
+
+module pza_link
+  import pza_pkg::*;
+#(
+    parameter int unsigned SLOT = 0,
+    parameter int unsigned DW = slot_dw(SLOT),
+    parameter int unsigned QUADS = slot_quads(SLOT),
+    localparam int unsigned BITS = DW * DW_BITS,
+    localparam int unsigned DW_INDEX_W = $clog2(DW)
+) (
+    input logic clk,
+    input logic rst_n,
+    input lane_mode_e strap_lane_mode,
+
+    // PHY receive stream
+    input logic phy_link_rx_valid,
+    input logic [BITS-1:0] phy_link_rx_data,
+    input logic [DW-1:0] phy_link_rx_tlp_start,
+    input logic [DW-1:0] phy_link_rx_dllp_start,
+    input logic [DW-1:0] phy_link_rx_end,
+    input logic [DW-1:0] phy_link_rx_bad_end,
+
+    // PHY transmit stream
+    output logic link_phy_tx_valid,
+    output logic [BITS-1:0] link_phy_tx_data,
+    output logic [DW-1:0] link_phy_tx_tlp_start,
+    output logic [DW-1:0] link_phy_tx_dllp_start,
+    output logic [DW-1:0] link_phy_tx_end,
+    output logic [DW-1:0] link_phy_tx_bad_end,
+    input logic phy_link_tx_ready,
+
+    // PHY status and requests
+    input logic phy_link_up,
+    input link_width_t phy_link_width,
+    input link_rate_t phy_link_rate,
+    output logic link_phy_retrain_req,
+
+    // Replay buffer banks of the port's quads
+    output replay_mem_req_t [QUADS-1:0] link_replay_mem_req,
+    input logic [QUADS-1:0][REPLAY_ROW_BITS-1:0] replay_link_mem_rdata,
+
+    // Received TLPs toward the ingress, sequence DW and LCRC removed
+    output logic link_ingress_valid,
+    output logic [BITS-1:0] link_ingress_data,
+    output logic [DW-1:0] link_ingress_dw_valid,
+    output logic [DW-1:0] link_ingress_start,
+    output logic [DW-1:0] link_ingress_end,
+    output logic [DW-1:0] link_ingress_end_good,
+
+    // Credits this port advertises
+    input fc_credit_set_t ingress_link_fc_init,
+    input fc_credit_set_t ingress_link_fc_allocated,
+
+    // Partner credit limits
+    output fc_credit_set_t link_egress_fc_limit,
+    output logic link_egress_fc_valid,
+
+    // TLPs to transmit, DW 0 of the first beat is header DW 0
+    input logic egress_link_valid,
+    input logic [BITS-1:0] egress_link_data,
+    input logic egress_link_start,
+    input logic egress_link_end,
+    input logic [DW_INDEX_W-1:0] egress_link_end_dw,
+    input logic egress_link_bad_end,
+    output logic link_egress_ready,
+
+    // State, power management and errors
+    input logic cfg_link_d3hot,
+    output dl_state_e link_dl_state,
+    output logic link_l1_active,
+    output error_event_t link_error
+);
+
+  logic [5:0] lane_dw;
+  logic dl_active;
+  logic block_new;
+  logic [9:0] ack_coalesce_cycles;
+  logic [15:0] replay_timer_limit;
+
+  // Active lanes from the strap, held static after reset
+  assign lane_dw = 6'(port_quads(strap_lane_mode, port_t'(SLOT))) * 6'(QUAD_DW);
+
+  // Receive
+  logic rx_dllp_valid;
+  seq_t rx_dllp_acknak_seq;
+  logic rx_dllp_acknak_valid;
+  logic rx_dllp_nak_seen;
+  logic [NUM_CLASSES-1:0] rx_dllp_fc_valid;
+  logic [NUM_CLASSES-1:0][31:0] rx_dllp_fc;
+  logic rx_dllp_feature_valid;
+  logic [31:0] rx_dllp_feature;
+  logic rx_dllp_pm_enter_l1;
+  logic rx_dllp_pm_request_ack;
+  seq_t rx_next_rcv_seq;
+  logic rx_acknak_request;
+  logic rx_acknak_is_nak;
+  logic tx_acknak_sent;
+  logic rx_tlp_seen;
+  logic rx_bad_tlp;
+  logic rx_bad_dllp;
+  logic rx_receiver_error;
+
+  pza_link_rx #(
+      .DW(DW)
+  ) u_rx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_dw(lane_dw),
+      .link_up(phy_link_up),
+      .dl_active(dl_active),
+      .phy_link_rx_valid(phy_link_rx_valid),
+      .phy_link_rx_data(phy_link_rx_data),
+      .phy_link_rx_tlp_start(phy_link_rx_tlp_start),
+      .phy_link_rx_dllp_start(phy_link_rx_dllp_start),
+      .phy_link_rx_end(phy_link_rx_end),
+      .phy_link_rx_bad_end(phy_link_rx_bad_end),
+      .link_ingress_valid(link_ingress_valid),
+      .link_ingress_data(link_ingress_data),
+      .link_ingress_dw_valid(link_ingress_dw_valid),
+      .link_ingress_start(link_ingress_start),
+      .link_ingress_end(link_ingress_end),
+      .link_ingress_end_good(link_ingress_end_good),
+      .rx_dllp_valid(rx_dllp_valid),
+      .rx_dllp_acknak_seq(rx_dllp_acknak_seq),
+      .rx_dllp_acknak_valid(rx_dllp_acknak_valid),
+      .rx_dllp_nak_seen(rx_dllp_nak_seen),
+      .rx_dllp_fc_valid(rx_dllp_fc_valid),
+      .rx_dllp_fc(rx_dllp_fc),
+      .rx_dllp_feature_valid(rx_dllp_feature_valid),
+      .rx_dllp_feature(rx_dllp_feature),
+      .rx_dllp_pm_enter_l1(rx_dllp_pm_enter_l1),
+      .rx_dllp_pm_request_ack(rx_dllp_pm_request_ack),
+      .rx_next_rcv_seq(rx_next_rcv_seq),
+      .rx_acknak_request(rx_acknak_request),
+      .rx_acknak_is_nak(rx_acknak_is_nak),
+      .tx_acknak_sent(tx_acknak_sent),
+      .ack_coalesce_cycles(ack_coalesce_cycles),
+      .rx_tlp_seen(rx_tlp_seen),
+      .rx_bad_tlp(rx_bad_tlp),
+      .rx_bad_dllp(rx_bad_dllp),
+      .rx_receiver_error(rx_receiver_error)
+  );
+
+  // Transmit
+  logic tx_beat_valid;
+  logic [DW-1:0][31:0] tx_beat_data;
+  logic tx_beat_first;
+  logic tx_beat_last;
+  logic [DW_INDEX_W-1:0] tx_beat_end;
+  logic tx_beat_bad;
+  logic pack_take;
+  // Read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pack_underrun;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic tx_all_acked;
+  logic tx_replay_timeout;
+  logic tx_replay_rollover;
+  logic tx_dl_protocol;
+  logic [1:0] dllp_valid;
+  logic [1:0][31:0] dllp_body;
+  logic [1:0] dllp_sent;
+  logic fc_protocol_error;
+
+  pza_link_tx #(
+      .DW(DW),
+      .QUADS(QUADS)
+  ) u_tx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_dw(lane_dw),
+      .dl_active(dl_active),
+      .block_new(block_new),
+      .egress_link_valid(egress_link_valid),
+      .egress_link_data(egress_link_data),
+      .egress_link_start(egress_link_start),
+      .egress_link_end(egress_link_end),
+      .egress_link_end_dw(egress_link_end_dw),
+      .egress_link_bad_end(egress_link_bad_end),
+      .link_egress_ready(link_egress_ready),
+      .rx_dllp_acknak_valid(rx_dllp_acknak_valid),
+      .rx_dllp_acknak_seq(rx_dllp_acknak_seq),
+      .rx_dllp_nak_seen(rx_dllp_nak_seen),
+      .link_replay_mem_req(link_replay_mem_req),
+      .replay_link_mem_rdata(replay_link_mem_rdata),
+      .tx_beat_valid(tx_beat_valid),
+      .tx_beat_data(tx_beat_data),
+      .tx_beat_first(tx_beat_first),
+      .tx_beat_last(tx_beat_last),
+      .tx_beat_end(tx_beat_end),
+      .tx_beat_bad(tx_beat_bad),
+      .pack_take(pack_take),
+      .replay_timer_limit(replay_timer_limit),
+      .tx_all_acked(tx_all_acked),
+      .link_phy_retrain_req(link_phy_retrain_req),
+      .tx_replay_timeout(tx_replay_timeout),
+      .tx_replay_rollover(tx_replay_rollover),
+      .tx_dl_protocol(tx_dl_protocol)
+  );
+
+  pza_link_tx_pack #(
+      .DW(DW)
+  ) u_pack (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_dw(lane_dw),
+      .link_up(phy_link_up),
+      .dl_active(dl_active),
+      .tx_beat_valid(tx_beat_valid),
+      .tx_beat_data(tx_beat_data),
+      .tx_beat_first(tx_beat_first),
+      .tx_beat_last(tx_beat_last),
+      .tx_beat_end(tx_beat_end),
+      .tx_beat_bad(tx_beat_bad),
+      .pack_take(pack_take),
+      .dllp_valid(dllp_valid),
+      .dllp_body(dllp_body),
+      .dllp_sent(dllp_sent),
+      .link_phy_tx_valid(link_phy_tx_valid),
+      .link_phy_tx_data(link_phy_tx_data),
+      .link_phy_tx_tlp_start(link_phy_tx_tlp_start),
+      .link_phy_tx_dllp_start(link_phy_tx_dllp_start),
+      .link_phy_tx_end(link_phy_tx_end),
+      .link_phy_tx_bad_end(link_phy_tx_bad_end),
+      .phy_link_tx_ready(phy_link_tx_ready),
+      .pack_underrun(pack_underrun)
+  );
+
+  // Flow control, link states and DLLP choice
+  pza_link_fc #(
+      .UPSTREAM(SLOT == UPSTREAM_PORT)
+  ) u_fc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_up(phy_link_up),
+      .phy_link_width(phy_link_width),
+      .phy_link_rate(phy_link_rate),
+      .rx_dllp_valid(rx_dllp_valid),
+      .rx_dllp_fc_valid(rx_dllp_fc_valid),
+      .rx_dllp_fc(rx_dllp_fc),
+      .rx_dllp_feature_valid(rx_dllp_feature_valid),
+      .rx_dllp_feature(rx_dllp_feature),
+      .rx_dllp_pm_enter_l1(rx_dllp_pm_enter_l1),
+      .rx_dllp_pm_request_ack(rx_dllp_pm_request_ack),
+      .rx_tlp_seen(rx_tlp_seen),
+      .rx_acknak_request(rx_acknak_request),
+      .rx_acknak_is_nak(rx_acknak_is_nak),
+      .rx_next_rcv_seq(rx_next_rcv_seq),
+      .tx_acknak_sent(tx_acknak_sent),
+      .ingress_link_fc_init(ingress_link_fc_init),
+      .ingress_link_fc_allocated(ingress_link_fc_allocated),
+      .link_egress_fc_limit(link_egress_fc_limit),
+      .link_egress_fc_valid(link_egress_fc_valid),
+      .dllp_valid(dllp_valid),
+      .dllp_body(dllp_body),
+      .dllp_sent(dllp_sent),
+      .cfg_link_d3hot(cfg_link_d3hot),
+      .tx_all_acked(tx_all_acked),
+      .link_dl_state(link_dl_state),
+      .dl_active(dl_active),
+      .block_new(block_new),
+      .link_l1_active(link_l1_active),
+      .ack_coalesce_cycles(ack_coalesce_cycles),
+      .replay_timer_limit(replay_timer_limit),
+      .fc_protocol_error(fc_protocol_error)
+  );
+
+  // Error events toward AER
+  always_comb begin
+    link_error = '0;
+    link_error.receiver_error = rx_receiver_error;
+    link_error.bad_tlp = rx_bad_tlp;
+    link_error.bad_dllp = rx_bad_dllp;
+    link_error.replay_rollover = tx_replay_rollover;
+    link_error.replay_timeout = tx_replay_timeout;
+    link_error.dl_protocol = tx_dl_protocol;
+    link_error.fc_protocol = fc_protocol_error;
+  end
+
+endmodule

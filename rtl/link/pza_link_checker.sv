@@ -1,0 +1,178 @@
+// Link layer checker
+
+module pza_link_checker
+  import pza_pkg::*;
+#(
+    parameter int unsigned DW = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic phy_link_up,
+    input logic dl_active,
+
+    // Transmit stream
+    input logic link_phy_tx_valid,
+    input logic [DW*DW_BITS-1:0] link_phy_tx_data,
+    input logic [DW-1:0] link_phy_tx_tlp_start,
+    input logic [DW-1:0] link_phy_tx_dllp_start,
+    input logic [DW-1:0] link_phy_tx_end,
+    input logic [DW-1:0] link_phy_tx_bad_end,
+    input logic phy_link_tx_ready,
+    input logic pack_underrun,
+
+    // Egress handshake
+    input logic egress_link_valid,
+    input logic link_egress_ready,
+
+    // Replay buffer and tables
+    input logic write_new,
+    input logic read_now,
+    input seq_t next_transmit_seq,
+    input seq_t acked_seq,
+    input logic [REPLAY_ADDR_W:0] rows_free,
+    input logic [1:0] replay_state,
+    input logic pipeline_empty,
+
+    // Ingress stream
+    input logic link_ingress_valid,
+    input logic [DW-1:0] link_ingress_dw_valid,
+    input logic [DW-1:0] link_ingress_start,
+    input logic [DW-1:0] link_ingress_end,
+    input logic [DW-1:0] link_ingress_end_good,
+
+    // DLLP choice
+    input logic [1:0] dllp_valid,
+    input logic [1:0] dllp_sent
+);
+
+  seq_t outstanding;
+  assign outstanding = next_transmit_seq - acked_seq - 1'b1;
+
+  // Transmit beat rules
+  a_one_tlp_start :
+  assert property (@(posedge clk) disable iff (!rst_n) link_phy_tx_valid |-> $countones(
+      link_phy_tx_tlp_start
+  ) <= 1);
+
+  a_two_dllp_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) link_phy_tx_valid |-> $countones(
+      link_phy_tx_dllp_start
+  ) <= 2);
+
+  a_bad_end_with_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (link_phy_tx_bad_end & ~link_phy_tx_end) == '0);
+
+  a_tx_holds_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (link_phy_tx_valid && !phy_link_tx_ready && phy_link_up) ##1 phy_link_up |->
+      link_phy_tx_valid && $stable(
+      link_phy_tx_data
+  ) && $stable(
+      link_phy_tx_tlp_start
+  ) && $stable(
+      link_phy_tx_dllp_start
+  ) && $stable(
+      link_phy_tx_end
+  ));
+
+  a_no_gap_in_tlp :
+  assert property (@(posedge clk) disable iff (!rst_n) !pack_underrun);
+
+  a_quiet_while_down :
+  assert property (@(posedge clk) disable iff (!rst_n) !phy_link_up |-> !link_phy_tx_valid);
+
+  // Egress beats only in DL_Active
+  a_egress_ready_active :
+  assert property (@(posedge clk) disable iff (!rst_n) link_egress_ready |-> dl_active);
+
+  a_active_needs_link :
+  assert property (@(posedge clk) disable iff (!rst_n) dl_active |-> phy_link_up);
+
+  // One-port replay RAM: a replay never meets a write of a new TLP
+  a_replay_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_new && read_now));
+
+  a_replay_read_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) read_now |-> pipeline_empty);
+
+  a_replay_state_known :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_state != 2'd3);
+
+  // Purge table and window bounds
+  a_outstanding_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= seq_t'(REPLAY_ROWS));
+
+  a_rows_in_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) rows_free <= (REPLAY_ADDR_W + 1)'(REPLAY_ROWS));
+
+  a_rows_back_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding == '0 && pipeline_empty && replay_state == 2'd0
+      |-> rows_free == (REPLAY_ADDR_W + 1)'(REPLAY_ROWS));
+
+  // Ingress markers
+  a_ingress_end_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_ingress_valid |-> (link_ingress_end & link_ingress_dw_valid) == '0);
+
+  a_ingress_start_on_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_ingress_valid |-> (link_ingress_start & ~link_ingress_dw_valid) == '0);
+
+  a_ingress_good_with_end :
+  assert property (@(posedge clk) disable iff (!rst_n) (link_ingress_end_good & ~link_ingress_end) == '0);
+
+  a_ingress_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !link_ingress_valid |-> link_ingress_dw_valid == '0 && link_ingress_end == '0);
+
+  // DLLPs are sent in priority order
+  a_dllp_sent_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) (dllp_sent & ~dllp_valid) == '0);
+
+  a_dllp_sent_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) dllp_sent[1] |-> dllp_sent[0]);
+
+  // Covers
+  c_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) read_now);
+  c_two_dllps :
+  cover property (@(posedge clk) disable iff (!rst_n) dllp_sent == 2'b11);
+  c_egress_accept :
+  cover property (@(posedge clk) disable iff (!rst_n) egress_link_valid && link_egress_ready);
+
+endmodule
+
+bind pza_link pza_link_checker #(
+    .DW(DW)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .phy_link_up(phy_link_up),
+    .dl_active(dl_active),
+    .link_phy_tx_valid(link_phy_tx_valid),
+    .link_phy_tx_data(link_phy_tx_data),
+    .link_phy_tx_tlp_start(link_phy_tx_tlp_start),
+    .link_phy_tx_dllp_start(link_phy_tx_dllp_start),
+    .link_phy_tx_end(link_phy_tx_end),
+    .link_phy_tx_bad_end(link_phy_tx_bad_end),
+    .phy_link_tx_ready(phy_link_tx_ready),
+    .pack_underrun(pack_underrun),
+    .egress_link_valid(egress_link_valid),
+    .link_egress_ready(link_egress_ready),
+    .write_new(u_tx.write_new),
+    .read_now(u_tx.read_now),
+    .next_transmit_seq(u_tx.next_transmit_seq_q),
+    .acked_seq(u_tx.acked_seq_q),
+    .rows_free(u_tx.rows_free_q),
+    .replay_state(u_tx.replay_state_q),
+    .pipeline_empty(u_tx.pipeline_empty),
+    .link_ingress_valid(link_ingress_valid),
+    .link_ingress_dw_valid(link_ingress_dw_valid),
+    .link_ingress_start(link_ingress_start),
+    .link_ingress_end(link_ingress_end),
+    .link_ingress_end_good(link_ingress_end_good),
+    .dllp_valid(dllp_valid),
+    .dllp_sent(dllp_sent)
+);

@@ -1,0 +1,461 @@
+// Link flow control and DLLP scheduling
+
+module pza_link_fc
+  import pza_pkg::*;
+#(
+    parameter bit UPSTREAM = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic link_up,
+    input link_width_t phy_link_width,
+    input link_rate_t phy_link_rate,
+
+    // DLLPs received
+    input logic rx_dllp_valid,
+    input logic [NUM_CLASSES-1:0] rx_dllp_fc_valid,
+    input logic [NUM_CLASSES-1:0][31:0] rx_dllp_fc,
+    input logic rx_dllp_feature_valid,
+    // Only Feature Ack and Scaled Flow Control are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [31:0] rx_dllp_feature,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic rx_dllp_pm_enter_l1,
+    input logic rx_dllp_pm_request_ack,
+    input logic rx_tlp_seen,
+
+    // Ack and Nak owed
+    input  logic rx_acknak_request,
+    input  logic rx_acknak_is_nak,
+    input  seq_t rx_next_rcv_seq,
+    output logic tx_acknak_sent,
+
+    // Credits
+    input fc_credit_set_t ingress_link_fc_init,
+    input fc_credit_set_t ingress_link_fc_allocated,
+    output fc_credit_set_t link_egress_fc_limit,
+    output logic link_egress_fc_valid,
+
+    // DLLPs toward the packer
+    output logic [1:0] dllp_valid,
+    output logic [1:0][31:0] dllp_body,
+    input logic [1:0] dllp_sent,
+
+    // State and power management
+    input logic cfg_link_d3hot,
+    input logic tx_all_acked,
+    output dl_state_e link_dl_state,
+    output logic dl_active,
+    output logic block_new,
+    output logic link_l1_active,
+    output logic [9:0] ack_coalesce_cycles,
+    output logic [15:0] replay_timer_limit,
+    output logic fc_protocol_error
+);
+
+  localparam int unsigned SOURCES = 5;
+  localparam int unsigned SOURCE_ACKNAK = 0;
+  localparam int unsigned SOURCE_CONTROL = 1;
+  localparam int unsigned SOURCE_UPDATE = 2;
+  localparam logic [22:0] LOCAL_FEATURES = 23'h000001;  // Scaled Flow Control
+  localparam int unsigned CONTROL_PERIOD = 8;
+  localparam int unsigned PM_PERIOD = 64;
+  localparam int unsigned FC_COALESCE = 16;
+
+  // Link states inside DL_Init
+  typedef enum logic [2:0] {
+    LINK_INACTIVE = 3'd0,
+    LINK_FEATURE = 3'd1,
+    LINK_INIT1 = 3'd2,
+    LINK_INIT2 = 3'd3,
+    LINK_ACTIVE = 3'd4
+  } link_state_e;
+
+  typedef enum logic [2:0] {
+    PM_NONE = 3'd0,
+    PM_DRAIN_ENTER = 3'd1,
+    PM_SEND_ENTER = 3'd2,
+    PM_DRAIN_ACK = 3'd3,
+    PM_SEND_ACK = 3'd4,
+    PM_L1 = 3'd5
+  } pm_state_e;
+
+  link_state_e state_q;
+  pm_state_e pm_state_q;
+  logic remote_feature_seen_q;
+  logic scaled_q;
+  logic [NUM_CLASSES-1:0] init_seen_q;
+  logic [1:0] control_class_q;
+  logic [6:0] control_timer_q;
+
+  // Timer limits from the trained width and rate, in core cycles
+  logic [15:0] ack_limit;
+  always_comb begin
+    logic [4:0] rate_shift;
+    logic [4:0] width_shift;
+    case (phy_link_rate)
+      3'd5: rate_shift = 5'd0;
+      3'd4: rate_shift = 5'd1;
+      3'd3: rate_shift = 5'd2;
+      3'd2: rate_shift = 5'd3;
+      default: rate_shift = 5'd4;
+    endcase
+    case (phy_link_width)
+      5'd16, 5'd8: width_shift = 5'd0;
+      5'd4: width_shift = 5'd1;
+      5'd2: width_shift = 5'd2;
+      default: width_shift = 5'd3;
+    endcase
+    ack_limit = 16'd128 << (rate_shift + width_shift);
+    ack_coalesce_cycles = (ack_limit[15:1] > 15'd1023) ? 10'd1023 : ack_limit[10:1];
+    replay_timer_limit = 16'(ack_limit * 3) + 16'd64;
+  end
+
+  // Scale of an advertised count
+  // With Scaled Flow Control every class is advertised with a scale of 4
+  function automatic logic [1:0] scale_code(logic scaled);
+    return scaled ? 2'd2 : 2'd0;
+  endfunction
+
+  function automatic logic [2:0] scale_shift(logic [1:0] code);
+    case (code)
+      2'd2: return 3'd2;
+      2'd3: return 3'd4;
+      default: return 3'd0;
+    endcase
+  endfunction
+
+  // Advertised fields per class
+  logic [NUM_CLASSES-1:0][ 1:0] hdr_scale;
+  logic [NUM_CLASSES-1:0][ 1:0] data_scale;
+  logic [NUM_CLASSES-1:0][ 7:0] hdr_field_init;
+  logic [NUM_CLASSES-1:0][11:0] data_field_init;
+  logic [NUM_CLASSES-1:0][ 7:0] hdr_field_now;
+  logic [NUM_CLASSES-1:0][11:0] data_field_now;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic [15:0] hdr_value;
+      logic [15:0] data_value;
+      logic [15:0] hdr_advertised;
+      logic [15:0] data_advertised;
+      logic [15:0] hdr_now;
+      logic [15:0] data_now;
+      hdr_value = 16'(ingress_link_fc_init[c].hdr);
+      data_value = ingress_link_fc_init[c].data;
+      hdr_scale[c] = scale_code(scaled_q);
+      data_scale[c] = scale_code(scaled_q);
+      hdr_advertised = hdr_value >> scale_shift(hdr_scale[c]);
+      data_advertised = data_value >> scale_shift(data_scale[c]);
+      if (hdr_advertised > 16'd127) hdr_advertised = 16'd127;
+      if (data_advertised > 16'd2047) data_advertised = 16'd2047;
+      hdr_field_init[c] = ingress_link_fc_init[c].hdr_infinite ? 8'd0 : hdr_advertised[7:0];
+      data_field_init[c] = ingress_link_fc_init[c].data_infinite ? 12'd0 : data_advertised[11:0];
+
+      // Allocated less what was held back by clamping, in the advertised scale
+      hdr_now = 16'(ingress_link_fc_allocated[c].hdr) -
+          (hdr_value - (hdr_advertised << scale_shift(hdr_scale[c])));
+      data_now = ingress_link_fc_allocated[c].data -
+          (data_value - (data_advertised << scale_shift(data_scale[c])));
+      hdr_now = hdr_now >> scale_shift(hdr_scale[c]);
+      data_now = data_now >> scale_shift(data_scale[c]);
+      hdr_field_now[c] = ingress_link_fc_init[c].hdr_infinite ? 8'd0 : hdr_now[7:0];
+      data_field_now[c] = ingress_link_fc_init[c].data_infinite ? 12'd0 : data_now[11:0];
+    end
+  end
+
+  function automatic logic [31:0] fc_body(logic [3:0] kind, logic [1:0] hdr_code, logic [7:0] hdr,
+                                          logic [1:0] data_code, logic [11:0] data);
+    return {kind, 4'd0, hdr_code, hdr, data_code, data};
+  endfunction
+
+  // Partner credits as 12-bit and 16-bit counters extended from the DLLP fields
+  fc_credit_set_t limit_q;
+  logic [NUM_CLASSES-1:0][2:0] partner_hdr_shift_q;
+  logic [NUM_CLASSES-1:0][2:0] partner_data_shift_q;
+  logic [NUM_CLASSES-1:0][15:0] partner_hdr_raw_q;
+  logic [NUM_CLASSES-1:0][15:0] partner_data_raw_q;
+
+  logic [NUM_CLASSES-1:0] fc_is_init1;
+  logic [NUM_CLASSES-1:0] fc_is_init2;
+  logic [NUM_CLASSES-1:0] fc_is_update;
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      fc_is_init1[c]  = rx_dllp_fc_valid[c] & (rx_dllp_fc[c][31:28] == DLLP_INITFC1_P + 4'(c));
+      fc_is_init2[c]  = rx_dllp_fc_valid[c] & (rx_dllp_fc[c][31:28] == DLLP_INITFC2_P + 4'(c));
+      fc_is_update[c] = rx_dllp_fc_valid[c] & (rx_dllp_fc[c][31:28] == DLLP_UPDATEFC_P + 4'(c));
+    end
+  end
+
+  // Update credit fields
+  logic [NUM_CLASSES-1:0][7:0] update_hdr_sent_q;
+  logic [NUM_CLASSES-1:0][11:0] update_data_sent_q;
+  logic [NUM_CLASSES-1:0][4:0] update_timer_q;
+  logic [NUM_CLASSES-1:0] update_force_q;
+  logic [11:0] refresh_timer_q;
+  logic [NUM_CLASSES-1:0] update_request;
+  logic [NUM_CLASSES-1:0] class_infinite;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_infinite[c] = ingress_link_fc_init[c].hdr_infinite & ingress_link_fc_init[c].data_infinite;
+      update_request[c] = (state_q == LINK_ACTIVE) & !class_infinite[c]
+                        & (update_force_q[c] | (update_timer_q[c] >= 5'(FC_COALESCE)));
+    end
+  end
+
+  // Control DLLP of the current state
+  logic control_request;
+  logic [31:0] control_body;
+  always_comb begin
+    control_request = 1'b0;
+    control_body = '0;
+    case (state_q)
+      LINK_FEATURE: begin
+        control_request = (control_timer_q == '0);
+        control_body = {DLLP_DATA_LINK_FEATURE, remote_feature_seen_q, LOCAL_FEATURES};
+      end
+      LINK_INIT1, LINK_INIT2: begin
+        control_request = (control_timer_q == '0);
+        control_body = fc_body(
+          (state_q == LINK_INIT1 ? DLLP_INITFC1_P : DLLP_INITFC2_P) + 4'(control_class_q),
+          hdr_scale[control_class_q],
+          hdr_field_init[control_class_q],
+          data_scale[control_class_q],
+          data_field_init[control_class_q]
+        );
+      end
+      LINK_ACTIVE: begin
+        control_request = (pm_state_q == PM_SEND_ENTER || pm_state_q == PM_SEND_ACK)
+                        && control_timer_q == '0;
+        control_body = {
+          (pm_state_q == PM_SEND_ENTER) ? DLLP_PM_ENTER_L1 : DLLP_PM_REQUEST_ACK, 24'd0
+        };
+      end
+      default: ;
+    endcase
+  end
+
+  // Pick the two most urgent DLLPs
+  logic [SOURCES-1:0] source_valid;
+  logic [SOURCES-1:0][31:0] source_body;
+  logic [1:0][$clog2(SOURCES)-1:0] pick;
+
+  always_comb begin
+    source_valid[SOURCE_ACKNAK] = rx_acknak_request & (state_q == LINK_ACTIVE);
+    source_body[SOURCE_ACKNAK] = {
+      rx_acknak_is_nak ? DLLP_NAK : DLLP_ACK, 12'd0, rx_next_rcv_seq - 1'b1
+    };
+    source_valid[SOURCE_CONTROL] = control_request;
+    source_body[SOURCE_CONTROL] = control_body;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      source_valid[SOURCE_UPDATE+c] = update_request[c];
+      source_body[SOURCE_UPDATE+c] = fc_body(DLLP_UPDATEFC_P + 4'(c), hdr_scale[c],
+                                             hdr_field_now[c], data_scale[c], data_field_now[c]);
+    end
+
+    dllp_valid = '0;
+    dllp_body = '0;
+    pick = '0;
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (source_valid[s]) begin
+        dllp_valid[1] = dllp_valid[0];
+        dllp_body[1] = dllp_body[0];
+        pick[1] = pick[0];
+        dllp_valid[0] = 1'b1;
+        dllp_body[0] = source_body[s];
+        pick[0] = 3'(s);
+      end
+    end
+  end
+
+  logic [SOURCES-1:0] source_sent;
+  always_comb begin
+    source_sent = '0;
+    for (int d = 0; d < 2; d++) begin
+      if (dllp_sent[d]) source_sent[pick[d]] = 1'b1;
+    end
+  end
+  assign tx_acknak_sent = source_sent[SOURCE_ACKNAK];
+
+  // Link state machine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= LINK_INACTIVE;
+      remote_feature_seen_q <= 1'b0;
+      scaled_q <= 1'b0;
+      init_seen_q <= '0;
+      control_class_q <= '0;
+      control_timer_q <= '0;
+      limit_q <= '0;
+      partner_hdr_shift_q <= '0;
+      partner_data_shift_q <= '0;
+      partner_hdr_raw_q <= '0;
+      partner_data_raw_q <= '0;
+      fc_protocol_error <= 1'b0;
+    end else if (!link_up) begin
+      state_q <= LINK_INACTIVE;
+      remote_feature_seen_q <= 1'b0;
+      scaled_q <= 1'b0;
+      init_seen_q <= '0;
+      control_class_q <= '0;
+      control_timer_q <= '0;
+      limit_q <= '0;
+      fc_protocol_error <= 1'b0;
+    end else begin
+      fc_protocol_error <= 1'b0;
+
+      // Pace control DLLPs
+      if (source_sent[SOURCE_CONTROL]) begin
+        control_timer_q <= (state_q == LINK_ACTIVE) ? 7'(PM_PERIOD - 1) : 7'(CONTROL_PERIOD - 1);
+        control_class_q <= (control_class_q == 2'd2) ? 2'd0 : control_class_q + 1'b1;
+      end else if (control_timer_q != '0) begin
+        control_timer_q <= control_timer_q - 1'b1;
+      end
+
+      case (state_q)
+        LINK_INACTIVE: begin
+          state_q <= LINK_FEATURE;
+        end
+        LINK_FEATURE: begin
+          if (rx_dllp_feature_valid) begin
+            remote_feature_seen_q <= 1'b1;
+            scaled_q <= rx_dllp_feature[0] & LOCAL_FEATURES[0];
+            if (rx_dllp_feature[23]) state_q <= LINK_INIT1;
+          end
+          if (|fc_is_init1) state_q <= LINK_INIT1;
+        end
+        default: ;
+      endcase
+
+      // Partner's initial credits from InitFC1 or InitFC2 while in DL_Init
+      if (state_q == LINK_FEATURE || state_q == LINK_INIT1) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (fc_is_init1[c] | fc_is_init2[c]) begin
+            logic [2:0] hdr_shift;
+            logic [2:0] data_shift;
+            hdr_shift  = scale_shift(scaled_q ? rx_dllp_fc[c][23:22] : 2'd0);
+            data_shift = scale_shift(scaled_q ? rx_dllp_fc[c][13:12] : 2'd0);
+            init_seen_q[c] <= 1'b1;
+            partner_hdr_shift_q[c] <= hdr_shift;
+            partner_data_shift_q[c] <= data_shift;
+            partner_hdr_raw_q[c] <= 16'(rx_dllp_fc[c][21:14]) << hdr_shift;
+            partner_data_raw_q[c] <= 16'(rx_dllp_fc[c][11:0]) << data_shift;
+            limit_q[c].hdr_infinite <= (rx_dllp_fc[c][21:14] == '0);
+            limit_q[c].data_infinite <= (rx_dllp_fc[c][11:0] == '0);
+            limit_q[c].hdr <= HDR_CREDIT_W'(16'(rx_dllp_fc[c][21:14]) << hdr_shift);
+            limit_q[c].data <= 16'(rx_dllp_fc[c][11:0]) << data_shift;
+          end
+        end
+      end
+      if (state_q == LINK_INIT1 && (&init_seen_q)) state_q <= LINK_INIT2;
+      if (state_q == LINK_INIT2 && ((|fc_is_init2) | (|fc_is_update) | rx_tlp_seen)) begin
+        state_q <= LINK_ACTIVE;
+      end
+
+      // UpdateFC raises the limit by the field's modular increment
+      if (state_q == LINK_ACTIVE) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (fc_is_update[c]) begin
+            logic [15:0] hdr_raw;
+            logic [15:0] data_raw;
+            logic [15:0] hdr_mask;
+            logic [15:0] data_mask;
+            hdr_raw   = 16'(rx_dllp_fc[c][21:14]) << partner_hdr_shift_q[c];
+            data_raw  = 16'(rx_dllp_fc[c][11:0]) << partner_data_shift_q[c];
+            hdr_mask  = (16'd1 << (8 + partner_hdr_shift_q[c])) - 1'b1;
+            data_mask = 16'((17'd1 << (12 + partner_data_shift_q[c])) - 1'b1);
+            partner_hdr_raw_q[c]  <= hdr_raw;
+            partner_data_raw_q[c] <= data_raw;
+            if (!limit_q[c].hdr_infinite) begin
+              limit_q[c].hdr <= limit_q[c].hdr + HDR_CREDIT_W'((hdr_raw - partner_hdr_raw_q[c]) & hdr_mask);
+            end
+            if (!limit_q[c].data_infinite) begin
+              limit_q[c].data <= limit_q[c].data + ((data_raw - partner_data_raw_q[c]) & data_mask);
+            end
+            if ((limit_q[c].hdr_infinite && rx_dllp_fc[c][21:14] != '0)
+                || (limit_q[c].data_infinite && rx_dllp_fc[c][11:0] != '0)) begin
+              fc_protocol_error <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // UpdateFC coalescing and refresh
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_hdr_sent_q <= '0;
+      update_data_sent_q <= '0;
+      update_timer_q <= '0;
+      update_force_q <= '0;
+      refresh_timer_q <= '0;
+    end else if (state_q != LINK_ACTIVE) begin
+      update_hdr_sent_q <= hdr_field_init;
+      update_data_sent_q <= data_field_init;
+      update_timer_q <= '0;
+      update_force_q <= '0;
+      refresh_timer_q <= '0;
+    end else begin
+      refresh_timer_q <= refresh_timer_q + 1'b1;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (source_sent[SOURCE_UPDATE+c]) begin
+          update_hdr_sent_q[c] <= hdr_field_now[c];
+          update_data_sent_q[c] <= data_field_now[c];
+          update_timer_q[c] <= '0;
+          update_force_q[c] <= 1'b0;
+        end else begin
+          if (hdr_field_now[c] != update_hdr_sent_q[c] || data_field_now[c] != update_data_sent_q[c]) begin
+            if (update_timer_q[c] != '1) update_timer_q[c] <= update_timer_q[c] + 1'b1;
+          end
+          if (refresh_timer_q == '1) update_force_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Power management: L1 entry for the upstream port in D3hot, answers on downstream ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pm_state_q <= PM_NONE;
+    end else if (state_q != LINK_ACTIVE) begin
+      pm_state_q <= PM_NONE;
+    end else begin
+      case (pm_state_q)
+        PM_NONE: begin
+          if (UPSTREAM & cfg_link_d3hot) pm_state_q <= PM_DRAIN_ENTER;
+          else if (!UPSTREAM & rx_dllp_pm_enter_l1) pm_state_q <= PM_DRAIN_ACK;
+        end
+        PM_DRAIN_ENTER: begin
+          if (!cfg_link_d3hot) pm_state_q <= PM_NONE;
+          else if (tx_all_acked) pm_state_q <= PM_SEND_ENTER;
+        end
+        PM_SEND_ENTER: begin
+          if (!cfg_link_d3hot) pm_state_q <= PM_NONE;
+          else if (rx_dllp_pm_request_ack) pm_state_q <= PM_L1;
+        end
+        PM_DRAIN_ACK: begin
+          if (tx_all_acked) pm_state_q <= PM_SEND_ACK;
+        end
+        PM_SEND_ACK, PM_L1: begin
+          if (UPSTREAM ? !cfg_link_d3hot
+                       : (rx_tlp_seen | (rx_dllp_valid & !rx_dllp_pm_enter_l1))) begin
+            pm_state_q <= PM_NONE;
+          end
+        end
+        default: pm_state_q <= PM_NONE;
+      endcase
+    end
+  end
+
+  assign block_new = (pm_state_q != PM_NONE);
+  assign link_l1_active = (pm_state_q == PM_L1) | (pm_state_q == PM_SEND_ACK);
+  // The link state falls with phy_link_up in the same cycle
+  assign dl_active = (state_q == LINK_ACTIVE) & link_up;
+  assign link_dl_state = (state_q == LINK_INACTIVE || !link_up) ? DL_INACTIVE
+                       : (state_q == LINK_ACTIVE) ? DL_ACTIVE : DL_INIT;
+  assign link_egress_fc_limit = limit_q;
+  assign link_egress_fc_valid = dl_active;
+
+endmodule

@@ -1,0 +1,658 @@
+// Link receive path
+
+module pza_link_rx
+  import pza_pkg::*;
+  import pza_link_crc_pkg::*;
+#(
+    parameter int unsigned DW = 32,
+    localparam int unsigned BITS = DW * DW_BITS,
+    localparam int unsigned MAX_STARTS = (DW + 4) / 5,
+    localparam int unsigned EVENTS = MAX_STARTS + 1,
+    localparam int unsigned COUNT_W = $clog2(MAX_STARTS + 2)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [5:0] lane_dw,
+    input logic link_up,
+    input logic dl_active,
+
+    // PHY receive stream
+    input logic phy_link_rx_valid,
+    input logic [BITS-1:0] phy_link_rx_data,
+    input logic [DW-1:0] phy_link_rx_tlp_start,
+    input logic [DW-1:0] phy_link_rx_dllp_start,
+    input logic [DW-1:0] phy_link_rx_end,
+    input logic [DW-1:0] phy_link_rx_bad_end,
+
+    // TLPs toward the ingress
+    output logic link_ingress_valid,
+    output logic [BITS-1:0] link_ingress_data,
+    output logic [DW-1:0] link_ingress_dw_valid,
+    output logic [DW-1:0] link_ingress_start,
+    output logic [DW-1:0] link_ingress_end,
+    output logic [DW-1:0] link_ingress_end_good,
+
+    // Newest DLLPs of the beat
+    output logic rx_dllp_valid,
+    output seq_t rx_dllp_acknak_seq,
+    output logic rx_dllp_acknak_valid,
+    output logic rx_dllp_nak_seen,
+    output logic [NUM_CLASSES-1:0] rx_dllp_fc_valid,
+    output logic [NUM_CLASSES-1:0][31:0] rx_dllp_fc,
+    output logic rx_dllp_feature_valid,
+    output logic [31:0] rx_dllp_feature,
+    output logic rx_dllp_pm_enter_l1,
+    output logic rx_dllp_pm_request_ack,
+
+    // Ack and Nak owed to the partner
+    output seq_t rx_next_rcv_seq,
+    output logic rx_acknak_request,
+    output logic rx_acknak_is_nak,
+    input logic tx_acknak_sent,
+    input logic [9:0] ack_coalesce_cycles,
+    output logic rx_tlp_seen,
+
+    // Error pulses
+    output logic rx_bad_tlp,
+    output logic rx_bad_dllp,
+    output logic rx_receiver_error
+);
+
+  // Position tables
+  typedef crc_matrix_t [DW-1:0] position_matrix_t;
+  typedef logic [DW-1:0][31:0] position_value_t;
+
+  function automatic position_matrix_t position_matrices();
+    position_matrix_t result;
+    crc_matrix_t step = matrix_zero(32);
+    crc_matrix_t current = matrix_dw();
+    for (int i = DW - 1; i >= 0; i--) begin
+      result[i] = current;
+      current   = matrix_multiply(step, current);
+    end
+    return result;
+  endfunction
+
+  function automatic position_value_t position_seeds();
+    position_value_t result;
+    logic [31:0] state = LCRC_SEED;
+    for (int i = DW - 1; i >= 0; i--) begin
+      state = lcrc_zero(state, 32);
+      result[i] = state;
+    end
+    return result;
+  endfunction
+
+  function automatic position_value_t position_residues(logic nullified);
+    position_value_t result;
+    logic [31:0] state = nullified ? LCRC_RESIDUE_NULLIFIED : LCRC_RESIDUE;
+    for (int i = DW - 1; i >= 0; i--) begin
+      result[i] = state;
+      state = lcrc_zero(state, 32);
+    end
+    return result;
+  endfunction
+
+  localparam position_matrix_t DW_MATRIX = position_matrices();
+  localparam position_value_t START_SEED = position_seeds();
+  localparam position_value_t END_RESIDUE = position_residues(1'b0);
+  localparam position_value_t END_RESIDUE_NULLIFIED = position_residues(1'b1);
+  localparam crc_matrix_t CARRY_X4 = matrix_zero(256);
+  localparam crc_matrix_t CARRY_X8 = matrix_zero(512);
+  localparam crc_matrix_t CARRY_X16 = matrix_zero(1024);
+
+  // Stage 1: register the beat
+  logic valid_q1;
+  logic [DW-1:0][31:0] data_q1;
+  logic [DW-1:0] tlp_start_q1;
+  logic [DW-1:0] dllp_start_q1;
+  logic [DW-1:0] end_q1;
+  logic [DW-1:0] bad_end_q1;
+  logic [DW-1:0] lane_mask;
+
+  always_comb begin
+    for (int i = 0; i < DW; i++) lane_mask[i] = (i < int'(lane_dw));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q1 <= 1'b0;
+      tlp_start_q1 <= '0;
+      dllp_start_q1 <= '0;
+      end_q1 <= '0;
+      bad_end_q1 <= '0;
+    end else begin
+      valid_q1 <= phy_link_rx_valid & link_up;
+      tlp_start_q1 <= (phy_link_rx_valid & link_up) ? phy_link_rx_tlp_start & lane_mask : '0;
+      dllp_start_q1 <= (phy_link_rx_valid & link_up) ? phy_link_rx_dllp_start & lane_mask : '0;
+      end_q1 <= (phy_link_rx_valid & link_up) ? phy_link_rx_end & lane_mask : '0;
+      bad_end_q1 <= (phy_link_rx_valid & link_up) ? phy_link_rx_bad_end & lane_mask : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phy_link_rx_valid) begin
+      for (int i = 0; i < DW; i++) data_q1[i] <= lane_mask[i] ? phy_link_rx_data[32*i+:32] : 32'd0;
+    end
+  end
+
+  // Stage 2: CRC contributions, prefix XOR and packet framing
+  logic [DW:0][31:0] prefix_d2;
+  logic [DW-1:0] inside_d2;
+  logic [DW-1:0] tlp_end_d2;
+  logic [DW-1:0] stray_end_d2;
+  logic [DW-1:0] stray_start_d2;
+  logic [DW-1:0][COUNT_W-1:0] owner_d2;
+  logic open_d2;
+  logic tlp_open_q;
+
+  always_comb begin
+    logic [DW-1:0][31:0] term;
+    logic [DW-1:0][31:0] scan;
+    logic [DW-1:0] marked;
+    logic [DW-1:0] opened;
+    logic [COUNT_W-1:0] starts;
+
+    // Per-DW contributions advanced to the end of the beat
+    for (int i = 0; i < DW; i++) term[i] = matrix_apply(DW_MATRIX[i], data_q1[i]);
+
+    // Prefix XOR in log depth
+    scan = term;
+    for (int distance = 1; distance < DW; distance = distance * 2) begin
+      for (int i = DW - 1; i >= distance; i--) scan[i] = scan[i] ^ scan[i-distance];
+    end
+    prefix_d2[0] = 32'd0;
+    for (int i = 0; i < DW; i++) prefix_d2[i+1] = scan[i];
+
+    // Open state after each DW from the last start or end at or before it
+    marked = tlp_start_q1 | end_q1;
+    opened = tlp_start_q1;
+    for (int distance = 1; distance < DW; distance = distance * 2) begin
+      for (int i = DW - 1; i >= distance; i--) begin
+        if (!marked[i]) begin
+          opened[i] = opened[i-distance];
+          marked[i] = marked[i-distance];
+        end
+      end
+    end
+
+    // A start inside a TLP or an end outside one breaks the stream rules
+    starts = '0;
+    for (int i = 0; i < DW; i++) begin
+      inside_d2[i] = tlp_start_q1[i] | (i == 0 ? tlp_open_q : (marked[i-1] ? opened[i-1] : tlp_open_q));
+      stray_start_d2[i] = tlp_start_q1[i] & (i == 0 ? tlp_open_q : (marked[i-1] ? opened[i-1] : tlp_open_q));
+      tlp_end_d2[i] = end_q1[i] & inside_d2[i];
+      stray_end_d2[i] = end_q1[i] & !inside_d2[i] & !dllp_start_q1[i];
+      if (tlp_start_q1[i]) starts = starts + 1'b1;
+      owner_d2[i] = starts;
+    end
+    open_d2 = marked[DW-1] ? opened[DW-1] : tlp_open_q;
+  end
+
+  logic [DW:0][31:0] prefix_q2;
+  logic valid_q2;
+  logic [DW-1:0][31:0] data_q2;
+  logic [DW-1:0] tlp_start_q2;
+  logic [DW-1:0] inside_q2;
+  logic [DW-1:0] tlp_end_q2;
+  logic [DW-1:0] bad_end_q2;
+  logic [DW-1:0][COUNT_W-1:0] owner_q2;
+  logic continued_q2;
+  logic open_q2;
+  logic receiver_error_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tlp_open_q <= 1'b0;
+      valid_q2 <= 1'b0;
+      tlp_start_q2 <= '0;
+      inside_q2 <= '0;
+      tlp_end_q2 <= '0;
+      bad_end_q2 <= '0;
+      continued_q2 <= 1'b0;
+      open_q2 <= 1'b0;
+      receiver_error_q2 <= 1'b0;
+    end else begin
+      if (!link_up) begin
+        tlp_open_q <= 1'b0;
+      end else if (valid_q1) begin
+        tlp_open_q <= open_d2;
+      end
+      valid_q2 <= valid_q1 & link_up;
+      tlp_start_q2 <= valid_q1 ? tlp_start_q1 : '0;
+      inside_q2 <= valid_q1 ? inside_d2 & lane_mask : '0;
+      tlp_end_q2 <= valid_q1 ? tlp_end_d2 | (stray_start_d2 >> 1) : '0;
+      bad_end_q2 <= valid_q1 ? bad_end_q1 | (stray_start_d2 >> 1) : '0;
+      continued_q2 <= tlp_open_q;
+      open_q2 <= open_d2;
+      receiver_error_q2 <= valid_q1 & ((|stray_start_d2) | (|stray_end_d2));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q1) begin
+      prefix_q2 <= prefix_d2;
+      data_q2   <= data_q1;
+      owner_q2  <= owner_d2;
+    end
+  end
+
+  // Stage 3: fragment CRC and verdict per end position
+  logic [  31:0] carry_state_q;
+  logic [DW-1:0] crc_good_d3;
+  logic [DW-1:0] crc_nullified_d3;
+  logic [  31:0] carry_state_d3;
+
+  always_comb begin
+    logic [DW-1:0][31:0] last_seed;
+    logic [DW-1:0] marked;
+    logic [31:0] continued_seed;
+    crc_matrix_t carry_matrix;
+
+    case (lane_dw)
+      6'd8: carry_matrix = CARRY_X4;
+      6'd16: carry_matrix = CARRY_X8;
+      default: carry_matrix = CARRY_X16;
+    endcase
+    continued_seed = matrix_apply(carry_matrix, carry_state_q);
+
+    // Seed of the TLP that covers each DW, carried forward from its start
+    for (int i = 0; i < DW; i++) begin
+      last_seed[i] = prefix_q2[i] ^ START_SEED[i];
+      marked[i] = tlp_start_q2[i];
+    end
+    for (int distance = 1; distance < DW; distance = distance * 2) begin
+      for (int i = DW - 1; i >= distance; i--) begin
+        if (!marked[i]) begin
+          last_seed[i] = last_seed[i-distance];
+          marked[i] = marked[i-distance];
+        end
+      end
+    end
+    for (int i = 0; i < DW; i++) begin
+      if (!marked[i]) last_seed[i] = continued_seed;
+    end
+
+    // Compare with the residue at each position
+    for (int i = 0; i < DW; i++) begin
+      crc_good_d3[i] = ((last_seed[i] ^ prefix_q2[i+1]) == END_RESIDUE[i]);
+      crc_nullified_d3[i] = ((last_seed[i] ^ prefix_q2[i+1]) == END_RESIDUE_NULLIFIED[i]);
+    end
+    carry_state_d3 = last_seed[DW-1] ^ prefix_q2[DW];
+  end
+
+  // Sequence numbers of the beat's starts, less each count of earlier good TLPs
+  seq_t [EVENTS-1:0][EVENTS-1:0] seq_less_d3;
+  always_comb begin
+    seq_t [EVENTS-1:0] seq;
+    seq = '0;
+    for (int i = 0; i < DW; i++) begin
+      for (int k = 1; k < EVENTS; k++) begin
+        if (tlp_start_q2[i] && owner_q2[i] == COUNT_W'(k)) seq[k] = data_q2[i][SEQ_W-1:0];
+      end
+    end
+    for (int k = 0; k < EVENTS; k++) begin
+      for (int j = 0; j < EVENTS; j++) seq_less_d3[k][j] = seq[k] - SEQ_W'(j);
+    end
+  end
+
+  logic valid_q3;
+  seq_t [EVENTS-1:0][EVENTS-1:0] seq_less_q3;
+  logic [DW-1:0][31:0] data_q3;
+  logic [DW-1:0] tlp_start_q3;
+  logic [DW-1:0] inside_q3;
+  logic [DW-1:0] tlp_end_q3;
+  logic [DW-1:0] end_good_q3;
+  logic [DW-1:0] end_nullified_q3;
+  logic [DW-1:0][COUNT_W-1:0] owner_q3;
+  logic continued_q3;
+  logic receiver_error_q3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_state_q <= '0;
+      valid_q3 <= 1'b0;
+      tlp_start_q3 <= '0;
+      inside_q3 <= '0;
+      tlp_end_q3 <= '0;
+      end_good_q3 <= '0;
+      end_nullified_q3 <= '0;
+      continued_q3 <= 1'b0;
+      receiver_error_q3 <= 1'b0;
+    end else begin
+      if (valid_q2 & open_q2) begin
+        carry_state_q <= carry_state_d3;
+      end
+      valid_q3 <= valid_q2 & link_up;
+      tlp_start_q3 <= tlp_start_q2;
+      inside_q3 <= inside_q2;
+      tlp_end_q3 <= tlp_end_q2;
+      end_good_q3 <= tlp_end_q2 & ~bad_end_q2 & crc_good_d3;
+      end_nullified_q3 <= tlp_end_q2 & bad_end_q2 & crc_nullified_d3;
+      continued_q3 <= continued_q2;
+      receiver_error_q3 <= receiver_error_q2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q2) begin
+      data_q3 <= data_q2;
+      owner_q3 <= owner_q2;
+      seq_less_q3 <= seq_less_d3;
+    end
+  end
+
+  // Stage 4: compact TLPs of the beat and run the sequence check in wire order
+  typedef enum logic [1:0] {
+    EVENT_NONE = 2'd0,
+    EVENT_GOOD = 2'd1,
+    EVENT_BAD  = 2'd2,
+    EVENT_MISS = 2'd3
+  } seq_event_e;
+
+  seq_t next_rcv_seq_q;
+  logic open_pass_q;
+  logic [EVENTS-1:0] pass_d4;
+  logic [EVENTS-1:0] good_d4;
+  seq_event_e [EVENTS-1:0] event_d4;
+  logic [EVENTS-1:0][3:0] event_accepted_d4;
+  seq_t next_rcv_seq_d4;
+  logic open_pass_d4;
+
+  always_comb begin
+    logic [EVENTS-1:0] starts;
+    logic [EVENTS-1:0] ends;
+    logic [EVENTS-1:0] end_good;
+    logic [EVENTS-1:0] end_nullified;
+    logic [EVENTS-1:0][EVENTS-1:0] in_sequence;
+    seq_t [EVENTS:0] next_seq_plus;
+    logic [3:0] accepted;
+    logic matched;
+
+    // Owner 0 is the TLP continued from the last beat, owner k + 1 the k-th start
+    starts = '0;
+    ends = '0;
+    end_good = '0;
+    end_nullified = '0;
+    for (int i = 0; i < DW; i++) begin
+      for (int k = 0; k < EVENTS; k++) begin
+        if (owner_q3[i] == COUNT_W'(k)) begin
+          if (tlp_start_q3[i]) starts[k] = 1'b1;
+          if (tlp_end_q3[i]) begin
+            ends[k] = 1'b1;
+            end_good[k] = end_good_q3[i];
+            end_nullified[k] = end_nullified_q3[i];
+          end
+        end
+      end
+    end
+
+    // Compare every start with NEXT_RCV_SEQ for each count of earlier good TLPs
+    for (int k = 0; k < EVENTS; k++) begin
+      for (int j = 0; j < EVENTS; j++) in_sequence[k][j] = (seq_less_q3[k][j] == next_rcv_seq_q);
+    end
+    for (int j = 0; j <= EVENTS; j++) next_seq_plus[j] = next_rcv_seq_q + SEQ_W'(j);
+
+    // Walk the TLPs in wire order with a small count
+    accepted = '0;
+    pass_d4 = '0;
+    good_d4 = '0;
+    open_pass_d4 = open_pass_q;
+    for (int k = 0; k < EVENTS; k++) begin
+      event_d4[k] = EVENT_NONE;
+      event_accepted_d4[k] = accepted;
+      if (k == 0) begin
+        pass_d4[k] = continued_q3 & open_pass_q;
+      end else begin
+        matched = 1'b0;
+        for (int j = 0; j < EVENTS; j++) begin
+          if (accepted == 4'(j)) matched = in_sequence[k][j];
+        end
+        pass_d4[k] = starts[k] & matched & dl_active;
+        if (starts[k] & !matched & dl_active) event_d4[k] = EVENT_MISS;
+      end
+      if (ends[k] & pass_d4[k]) begin
+        if (end_good[k]) begin
+          good_d4[k] = 1'b1;
+          accepted = accepted + 1'b1;
+          event_d4[k] = EVENT_GOOD;
+        end else if (!end_nullified[k]) begin
+          event_d4[k] = EVENT_BAD;
+        end
+      end
+      if (starts[k] & !ends[k]) begin
+        open_pass_d4 = pass_d4[k];
+      end else if (k == 0 & ends[k]) begin
+        open_pass_d4 = 1'b0;
+      end
+    end
+    next_rcv_seq_d4 = next_seq_plus[accepted];
+  end
+
+  logic valid_q4;
+  logic [DW-1:0][31:0] data_q4;
+  logic [DW-1:0] dw_valid_q4;
+  logic [DW-1:0] start_q4;
+  logic [DW-1:0] end_q4;
+  logic [DW-1:0] end_good_q4;
+  logic header_next_q;
+  seq_event_e [EVENTS-1:0] event_q4;
+  seq_t [EVENTS-1:0] event_seq_q4;
+  logic [EVENTS-1:0][3:0] event_accepted_q4;
+  seq_t event_base_q4;
+  logic bad_tlp_q4;
+
+  // Ingress markers: header DW 0 after a passed sequence DW, verdict on the LCRC DW
+  logic [DW-1:0] dw_valid_d4;
+  logic [DW-1:0] start_d4;
+  logic [DW-1:0] end_d4;
+  logic [DW-1:0] end_good_d4;
+  logic header_next_d4;
+
+  always_comb begin
+    logic owner_pass;
+    logic owner_good;
+    logic header_pending;
+    header_pending = header_next_q;
+    for (int i = 0; i < DW; i++) begin
+      owner_pass = 1'b0;
+      owner_good = 1'b0;
+      for (int k = 0; k < EVENTS; k++) begin
+        if (owner_q3[i] == COUNT_W'(k)) begin
+          owner_pass = pass_d4[k];
+          owner_good = good_d4[k];
+        end
+      end
+      dw_valid_d4[i] = valid_q3 & inside_q3[i] & owner_pass & !tlp_start_q3[i] & !tlp_end_q3[i];
+      start_d4[i] = dw_valid_d4[i] & header_pending;
+      if (dw_valid_d4[i]) header_pending = 1'b0;
+      if (valid_q3 & tlp_start_q3[i] & owner_pass) header_pending = 1'b1;
+      end_d4[i] = valid_q3 & tlp_end_q3[i] & owner_pass;
+      end_good_d4[i] = end_d4[i] & owner_good;
+    end
+    header_next_d4 = header_pending;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_rcv_seq_q <= '0;
+      open_pass_q <= 1'b0;
+      header_next_q <= 1'b0;
+      valid_q4 <= 1'b0;
+      dw_valid_q4 <= '0;
+      start_q4 <= '0;
+      end_q4 <= '0;
+      end_good_q4 <= '0;
+      event_q4 <= '0;
+      event_seq_q4 <= '0;
+      event_accepted_q4 <= '0;
+      event_base_q4 <= '0;
+      bad_tlp_q4 <= 1'b0;
+    end else if (!link_up) begin
+      next_rcv_seq_q <= '0;
+      open_pass_q <= 1'b0;
+      header_next_q <= 1'b0;
+      valid_q4 <= 1'b0;
+      dw_valid_q4 <= '0;
+      start_q4 <= '0;
+      end_q4 <= '0;
+      end_good_q4 <= '0;
+      event_q4 <= '0;
+      bad_tlp_q4 <= 1'b0;
+    end else begin
+      if (valid_q3) begin
+        next_rcv_seq_q <= next_rcv_seq_d4;
+        open_pass_q <= open_pass_d4;
+        header_next_q <= header_next_d4;
+      end
+      valid_q4 <= valid_q3 & ((|dw_valid_d4) | (|end_d4));
+      dw_valid_q4 <= dw_valid_d4;
+      start_q4 <= start_d4;
+      end_q4 <= end_d4;
+      end_good_q4 <= end_good_d4;
+      event_q4 <= valid_q3 ? event_d4 : '0;
+      for (int k = 0; k < EVENTS; k++) event_seq_q4[k] <= seq_less_q3[k][0];
+      event_accepted_q4 <= event_accepted_d4;
+      event_base_q4 <= next_rcv_seq_q;
+      bad_tlp_q4 <= 1'b0;
+      for (int k = 0; k < EVENTS; k++) begin
+        if (valid_q3 & event_d4[k] == EVENT_BAD) bad_tlp_q4 <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q3) begin
+      data_q4 <= data_q3;
+    end
+  end
+
+  assign link_ingress_valid = valid_q4;
+  assign link_ingress_dw_valid = dw_valid_q4;
+  assign link_ingress_start = start_q4;
+  assign link_ingress_end = end_q4;
+  assign link_ingress_end_good = end_good_q4;
+  always_comb begin
+    for (int i = 0; i < DW; i++) link_ingress_data[32*i+:32] = data_q4[i];
+  end
+
+  // Stage 5: Nak scheduling and Acks owed, in wire order
+  logic nak_scheduled_q;
+  logic nak_request_q;
+  logic ack_request_q;
+  logic ack_pending_q;
+  logic [9:0] ack_timer_q;
+  logic ahead_seen_q5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nak_scheduled_q <= 1'b0;
+      nak_request_q <= 1'b0;
+      ack_request_q <= 1'b0;
+      ack_pending_q <= 1'b0;
+      ack_timer_q <= '0;
+      ahead_seen_q5 <= 1'b0;
+    end else if (!link_up) begin
+      nak_scheduled_q <= 1'b0;
+      nak_request_q <= 1'b0;
+      ack_request_q <= 1'b0;
+      ack_pending_q <= 1'b0;
+      ack_timer_q <= '0;
+      ahead_seen_q5 <= 1'b0;
+    end else begin
+      logic nak_scheduled;
+      logic nak_request;
+      logic ack_request;
+      logic ack_pending;
+      logic ahead;
+      seq_t distance;
+      nak_scheduled = nak_scheduled_q;
+      nak_request = nak_request_q;
+      ack_request = ack_request_q;
+      ack_pending = ack_pending_q;
+      ahead = 1'b0;
+
+      // Sent this cycle: the DLLP carried the current NEXT_RCV_SEQ
+      if (tx_acknak_sent) begin
+        nak_request = 1'b0;
+        ack_request = 1'b0;
+        ack_pending = 1'b0;
+      end
+
+      for (int k = 0; k < EVENTS; k++) begin
+        distance = event_base_q4 + SEQ_W'(event_accepted_q4[k]) - event_seq_q4[k];
+        case (event_q4[k])
+          EVENT_GOOD: begin
+            nak_scheduled = 1'b0;
+            nak_request   = 1'b0;
+            ack_pending   = 1'b1;
+          end
+          EVENT_BAD: begin
+            if (!nak_scheduled) begin
+              nak_scheduled = 1'b1;
+              nak_request   = 1'b1;
+            end
+          end
+          EVENT_MISS: begin
+            if (distance != '0 && distance <= seq_t'(2048)) begin
+              ack_request = 1'b1;
+            end else begin
+              ahead = 1'b1;
+              if (!nak_scheduled) begin
+                nak_scheduled = 1'b1;
+                nak_request   = 1'b1;
+              end
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      nak_scheduled_q <= nak_scheduled;
+      nak_request_q   <= nak_request;
+      ack_request_q   <= ack_request;
+      ack_pending_q   <= ack_pending;
+      ahead_seen_q5   <= ahead;
+      if (!ack_pending | tx_acknak_sent) begin
+        ack_timer_q <= '0;
+      end else if (ack_timer_q != '1) begin
+        ack_timer_q <= ack_timer_q + 1'b1;
+      end
+    end
+  end
+
+  assign rx_next_rcv_seq = next_rcv_seq_q;
+  assign rx_acknak_is_nak = nak_request_q;
+  assign rx_acknak_request = nak_request_q | ack_request_q
+                           | (ack_pending_q & (ack_timer_q >= ack_coalesce_cycles));
+  assign rx_tlp_seen = valid_q4 & (|end_good_q4);
+
+  // DLLPs
+  pza_link_rx_dllp #(
+      .DW(DW)
+  ) u_dllp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_dw(lane_dw),
+      .link_up(link_up),
+      .valid_q1(valid_q1),
+      .data_q1(data_q1),
+      .dllp_start_q1(dllp_start_q1),
+      .rx_dllp_valid(rx_dllp_valid),
+      .rx_dllp_acknak_seq(rx_dllp_acknak_seq),
+      .rx_dllp_acknak_valid(rx_dllp_acknak_valid),
+      .rx_dllp_nak_seen(rx_dllp_nak_seen),
+      .rx_dllp_fc_valid(rx_dllp_fc_valid),
+      .rx_dllp_fc(rx_dllp_fc),
+      .rx_dllp_feature_valid(rx_dllp_feature_valid),
+      .rx_dllp_feature(rx_dllp_feature),
+      .rx_dllp_pm_enter_l1(rx_dllp_pm_enter_l1),
+      .rx_dllp_pm_request_ack(rx_dllp_pm_request_ack),
+      .rx_bad_dllp(rx_bad_dllp)
+  );
+
+
+  assign rx_bad_tlp = bad_tlp_q4 | ahead_seen_q5;
+  assign rx_receiver_error = receiver_error_q3;
+
+endmodule
