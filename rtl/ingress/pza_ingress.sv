@@ -4,85 +4,85 @@ module pza_ingress
   import pza_pkg::*;
   import pza_ingress_pkg::*;
 #(
-  parameter int unsigned SLOT = 0,
-  parameter int unsigned DW = slot_dw(SLOT),
-  parameter int unsigned QUADS = slot_quads(SLOT),
-  localparam int unsigned BITS = DW * DW_BITS
+    parameter int unsigned SLOT = 0,
+    parameter int unsigned DW = slot_dw(SLOT),
+    parameter int unsigned QUADS = slot_quads(SLOT),
+    localparam int unsigned BITS = DW * DW_BITS
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  lane_mode_e strap_lane_mode,
+    input logic clk,
+    input logic rst_n,
+    input lane_mode_e strap_lane_mode,
 
-  // Received TLPs from the link layer
-  input  logic link_ingress_valid,
-  input  logic [BITS-1:0] link_ingress_data,
-  input  logic [DW-1:0] link_ingress_dw_valid,
-  input  logic [DW-1:0] link_ingress_start,
-  input  logic [DW-1:0] link_ingress_end,
-  input  logic [DW-1:0] link_ingress_end_good,
-  input  dl_state_e link_dl_state,
+    // Received TLPs from the link layer
+    input logic link_ingress_valid,
+    input logic [BITS-1:0] link_ingress_data,
+    input logic [DW-1:0] link_ingress_dw_valid,
+    input logic [DW-1:0] link_ingress_start,
+    input logic [DW-1:0] link_ingress_end,
+    input logic [DW-1:0] link_ingress_end_good,
+    input dl_state_e link_dl_state,
 
-  // Credits advertised to the partner
-  output fc_credit_set_t ingress_link_fc_init,
-  output fc_credit_set_t ingress_link_fc_allocated,
+    // Credits advertised to the partner
+    output fc_credit_set_t ingress_link_fc_init,
+    output fc_credit_set_t ingress_link_fc_allocated,
 
-  // Receive banks of the port's quads
-  output rx_mem_req_t [QUADS-1:0] ingress_rx_mem_req,
-  input  rx_mem_rsp_t [QUADS-1:0] rx_ingress_mem_rsp,
+    // Receive banks of the port's quads
+    output rx_mem_req_t [QUADS-1:0] ingress_rx_mem_req,
+    input  rx_mem_rsp_t [QUADS-1:0] rx_ingress_mem_rsp,
 
-  // Routing inputs
-  input  route_table_t cfg_route_table,
-  input  route_state_t route_state,
-  input  logic hotplug_port_down,
+    // Routing inputs
+    input route_table_t cfg_route_table,
+    input route_state_t route_state,
+    input logic hotplug_port_down,
 
-  // Descriptors to the ordering queues
-  output logic ingress_queue_valid,
-  output desc_t ingress_queue_desc,
-  input  logic queue_ingress_ready,
+    // Descriptors to the ordering queues
+    output logic  ingress_queue_valid,
+    output desc_t ingress_queue_desc,
+    input  logic  queue_ingress_ready,
 
-  // Configuration requests to the configuration unit
-  output logic ingress_cfg_valid,
-  output tlp_hdr_t ingress_cfg_hdr,
-  output logic [DW_BITS-1:0] ingress_cfg_data,
-  input  logic cfg_ingress_ready,
-  input  logic cfg_ingress_done,
+    // Configuration requests to the configuration unit
+    output logic ingress_cfg_valid,
+    output tlp_hdr_t ingress_cfg_hdr,
+    output logic [DW_BITS-1:0] ingress_cfg_data,
+    input logic cfg_ingress_ready,
+    input logic cfg_ingress_done,
 
-  // Messages consumed by the switch
-  output logic ingress_msg_valid,
-  output tlp_hdr_t ingress_msg_hdr,
-  output logic [DW_BITS-1:0] ingress_msg_data,
-  input  logic msg_ingress_ready,
+    // Messages consumed by the switch
+    output logic ingress_msg_valid,
+    output tlp_hdr_t ingress_msg_hdr,
+    output logic [DW_BITS-1:0] ingress_msg_data,
+    input logic msg_ingress_ready,
 
-  // Transfers of accepted bookings
-  input  logic queue_ingress_xfer_valid,
-  input  desc_t queue_ingress_xfer_desc,
-  output logic ingress_queue_xfer_ready,
-  output logic ingress_queue_xfer_lead,
+    // Transfers of accepted bookings
+    input  logic  queue_ingress_xfer_valid,
+    input  desc_t queue_ingress_xfer_desc,
+    output logic  ingress_queue_xfer_ready,
+    output logic  ingress_queue_xfer_lead,
 
-  // Storage released by the ordering queues
-  input  logic queue_ingress_free_valid,
-  input  desc_t queue_ingress_free_desc,
-  output logic ingress_queue_free_ready,
+    // Storage released by the ordering queues
+    input  logic  queue_ingress_free_valid,
+    input  desc_t queue_ingress_free_desc,
+    output logic  ingress_queue_free_ready,
 
-  // Crossbar input
-  output logic ingress_xbar_valid,
-  output logic [MAX_BITS-1:0] ingress_xbar_data,
-  output logic ingress_xbar_first,
-  output logic ingress_xbar_last,
-  output logic ingress_xbar_bad_end,
-  output xbar_side_t ingress_xbar_side,
+    // Crossbar input
+    output logic ingress_xbar_valid,
+    output logic [MAX_BITS-1:0] ingress_xbar_data,
+    output logic ingress_xbar_first,
+    output logic ingress_xbar_last,
+    output logic ingress_xbar_bad_end,
+    output xbar_side_t ingress_xbar_side,
 
-  // Completions that passed the data link checks, for the tracker
-  output logic ingress_tracker_cpl_valid,
-  output logic [15:0] ingress_tracker_cpl_requester_id,
-  output logic [9:0] ingress_tracker_cpl_tag,
-  output logic ingress_tracker_cpl_last,
+    // Completions that passed the data link checks, for the tracker
+    output logic ingress_tracker_cpl_valid,
+    output logic [15:0] ingress_tracker_cpl_requester_id,
+    output logic [9:0] ingress_tracker_cpl_tag,
+    output logic ingress_tracker_cpl_last,
 
-  // Errors, error messages received and counters
-  output error_event_t ingress_error,
-  output header_log_t ingress_header_log,
-  output logic [2:0] ingress_cfg_err_message,
-  output count_event_t ingress_count
+    // Errors, error messages received and counters
+    output error_event_t ingress_error,
+    output header_log_t ingress_header_log,
+    output logic [2:0] ingress_cfg_err_message,
+    output count_event_t ingress_count
 );
 
   localparam int unsigned HEADERS = QUADS * RX_HDR_ROWS * RX_HDR_BANKS;
@@ -109,25 +109,25 @@ module pza_ingress
   parse_end_t [MAX_BEAT_HEADERS-1:0] parse_end;
 
   pza_ingress_parse #(
-    .DW(DW)
+      .DW(DW)
   ) u_parse (
-    .clk                         (clk),
-    .rst_n                       (rst_n),
-    .link_ingress_valid          (link_ingress_valid),
-    .link_ingress_data           (link_ingress_data),
-    .link_ingress_dw_valid       (link_ingress_dw_valid),
-    .link_ingress_start          (link_ingress_start),
-    .link_ingress_end            (link_ingress_end),
-    .link_ingress_end_good       (link_ingress_end_good),
-    .link_down                   (link_down),
-    .parse_store_valid_q3        (parse_valid),
-    .parse_store_force_end_q3    (parse_force_end),
-    .parse_store_hdr_valid_q3    (parse_hdr_valid),
-    .parse_store_hdr_q3          (parse_hdr),
-    .parse_store_granule_valid_q3(parse_granule_valid),
-    .parse_store_granule_q3      (parse_granule),
-    .parse_store_end_valid_q3    (parse_end_valid),
-    .parse_store_end_q3          (parse_end)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .link_ingress_valid          (link_ingress_valid),
+      .link_ingress_data           (link_ingress_data),
+      .link_ingress_dw_valid       (link_ingress_dw_valid),
+      .link_ingress_start          (link_ingress_start),
+      .link_ingress_end            (link_ingress_end),
+      .link_ingress_end_good       (link_ingress_end_good),
+      .link_down                   (link_down),
+      .parse_store_valid_q3        (parse_valid),
+      .parse_store_force_end_q3    (parse_force_end),
+      .parse_store_hdr_valid_q3    (parse_hdr_valid),
+      .parse_store_hdr_q3          (parse_hdr),
+      .parse_store_granule_valid_q3(parse_granule_valid),
+      .parse_store_granule_q3      (parse_granule),
+      .parse_store_end_valid_q3    (parse_end_valid),
+      .parse_store_end_q3          (parse_end)
   );
 
   // Store headers and payload
@@ -177,64 +177,64 @@ module pza_ingress
   logic store_truncated;
 
   pza_ingress_store #(
-    .QUADS(QUADS)
+      .QUADS(QUADS)
   ) u_store (
-    .clk                         (clk),
-    .rst_n                       (rst_n),
-    .active_quads                (active_quads),
-    .parse_store_valid_q3        (parse_valid),
-    .parse_store_force_end_q3    (parse_force_end),
-    .parse_store_hdr_valid_q3    (parse_hdr_valid),
-    .parse_store_hdr_q3          (parse_hdr),
-    .parse_store_granule_valid_q3(parse_granule_valid),
-    .parse_store_granule_q3      (parse_granule),
-    .parse_store_end_valid_q3    (parse_end_valid),
-    .parse_store_end_q3          (parse_end),
-    .store_hdr_write_q4          (store_hdr_write),
-    .store_hdr_row_q4            (store_hdr_row),
-    .store_hdr_data_q4           (store_hdr_data),
-    .store_payload_write_q4      (store_payload_write),
-    .store_payload_addr_q4       (store_payload_addr),
-    .store_payload_data_q4       (store_payload_data),
-    .store_group_write_q4        (store_group_write),
-    .store_group_index_q4        (store_group_index),
-    .store_group_data_q4         (store_group_data),
-    .store_link_next_q4          (store_link_next),
-    .store_record_push           (store_record_push),
-    .store_record                (store_record),
-    .reader_start_read           (reader_start_read),
-    .reader_start_row            (reader_start_row),
-    .store_reader_start_info     (start_info),
-    .reader_count_read           (reader_count_read),
-    .reader_count_row            (reader_count_row),
-    .store_reader_count          (final_count),
-    .check_first_read            (check_first_read),
-    .check_first_row             (check_first_row),
-    .store_check_first_dw        (first_dw),
-    .store_end_status            (end_status),
-    .store_open_valid            (open_valid),
-    .store_open_index            (open_index),
-    .store_open_placed           (open_placed),
-    .store_active_row            (active_row),
-    .store_active_entries        (active_entries),
-    .store_pending_valid         (pending_valid),
-    .store_pending               (pending),
-    .reader_hdr_free_valid       (hdr_free_valid),
-    .reader_hdr_free_index       (hdr_free_index),
-    .reader_granule_free_valid   (granule_free_valid),
-    .reader_granule_free_addr    (granule_free_addr),
-    .reader_group_free_valid     (group_free_valid),
-    .reader_group_free_index     (group_free_index),
-    .store_hdr_free_count        (hdr_free_count),
-    .store_granule_free_count    (granule_free_count),
-    .store_group_free_count      (group_free_count),
-    .store_consumed_hdr          (consumed_hdr),
-    .store_consumed_data         (consumed_data),
-    .store_released_hdr          (released_hdr),
-    .store_released_data         (released_data),
-    .store_overflow              (store_overflow),
-    .store_truncated             (store_truncated),
-    .store_count                 (ingress_count)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .active_quads                (active_quads),
+      .parse_store_valid_q3        (parse_valid),
+      .parse_store_force_end_q3    (parse_force_end),
+      .parse_store_hdr_valid_q3    (parse_hdr_valid),
+      .parse_store_hdr_q3          (parse_hdr),
+      .parse_store_granule_valid_q3(parse_granule_valid),
+      .parse_store_granule_q3      (parse_granule),
+      .parse_store_end_valid_q3    (parse_end_valid),
+      .parse_store_end_q3          (parse_end),
+      .store_hdr_write_q4          (store_hdr_write),
+      .store_hdr_row_q4            (store_hdr_row),
+      .store_hdr_data_q4           (store_hdr_data),
+      .store_payload_write_q4      (store_payload_write),
+      .store_payload_addr_q4       (store_payload_addr),
+      .store_payload_data_q4       (store_payload_data),
+      .store_group_write_q4        (store_group_write),
+      .store_group_index_q4        (store_group_index),
+      .store_group_data_q4         (store_group_data),
+      .store_link_next_q4          (store_link_next),
+      .store_record_push           (store_record_push),
+      .store_record                (store_record),
+      .reader_start_read           (reader_start_read),
+      .reader_start_row            (reader_start_row),
+      .store_reader_start_info     (start_info),
+      .reader_count_read           (reader_count_read),
+      .reader_count_row            (reader_count_row),
+      .store_reader_count          (final_count),
+      .check_first_read            (check_first_read),
+      .check_first_row             (check_first_row),
+      .store_check_first_dw        (first_dw),
+      .store_end_status            (end_status),
+      .store_open_valid            (open_valid),
+      .store_open_index            (open_index),
+      .store_open_placed           (open_placed),
+      .store_active_row            (active_row),
+      .store_active_entries        (active_entries),
+      .store_pending_valid         (pending_valid),
+      .store_pending               (pending),
+      .reader_hdr_free_valid       (hdr_free_valid),
+      .reader_hdr_free_index       (hdr_free_index),
+      .reader_granule_free_valid   (granule_free_valid),
+      .reader_granule_free_addr    (granule_free_addr),
+      .reader_group_free_valid     (group_free_valid),
+      .reader_group_free_index     (group_free_index),
+      .store_hdr_free_count        (hdr_free_count),
+      .store_granule_free_count    (granule_free_count),
+      .store_group_free_count      (group_free_count),
+      .store_consumed_hdr          (consumed_hdr),
+      .store_consumed_data         (consumed_data),
+      .store_released_hdr          (released_hdr),
+      .store_released_data         (released_data),
+      .store_overflow              (store_overflow),
+      .store_truncated             (store_truncated),
+      .store_count                 (ingress_count)
   );
 
   // Check and route headers
@@ -253,48 +253,48 @@ module pza_ingress
   logic check_unexpected_completion;
 
   pza_ingress_check #(
-    .SLOT (SLOT),
-    .QUADS(QUADS)
+      .SLOT (SLOT),
+      .QUADS(QUADS)
   ) u_check (
-    .clk                             (clk),
-    .rst_n                           (rst_n),
-    .store_record_push               (store_record_push),
-    .store_record                    (store_record),
-    .store_end_status                (end_status),
-    .reader_hdr_read                 (reader_hdr_read),
-    .check_hdr_read_q                (check_hdr_read_q),
-    .check_hdr_row_q                 (check_hdr_row_q),
-    .hdr_read_data                   (hdr_read_data),
-    .check_first_read                (check_first_read),
-    .check_first_row                 (check_first_row),
-    .store_check_first_dw            (first_dw),
-    .cfg_route_table                 (cfg_route_table),
-    .route_state                     (route_state),
-    .ingress_queue_valid             (ingress_queue_valid),
-    .ingress_queue_desc              (ingress_queue_desc),
-    .queue_ingress_ready             (queue_ingress_ready),
-    .ingress_cfg_valid               (ingress_cfg_valid),
-    .ingress_cfg_hdr                 (ingress_cfg_hdr),
-    .ingress_cfg_data                (ingress_cfg_data),
-    .cfg_ingress_ready               (cfg_ingress_ready),
-    .cfg_ingress_done                (cfg_ingress_done),
-    .ingress_msg_valid               (ingress_msg_valid),
-    .ingress_msg_hdr                 (ingress_msg_hdr),
-    .ingress_msg_data                (ingress_msg_data),
-    .msg_ingress_ready               (msg_ingress_ready),
-    .check_reader_free_valid         (check_free_valid),
-    .check_reader_free_job           (check_free_job),
-    .reader_check_free_ready         (check_free_ready),
-    .ingress_tracker_cpl_valid       (ingress_tracker_cpl_valid),
-    .ingress_tracker_cpl_requester_id(ingress_tracker_cpl_requester_id),
-    .ingress_tracker_cpl_tag         (ingress_tracker_cpl_tag),
-    .ingress_tracker_cpl_last        (ingress_tracker_cpl_last),
-    .check_malformed                 (check_malformed),
-    .check_poisoned                  (check_poisoned),
-    .check_unsupported               (check_unsupported),
-    .check_unexpected_completion     (check_unexpected_completion),
-    .check_header_log                (ingress_header_log),
-    .ingress_cfg_err_message         (ingress_cfg_err_message)
+      .clk                             (clk),
+      .rst_n                           (rst_n),
+      .store_record_push               (store_record_push),
+      .store_record                    (store_record),
+      .store_end_status                (end_status),
+      .reader_hdr_read                 (reader_hdr_read),
+      .check_hdr_read_q                (check_hdr_read_q),
+      .check_hdr_row_q                 (check_hdr_row_q),
+      .hdr_read_data                   (hdr_read_data),
+      .check_first_read                (check_first_read),
+      .check_first_row                 (check_first_row),
+      .store_check_first_dw            (first_dw),
+      .cfg_route_table                 (cfg_route_table),
+      .route_state                     (route_state),
+      .ingress_queue_valid             (ingress_queue_valid),
+      .ingress_queue_desc              (ingress_queue_desc),
+      .queue_ingress_ready             (queue_ingress_ready),
+      .ingress_cfg_valid               (ingress_cfg_valid),
+      .ingress_cfg_hdr                 (ingress_cfg_hdr),
+      .ingress_cfg_data                (ingress_cfg_data),
+      .cfg_ingress_ready               (cfg_ingress_ready),
+      .cfg_ingress_done                (cfg_ingress_done),
+      .ingress_msg_valid               (ingress_msg_valid),
+      .ingress_msg_hdr                 (ingress_msg_hdr),
+      .ingress_msg_data                (ingress_msg_data),
+      .msg_ingress_ready               (msg_ingress_ready),
+      .check_reader_free_valid         (check_free_valid),
+      .check_reader_free_job           (check_free_job),
+      .reader_check_free_ready         (check_free_ready),
+      .ingress_tracker_cpl_valid       (ingress_tracker_cpl_valid),
+      .ingress_tracker_cpl_requester_id(ingress_tracker_cpl_requester_id),
+      .ingress_tracker_cpl_tag         (ingress_tracker_cpl_tag),
+      .ingress_tracker_cpl_last        (ingress_tracker_cpl_last),
+      .check_malformed                 (check_malformed),
+      .check_poisoned                  (check_poisoned),
+      .check_unsupported               (check_unsupported),
+      .check_unexpected_completion     (check_unexpected_completion),
+      .check_header_log                (ingress_header_log),
+      .ingress_cfg_err_message         (ingress_cfg_err_message)
   );
 
   // Read transfers and free storage
@@ -309,87 +309,87 @@ module pza_ingress
   granule_count_t release_credits;
 
   pza_ingress_reader #(
-    .SLOT (SLOT),
-    .QUADS(QUADS)
+      .SLOT (SLOT),
+      .QUADS(QUADS)
   ) u_reader (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .queue_ingress_xfer_valid (queue_ingress_xfer_valid),
-    .queue_ingress_xfer_desc  (queue_ingress_xfer_desc),
-    .ingress_queue_xfer_ready (ingress_queue_xfer_ready),
-    .ingress_queue_xfer_lead  (ingress_queue_xfer_lead),
-    .queue_ingress_free_valid (queue_ingress_free_valid),
-    .queue_ingress_free_desc  (queue_ingress_free_desc),
-    .ingress_queue_free_ready (ingress_queue_free_ready),
-    .check_reader_free_valid  (check_free_valid),
-    .check_reader_free_job    (check_free_job),
-    .reader_check_free_ready  (check_free_ready),
-    .cfg_route_table          (cfg_route_table),
-    .store_end_status         (end_status),
-    .store_open_valid         (open_valid),
-    .store_open_index         (open_index),
-    .store_open_placed        (open_placed),
-    .store_active_row         (active_row),
-    .store_active_entries     (active_entries),
-    .store_pending_valid      (pending_valid),
-    .store_pending            (pending),
-    .store_group_write_q4     (store_group_write),
-    .store_group_index_q4     (store_group_index),
-    .store_link_next_q4       (store_link_next),
-    .reader_start_read_q      (reader_start_read),
-    .reader_start_row_q       (reader_start_row),
-    .store_reader_start_info  (start_info),
-    .reader_count_read_q      (reader_count_read),
-    .reader_count_row_q       (reader_count_row),
-    .store_reader_count       (final_count),
-    .reader_hdr_read          (reader_hdr_read),
-    .reader_hdr_read_q        (reader_hdr_read_q),
-    .reader_hdr_row_q         (reader_hdr_row_q),
-    .hdr_read_data            (hdr_read_data),
-    .reader_group_read_q      (reader_group_read_q),
-    .reader_group_index_q     (reader_group_index_q),
-    .group_read_data          (group_read_data),
-    .reader_payload_read_q    (reader_payload_read_q),
-    .reader_payload_addr_q    (reader_payload_addr_q),
-    .payload_read_data        (payload_read_data),
-    .reader_hdr_free_valid    (hdr_free_valid),
-    .reader_hdr_free_index    (hdr_free_index),
-    .reader_granule_free_valid(granule_free_valid),
-    .reader_granule_free_addr (granule_free_addr),
-    .reader_group_free_valid  (group_free_valid),
-    .reader_group_free_index  (group_free_index),
-    .reader_release_valid     (release_valid),
-    .reader_release_class     (release_class),
-    .reader_release_credits   (release_credits),
-    .ingress_xbar_valid       (ingress_xbar_valid),
-    .ingress_xbar_data        (ingress_xbar_data),
-    .ingress_xbar_first       (ingress_xbar_first),
-    .ingress_xbar_last        (ingress_xbar_last),
-    .ingress_xbar_bad_end     (ingress_xbar_bad_end),
-    .ingress_xbar_side        (ingress_xbar_side)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .queue_ingress_xfer_valid (queue_ingress_xfer_valid),
+      .queue_ingress_xfer_desc  (queue_ingress_xfer_desc),
+      .ingress_queue_xfer_ready (ingress_queue_xfer_ready),
+      .ingress_queue_xfer_lead  (ingress_queue_xfer_lead),
+      .queue_ingress_free_valid (queue_ingress_free_valid),
+      .queue_ingress_free_desc  (queue_ingress_free_desc),
+      .ingress_queue_free_ready (ingress_queue_free_ready),
+      .check_reader_free_valid  (check_free_valid),
+      .check_reader_free_job    (check_free_job),
+      .reader_check_free_ready  (check_free_ready),
+      .cfg_route_table          (cfg_route_table),
+      .store_end_status         (end_status),
+      .store_open_valid         (open_valid),
+      .store_open_index         (open_index),
+      .store_open_placed        (open_placed),
+      .store_active_row         (active_row),
+      .store_active_entries     (active_entries),
+      .store_pending_valid      (pending_valid),
+      .store_pending            (pending),
+      .store_group_write_q4     (store_group_write),
+      .store_group_index_q4     (store_group_index),
+      .store_link_next_q4       (store_link_next),
+      .reader_start_read_q      (reader_start_read),
+      .reader_start_row_q       (reader_start_row),
+      .store_reader_start_info  (start_info),
+      .reader_count_read_q      (reader_count_read),
+      .reader_count_row_q       (reader_count_row),
+      .store_reader_count       (final_count),
+      .reader_hdr_read          (reader_hdr_read),
+      .reader_hdr_read_q        (reader_hdr_read_q),
+      .reader_hdr_row_q         (reader_hdr_row_q),
+      .hdr_read_data            (hdr_read_data),
+      .reader_group_read_q      (reader_group_read_q),
+      .reader_group_index_q     (reader_group_index_q),
+      .group_read_data          (group_read_data),
+      .reader_payload_read_q    (reader_payload_read_q),
+      .reader_payload_addr_q    (reader_payload_addr_q),
+      .payload_read_data        (payload_read_data),
+      .reader_hdr_free_valid    (hdr_free_valid),
+      .reader_hdr_free_index    (hdr_free_index),
+      .reader_granule_free_valid(granule_free_valid),
+      .reader_granule_free_addr (granule_free_addr),
+      .reader_group_free_valid  (group_free_valid),
+      .reader_group_free_index  (group_free_index),
+      .reader_release_valid     (release_valid),
+      .reader_release_class     (release_class),
+      .reader_release_credits   (release_credits),
+      .ingress_xbar_valid       (ingress_xbar_valid),
+      .ingress_xbar_data        (ingress_xbar_data),
+      .ingress_xbar_first       (ingress_xbar_first),
+      .ingress_xbar_last        (ingress_xbar_last),
+      .ingress_xbar_bad_end     (ingress_xbar_bad_end),
+      .ingress_xbar_side        (ingress_xbar_side)
   );
 
   // Credits
   pza_ingress_credit #(
-    .QUADS(QUADS)
+      .QUADS(QUADS)
   ) u_credit (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .active_quads             (active_quads),
-    .link_down                (link_down),
-    .store_overflow           (store_overflow),
-    .store_consumed_hdr       (consumed_hdr),
-    .store_consumed_data      (consumed_data),
-    .store_released_hdr       (released_hdr),
-    .store_released_data      (released_data),
-    .reader_release_valid     (release_valid),
-    .reader_release_class     (release_class),
-    .reader_release_credits   (release_credits),
-    .store_hdr_free_count     (hdr_free_count),
-    .store_granule_free_count (granule_free_count),
-    .store_group_free_count   (group_free_count),
-    .ingress_link_fc_init     (ingress_link_fc_init),
-    .ingress_link_fc_allocated(ingress_link_fc_allocated)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .active_quads             (active_quads),
+      .link_down                (link_down),
+      .store_overflow           (store_overflow),
+      .store_consumed_hdr       (consumed_hdr),
+      .store_consumed_data      (consumed_data),
+      .store_released_hdr       (released_hdr),
+      .store_released_data      (released_data),
+      .reader_release_valid     (release_valid),
+      .reader_release_class     (release_class),
+      .reader_release_credits   (release_credits),
+      .store_hdr_free_count     (hdr_free_count),
+      .store_granule_free_count (granule_free_count),
+      .store_group_free_count   (group_free_count),
+      .ingress_link_fc_init     (ingress_link_fc_init),
+      .ingress_link_fc_allocated(ingress_link_fc_allocated)
   );
 
   // Drive the banks of each quad
@@ -459,12 +459,12 @@ module pza_ingress
 
   always_comb begin
     for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
-      hdr_read_data[bank] = rx_ingress_mem_rsp[QUADS > 1 ? hdr_quad_q[bank] : 0].hdr[bank];
+      hdr_read_data[bank] = rx_ingress_mem_rsp[QUADS>1?hdr_quad_q[bank] : 0].hdr[bank];
     end
     for (int unsigned bank = 0; bank < SUB_BANKS; bank++) begin
-      payload_read_data[bank] = rx_ingress_mem_rsp[QUADS > 1 ? payload_quad_q[bank] : 0].payload[bank];
+      payload_read_data[bank] = rx_ingress_mem_rsp[QUADS>1?payload_quad_q[bank] : 0].payload[bank];
     end
-    group_read_data = rx_ingress_mem_rsp[QUADS > 1 ? group_quad_q : 0].group;
+    group_read_data = rx_ingress_mem_rsp[QUADS>1?group_quad_q : 0].group;
   end
 
   // Errors of this port

@@ -4,70 +4,70 @@ module pza_ingress_check
   import pza_pkg::*;
   import pza_ingress_pkg::*;
 #(
-  parameter int unsigned SLOT = 0,
-  parameter int unsigned QUADS = 4,
-  localparam int unsigned HEADERS = QUADS * RX_HDR_ROWS * RX_HDR_BANKS,
-  localparam int unsigned HDR_BANK_ROWS = QUADS * RX_HDR_ROWS
+    parameter int unsigned SLOT = 0,
+    parameter int unsigned QUADS = 4,
+    localparam int unsigned HEADERS = QUADS * RX_HDR_ROWS * RX_HDR_BANKS,
+    localparam int unsigned HDR_BANK_ROWS = QUADS * RX_HDR_ROWS
 ) (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // In-order records from the write side
-  input  logic [RX_HDR_BANKS-1:0] store_record_push,
-  input  order_record_t [RX_HDR_BANKS-1:0] store_record,
-  input  end_status_t [HEADERS-1:0] store_end_status,
+    // In-order records from the write side
+    input logic [RX_HDR_BANKS-1:0] store_record_push,
+    input order_record_t [RX_HDR_BANKS-1:0] store_record,
+    input end_status_t [HEADERS-1:0] store_end_status,
 
-  // Header bank reads, the reader goes first
-  input  logic [RX_HDR_BANKS-1:0] reader_hdr_read,
-  output logic [RX_HDR_BANKS-1:0] check_hdr_read_q,
-  output hdr_row_t check_hdr_row_q,
-  input  tlp_hdr_t [RX_HDR_BANKS-1:0] hdr_read_data,
+    // Header bank reads, the reader goes first
+    input logic [RX_HDR_BANKS-1:0] reader_hdr_read,
+    output logic [RX_HDR_BANKS-1:0] check_hdr_read_q,
+    output hdr_row_t check_hdr_row_q,
+    input tlp_hdr_t [RX_HDR_BANKS-1:0] hdr_read_data,
 
-  // First payload DW of consumed requests
-  output logic [RX_HDR_BANKS-1:0] check_first_read,
-  output hdr_row_t [RX_HDR_BANKS-1:0] check_first_row,
-  input  logic [RX_HDR_BANKS-1:0][DW_BITS-1:0] store_check_first_dw,
+    // First payload DW of consumed requests
+    output logic [RX_HDR_BANKS-1:0] check_first_read,
+    output hdr_row_t [RX_HDR_BANKS-1:0] check_first_row,
+    input logic [RX_HDR_BANKS-1:0][DW_BITS-1:0] store_check_first_dw,
 
-  // Routing inputs
-  input  route_table_t cfg_route_table,
-  input  route_state_t route_state,
+    // Routing inputs
+    input route_table_t cfg_route_table,
+    input route_state_t route_state,
 
-  // Descriptors to the ordering queues
-  output logic ingress_queue_valid,
-  output desc_t ingress_queue_desc,
-  input  logic queue_ingress_ready,
+    // Descriptors to the ordering queues
+    output logic  ingress_queue_valid,
+    output desc_t ingress_queue_desc,
+    input  logic  queue_ingress_ready,
 
-  // Configuration requests
-  output logic ingress_cfg_valid,
-  output tlp_hdr_t ingress_cfg_hdr,
-  output logic [DW_BITS-1:0] ingress_cfg_data,
-  input  logic cfg_ingress_ready,
-  input  logic cfg_ingress_done,
+    // Configuration requests
+    output logic ingress_cfg_valid,
+    output tlp_hdr_t ingress_cfg_hdr,
+    output logic [DW_BITS-1:0] ingress_cfg_data,
+    input logic cfg_ingress_ready,
+    input logic cfg_ingress_done,
 
-  // Messages consumed by the switch
-  output logic ingress_msg_valid,
-  output tlp_hdr_t ingress_msg_hdr,
-  output logic [DW_BITS-1:0] ingress_msg_data,
-  input  logic msg_ingress_ready,
+    // Messages consumed by the switch
+    output logic ingress_msg_valid,
+    output tlp_hdr_t ingress_msg_hdr,
+    output logic [DW_BITS-1:0] ingress_msg_data,
+    input logic msg_ingress_ready,
 
-  // Storage of TLPs dropped here
-  output logic check_reader_free_valid,
-  output reader_job_t check_reader_free_job,
-  input  logic reader_check_free_ready,
+    // Storage of TLPs dropped here
+    output logic check_reader_free_valid,
+    output reader_job_t check_reader_free_job,
+    input logic reader_check_free_ready,
 
-  // Completions for the tracker
-  output logic ingress_tracker_cpl_valid,
-  output logic [15:0] ingress_tracker_cpl_requester_id,
-  output logic [9:0] ingress_tracker_cpl_tag,
-  output logic ingress_tracker_cpl_last,
+    // Completions for the tracker
+    output logic ingress_tracker_cpl_valid,
+    output logic [15:0] ingress_tracker_cpl_requester_id,
+    output logic [9:0] ingress_tracker_cpl_tag,
+    output logic ingress_tracker_cpl_last,
 
-  // Errors found in headers
-  output logic check_malformed,
-  output logic check_poisoned,
-  output logic check_unsupported,
-  output logic check_unexpected_completion,
-  output header_log_t check_header_log,
-  output logic [2:0] ingress_cfg_err_message
+    // Errors found in headers
+    output logic check_malformed,
+    output logic check_poisoned,
+    output logic check_unsupported,
+    output logic check_unexpected_completion,
+    output header_log_t check_header_log,
+    output logic [2:0] ingress_cfg_err_message
 );
 
   localparam int unsigned PIPE_DEPTH = 4;
@@ -85,17 +85,17 @@ module pza_ingress_check
 
   for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_records
     pza_ingress_record_fifo #(
-      .WIDTH($bits(order_record_t)),
-      .DEPTH(HDR_BANK_ROWS)
+        .WIDTH($bits(order_record_t)),
+        .DEPTH(HDR_BANK_ROWS)
     ) u_records (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(store_record_push[bank]),
-      .push_ready(record_push_ready[bank]),
-      .push_data (store_record[bank]),
-      .pop_valid (record_valid[bank]),
-      .pop_ready (record_pop[bank]),
-      .pop_data  (record[bank])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(store_record_push[bank]),
+        .push_ready(record_push_ready[bank]),
+        .push_data (store_record[bank]),
+        .pop_valid (record_valid[bank]),
+        .pop_ready (record_pop[bank]),
+        .pop_data  (record[bank])
     );
   end
 
@@ -128,7 +128,7 @@ module pza_ingress_check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_bank_q <= '0;
-      reserved_q <= '0;
+      reserved_q  <= '0;
     end else begin
       if (take) begin
         next_bank_q <= next_bank_q + 1'b1;
@@ -158,7 +158,7 @@ module pza_ingress_check
     order_record_t record;
   } pipe_t;
 
-  logic [1:0] pipe_valid_q;
+  logic  [1:0] pipe_valid_q;
   pipe_t [1:0] pipe_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -184,23 +184,23 @@ module pza_ingress_check
   assign stage_hdr = hdr_read_data[hdr_index_bank(pipe_q[1].index)];
 
   pza_ingress_route #(
-    .SLOT(SLOT)
+      .SLOT(SLOT)
   ) u_route (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .check_route_valid (pipe_valid_q[1]),
-    .check_route_hdr   (stage_hdr),
-    .cfg_route_table   (cfg_route_table),
-    .route_active      (route_state.active),
-    .route_down        (route_state.down),
-    .route_p2p_allow   (route_state.p2p_allow),
-    .route_check_valid (route_valid),
-    .route_check_result(route_result)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .check_route_valid (pipe_valid_q[1]),
+      .check_route_hdr   (stage_hdr),
+      .cfg_route_table   (cfg_route_table),
+      .route_active      (route_state.active),
+      .route_down        (route_state.down),
+      .route_p2p_allow   (route_state.p2p_allow),
+      .route_check_valid (route_valid),
+      .route_check_result(route_result)
   );
 
   always_ff @(posedge clk) begin
     if (pipe_valid_q[1]) begin
-      hdr_q3 <= stage_hdr;
+      hdr_q3  <= stage_hdr;
       pipe_q3 <= pipe_q[1];
     end
   end
@@ -230,17 +230,17 @@ module pza_ingress_check
   end
 
   pza_fifo #(
-    .WIDTH($bits(routed_t)),
-    .DEPTH(PIPE_DEPTH)
+      .WIDTH($bits(routed_t)),
+      .DEPTH(PIPE_DEPTH)
   ) u_routed (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(route_valid),
-    .push_ready(routed_push_ready),
-    .push_data (routed_push),
-    .pop_valid (routed_valid),
-    .pop_ready (pop_done),
-    .pop_data  (routed)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(route_valid),
+      .push_ready(routed_push_ready),
+      .push_data (routed_push),
+      .pop_valid (routed_valid),
+      .pop_ready (pop_done),
+      .pop_data  (routed)
   );
 
   // Stage 4: act on the head once its end is known
@@ -291,10 +291,10 @@ module pza_ingress_check
     head_desc.tlp_class = result.tlp_class;
     head_desc.payload_dw = payload_dw;
     head_desc.rows = (payload_dw == '0) ? 6'd1 : 6'((payload_dw + 11'd31) >> 5);
-    head_desc.relaxed_order = hdr_attr(hdr)[1];
-    head_desc.id_based_order = hdr_attr(hdr)[2];
-    head_desc.pass_posted = is_cpl && (hdr_attr(hdr)[1] ||
-        (!hdr_has_data(hdr) && hdr_cpl_status(hdr) == CPL_SC));
+    head_desc.relaxed_order = hdr_attr(hdr) [1];
+    head_desc.id_based_order = hdr_attr(hdr) [2];
+    head_desc.pass_posted = is_cpl &&
+        (hdr_attr(hdr) [1] || (!hdr_has_data(hdr) && hdr_cpl_status(hdr) == CPL_SC));
     head_desc.cut_through = routed.cut_through;
     head_desc.convert_type0 = result.convert_type0;
     head_desc.poisoned = hdr_ep(hdr);
@@ -312,8 +312,7 @@ module pza_ingress_check
     head_desc.cpl_info.tag = hdr_request_tag(hdr);
     head_desc.cpl_info.tc = hdr_tc(hdr);
     head_desc.cpl_info.attr = hdr_attr(hdr);
-    head_desc.cpl_info.lower_address = memory_read ?
-        {hdr_address(hdr)[6:2], byte_offset} : 7'd0;
+    head_desc.cpl_info.lower_address = memory_read ? {hdr_address(hdr) [6:2], byte_offset} : 7'd0;
     head_desc.cpl_info.byte_count = memory_read ? byte_count[11:0] : 12'd4;
   end
 
@@ -358,16 +357,20 @@ module pza_ingress_check
       ingress_queue_desc <= head_desc;
     end
     if (cfg_load) begin
-      ingress_cfg_hdr <= hdr;
+      ingress_cfg_hdr  <= hdr;
       ingress_cfg_data <= store_check_first_dw[head_bank];
     end
     if (msg_load) begin
-      ingress_msg_hdr <= hdr;
+      ingress_msg_hdr  <= hdr;
       ingress_msg_data <= store_check_first_dw[head_bank];
     end
     if (free_load) begin
-      check_reader_free_job <= '{transfer: 1'b0, release_storage: 1'b1, internal: 1'b1,
-                                 desc: head_desc};
+      check_reader_free_job <= '{
+          transfer: 1'b0,
+          release_storage: 1'b1,
+          internal: 1'b1,
+          desc: head_desc
+      };
     end
   end
 
@@ -377,9 +380,9 @@ module pza_ingress_check
   logic free_free;
 
   assign queue_free = !ingress_queue_valid || queue_ingress_ready;
-  assign cfg_free = !ingress_cfg_valid || cfg_ingress_ready;
-  assign msg_free = !ingress_msg_valid || msg_ingress_ready;
-  assign free_free = !check_reader_free_valid || reader_check_free_ready;
+  assign cfg_free   = !ingress_cfg_valid || cfg_ingress_ready;
+  assign msg_free   = !ingress_msg_valid || msg_ingress_ready;
+  assign free_free  = !check_reader_free_valid || reader_check_free_ready;
 
   // Act on the head
   logic report;
@@ -417,7 +420,7 @@ module pza_ingress_check
             pop_done = 1'b1;
           end else begin
             free_load = free_free;
-            pop_done = free_free;
+            pop_done  = free_free;
           end
         end else if (tlp_good) begin
           if (needs_data) begin
@@ -429,7 +432,7 @@ module pza_ingress_check
             report = queue_load;
           end else if (to_queue) begin
             pop_done = 1'b1;
-            report = 1'b1;
+            report   = 1'b1;
           end else begin
             free_load = free_free;
             pop_done = free_free;
@@ -457,19 +460,19 @@ module pza_ingress_check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ACT_START;
-      sent_q <= 1'b0;
+      sent_q  <= 1'b0;
     end else begin
       case (state_q)
         ACT_START: begin
           if (routed_valid && (!routed.cut_through || tlp_bad || queue_free)) begin
             state_q <= ACT_WAIT_END;
-            sent_q <= routed.cut_through && !tlp_bad;
+            sent_q  <= routed.cut_through && !tlp_bad;
           end
         end
         ACT_WAIT_END: begin
           if (pop_done) begin
             state_q <= ACT_START;
-            sent_q <= 1'b0;
+            sent_q  <= 1'b0;
           end else if (check_first_read != '0) begin
             state_q <= ACT_READ_DATA;
           end
@@ -533,8 +536,8 @@ module pza_ingress_check
   always_ff @(posedge clk) begin
     logic [12:0] carried;
     logic [12:0] count;
-    carried = {hdr_length(hdr), 2'b00} - 13'(hdr_cpl_lower_address(hdr)[1:0]);
-    count = (hdr_cpl_byte_count(hdr) == '0) ? 13'h1000 : {1'b0, hdr_cpl_byte_count(hdr)};
+    carried = {hdr_length(hdr), 2'b00} - 13'(hdr_cpl_lower_address(hdr) [1:0]);
+    count   = (hdr_cpl_byte_count(hdr) == '0) ? 13'h1000 : {1'b0, hdr_cpl_byte_count(hdr)};
     if (report) begin
       ingress_tracker_cpl_requester_id <= hdr_cpl_requester_id(hdr);
       ingress_tracker_cpl_tag <= hdr_cpl_tag(hdr);

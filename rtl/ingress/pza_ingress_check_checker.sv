@@ -1,17 +1,17 @@
 // Check and route stage checker
 
 module pza_ingress_check_checker #(
-  parameter int unsigned PIPE_DEPTH = 4
+    parameter int unsigned PIPE_DEPTH = 4
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic [2:0] reserved,
-  input logic [7:0] record_push,
-  input logic [7:0] record_push_ready,
-  input logic route_valid,
-  input logic routed_push_ready,
-  input logic [7:0] reader_hdr_read,
-  input logic [7:0] check_hdr_read
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] reserved,
+    input logic [7:0] record_push,
+    input logic [7:0] record_push_ready,
+    input logic route_valid,
+    input logic routed_push_ready,
+    input logic [7:0] reader_hdr_read,
+    input logic [7:0] check_hdr_read
 );
 
   // Headers are read only against a free place
@@ -26,21 +26,20 @@ module pza_ingress_check_checker #(
 
   // The reader and the check stage never read one header bank together
   a_no_bank_clash :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (reader_hdr_read & check_hdr_read) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (reader_hdr_read & check_hdr_read) == '0);
 
 endmodule
 
 bind pza_ingress_check pza_ingress_check_checker #(
-  .PIPE_DEPTH(PIPE_DEPTH)
+    .PIPE_DEPTH(PIPE_DEPTH)
 ) u_check_checker (
-  .clk              (clk),
-  .rst_n            (rst_n),
-  .reserved         (reserved_q),
-  .record_push      (store_record_push),
-  .record_push_ready(record_push_ready),
-  .route_valid      (route_valid),
-  .routed_push_ready(routed_push_ready),
-  .reader_hdr_read  (reader_hdr_read),
-  .check_hdr_read   (issue_bank)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .reserved         (reserved_q),
+    .record_push      (store_record_push),
+    .record_push_ready(record_push_ready),
+    .route_valid      (route_valid),
+    .routed_push_ready(routed_push_ready),
+    .reader_hdr_read  (reader_hdr_read),
+    .check_hdr_read   (issue_bank)
 );

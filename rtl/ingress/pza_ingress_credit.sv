@@ -4,34 +4,34 @@ module pza_ingress_credit
   import pza_pkg::*;
   import pza_ingress_pkg::*;
 #(
-  parameter int unsigned QUADS = 4,
-  localparam int unsigned HDR_BANK_ROWS = QUADS * RX_HDR_ROWS,
-  localparam int unsigned SUB_ROWS = QUADS * RX_SUB_ROWS,
-  localparam int unsigned GROUP_ROWS = QUADS * RX_GROUP_ROWS
+    parameter int unsigned QUADS = 4,
+    localparam int unsigned HDR_BANK_ROWS = QUADS * RX_HDR_ROWS,
+    localparam int unsigned SUB_ROWS = QUADS * RX_SUB_ROWS,
+    localparam int unsigned GROUP_ROWS = QUADS * RX_GROUP_ROWS
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic [2:0] active_quads,
-  input  logic link_down,
-  input  logic store_overflow,
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] active_quads,
+    input logic link_down,
+    input logic store_overflow,
 
-  // Credits consumed at the good end and returned
-  input  logic [NUM_CLASSES-1:0][3:0] store_consumed_hdr,
-  input  logic [NUM_CLASSES-1:0][12:0] store_consumed_data,
-  input  logic [NUM_CLASSES-1:0][3:0] store_released_hdr,
-  input  logic [NUM_CLASSES-1:0][12:0] store_released_data,
-  input  logic reader_release_valid,
-  input  tlp_class_e reader_release_class,
-  input  granule_count_t reader_release_credits,
+    // Credits consumed at the good end and returned
+    input logic [NUM_CLASSES-1:0][3:0] store_consumed_hdr,
+    input logic [NUM_CLASSES-1:0][12:0] store_consumed_data,
+    input logic [NUM_CLASSES-1:0][3:0] store_released_hdr,
+    input logic [NUM_CLASSES-1:0][12:0] store_released_data,
+    input logic reader_release_valid,
+    input tlp_class_e reader_release_class,
+    input granule_count_t reader_release_credits,
 
-  // Free storage
-  input  logic [RX_HDR_BANKS-1:0][$clog2(HDR_BANK_ROWS+1)-1:0] store_hdr_free_count,
-  input  logic [SUB_BANKS-1:0][$clog2(SUB_ROWS+1)-1:0] store_granule_free_count,
-  input  logic [$clog2(GROUP_ROWS+1)-1:0] store_group_free_count,
+    // Free storage
+    input logic [RX_HDR_BANKS-1:0][$clog2(HDR_BANK_ROWS+1)-1:0] store_hdr_free_count,
+    input logic [SUB_BANKS-1:0][$clog2(SUB_ROWS+1)-1:0] store_granule_free_count,
+    input logic [$clog2(GROUP_ROWS+1)-1:0] store_group_free_count,
 
-  // Advertisement
-  output fc_credit_set_t ingress_link_fc_init,
-  output fc_credit_set_t ingress_link_fc_allocated
+    // Advertisement
+    output fc_credit_set_t ingress_link_fc_init,
+    output fc_credit_set_t ingress_link_fc_allocated
 );
 
   localparam int unsigned W = 16;
@@ -48,12 +48,12 @@ module pza_ingress_credit
     quads = amount_t'(active_quads);
     total[0] = (quads << 7) - amount_t'(8);
     total[1] = (quads << 9) + (quads << 7) - amount_t'(16);
-    floor_credits[0][CLASS_P] = quads << 5;
-    floor_credits[0][CLASS_NP] = quads << 5;
-    floor_credits[0][CLASS_CPL] = quads << 5;
-    floor_credits[1][CLASS_P] = quads << 7;
+    floor_credits[0][CLASS_P] = quads << 3;
+    floor_credits[0][CLASS_NP] = quads << 3;
+    floor_credits[0][CLASS_CPL] = quads << 3;
+    floor_credits[1][CLASS_P] = quads << 5;
     floor_credits[1][CLASS_NP] = quads << 3;
-    floor_credits[1][CLASS_CPL] = quads << 7;
+    floor_credits[1][CLASS_CPL] = quads << 5;
   end
 
   always_comb begin
@@ -192,7 +192,7 @@ module pza_ingress_credit
         outstanding_sum_q[kind] <= outstanding_sum;
         for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
           if (turn_q == 2'(class_index)) begin
-            own_held_q[kind] <= held_q[kind][class_index];
+            own_held_q[kind]  <= held_q[kind][class_index];
             own_floor_q[kind] <= floor_credits[kind][class_index];
           end
         end
@@ -293,7 +293,7 @@ module pza_ingress_credit
   // Report counts from the start of the link session, the InitFC values before it
   always_comb begin
     for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      ingress_link_fc_allocated[class_index].hdr_infinite = 1'b0;
+      ingress_link_fc_allocated[class_index].hdr_infinite  = 1'b0;
       ingress_link_fc_allocated[class_index].data_infinite = 1'b0;
       if (started_q) begin
         ingress_link_fc_allocated[class_index].hdr =

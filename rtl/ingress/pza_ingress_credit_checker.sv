@@ -3,14 +3,14 @@
 module pza_ingress_credit_checker
   import pza_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
-  input logic started,
-  input logic overrun,
-  input logic [1:0][15:0] total,
-  input logic [1:0][NUM_CLASSES-1:0][15:0] floor_credits,
-  input logic [1:0][NUM_CLASSES-1:0][15:0] held,
-  input logic [1:0][15:0] grant
+    input logic clk,
+    input logic rst_n,
+    input logic started,
+    input logic overrun,
+    input logic [1:0][15:0] total,
+    input logic [1:0][NUM_CLASSES-1:0][15:0] floor_credits,
+    input logic [1:0][NUM_CLASSES-1:0][15:0] held,
+    input logic [1:0][15:0] grant
 );
 
   // Held counts follow the allocation one cycle later
@@ -44,12 +44,12 @@ module pza_ingress_credit_checker
 endmodule
 
 bind pza_ingress_credit pza_ingress_credit_checker u_credit_checker (
-  .clk          (clk),
-  .rst_n        (rst_n),
-  .started      (started_q),
-  .overrun      (overrun_q),
-  .total        (total),
-  .floor_credits(floor_credits),
-  .held         (held_q),
-  .grant        (grant)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .started      (started_q),
+    .overrun      (overrun_q),
+    .total        (total),
+    .floor_credits(floor_credits),
+    .held         (held_q),
+    .grant        (grant)
 );

@@ -1,28 +1,28 @@
 // Receive buffer free list
 
 module pza_ingress_free_list #(
-  parameter int unsigned QUADS = 4,
-  parameter int unsigned ROWS_PER_QUAD = 80,
-  parameter int unsigned ROW_W = 7,
-  localparam int unsigned ADDR_W = 2 + ROW_W,
-  localparam int unsigned CAPACITY = QUADS * ROWS_PER_QUAD,
-  localparam int unsigned POINTER_W = $clog2(CAPACITY),
-  localparam int unsigned COUNT_W = $clog2(CAPACITY + 1)
+    parameter int unsigned QUADS = 4,
+    parameter int unsigned ROWS_PER_QUAD = 80,
+    parameter int unsigned ROW_W = 7,
+    localparam int unsigned ADDR_W = 2 + ROW_W,
+    localparam int unsigned CAPACITY = QUADS * ROWS_PER_QUAD,
+    localparam int unsigned POINTER_W = $clog2(CAPACITY),
+    localparam int unsigned COUNT_W = $clog2(CAPACITY + 1)
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic [2:0] active_quads,
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] active_quads,
 
-  // Two entries offered at a time
-  output logic [1:0] head_valid,
-  output logic [1:0][ADDR_W-1:0] head_addr,
-  input  logic [1:0] pop,
+    // Two entries offered at a time
+    output logic [1:0] head_valid,
+    output logic [1:0][ADDR_W-1:0] head_addr,
+    input logic [1:0] pop,
 
-  // One entry returned at a time
-  input  logic push_valid,
-  input  logic [ADDR_W-1:0] push_addr,
+    // One entry returned at a time
+    input logic push_valid,
+    input logic [ADDR_W-1:0] push_addr,
 
-  output logic [COUNT_W-1:0] free_count
+    output logic [COUNT_W-1:0] free_count
 );
 
   localparam int unsigned PREFETCH = 4;
@@ -63,11 +63,11 @@ module pza_ingress_free_list #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_quad_q <= '0;
-      fresh_row_q <= '0;
+      fresh_row_q  <= '0;
       fresh_done_q <= 1'b0;
     end else if (fresh_take) begin
       if (fresh_row_q == ROW_W'(ROWS_PER_QUAD - 1)) begin
-        fresh_row_q <= '0;
+        fresh_row_q  <= '0;
         fresh_quad_q <= fresh_quad_q + 1'b1;
         fresh_done_q <= (3'(fresh_quad_q) + 3'd1 >= active_quads);
       end else begin
@@ -78,16 +78,16 @@ module pza_ingress_free_list #(
 
   // Returned rows
   pza_ram_2p #(
-    .WIDTH(ADDR_W),
-    .DEPTH(CAPACITY)
+      .WIDTH(ADDR_W),
+      .DEPTH(CAPACITY)
   ) u_ram (
-    .clk          (clk),
-    .read_enable  (read_issue),
-    .read_address (read_pointer_q),
-    .read_data    (ram_read_data),
-    .write_enable (push_valid),
-    .write_address(write_pointer_q),
-    .write_data   (push_addr)
+      .clk          (clk),
+      .read_enable  (read_issue),
+      .read_address (read_pointer_q),
+      .read_data    (ram_read_data),
+      .write_enable (push_valid),
+      .write_address(write_pointer_q),
+      .write_data   (push_addr)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -124,7 +124,7 @@ module pza_ingress_free_list #(
 
   // Shift out popped entries and append the refill
   assign refill_valid = fresh_take || read_issue_q1;
-  assign refill_addr = read_issue_q1 ? ram_read_data : {fresh_quad_q, fresh_row_q};
+  assign refill_addr  = read_issue_q1 ? ram_read_data : {fresh_quad_q, fresh_row_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

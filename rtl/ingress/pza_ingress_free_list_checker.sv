@@ -1,16 +1,16 @@
 // Free list checker
 
 module pza_ingress_free_list_checker #(
-  parameter int unsigned CAPACITY = 320,
-  parameter int unsigned COUNT_W = 9
+    parameter int unsigned CAPACITY = 320,
+    parameter int unsigned COUNT_W  = 9
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic [1:0] head_valid,
-  input logic [1:0] pop,
-  input logic push_valid,
-  input logic [COUNT_W-1:0] handed_out,
-  input logic [2:0] buffer_count
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] head_valid,
+    input logic [1:0] pop,
+    input logic push_valid,
+    input logic [COUNT_W-1:0] handed_out,
+    input logic [2:0] buffer_count
 );
 
   // Take only offered entries, in order
@@ -34,14 +34,14 @@ module pza_ingress_free_list_checker #(
 endmodule
 
 bind pza_ingress_free_list pza_ingress_free_list_checker #(
-  .CAPACITY(CAPACITY),
-  .COUNT_W (COUNT_W)
+    .CAPACITY(CAPACITY),
+    .COUNT_W (COUNT_W)
 ) u_free_list_checker (
-  .clk         (clk),
-  .rst_n       (rst_n),
-  .head_valid  (head_valid),
-  .pop         (pop),
-  .push_valid  (push_valid),
-  .handed_out  (handed_out_q),
-  .buffer_count(buffer_count_q)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .head_valid  (head_valid),
+    .pop         (pop),
+    .push_valid  (push_valid),
+    .handed_out  (handed_out_q),
+    .buffer_count(buffer_count_q)
 );

@@ -4,31 +4,31 @@ module pza_ingress_parse
   import pza_pkg::*;
   import pza_ingress_pkg::*;
 #(
-  parameter int unsigned DW = 32,
-  localparam int unsigned BITS = DW * DW_BITS,
-  localparam int unsigned POS_W = $clog2(DW) + 1
+    parameter int unsigned DW = 32,
+    localparam int unsigned BITS = DW * DW_BITS,
+    localparam int unsigned POS_W = $clog2(DW) + 1
 ) (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Received TLPs from the link layer
-  input  logic link_ingress_valid,
-  input  logic [BITS-1:0] link_ingress_data,
-  input  logic [DW-1:0] link_ingress_dw_valid,
-  input  logic [DW-1:0] link_ingress_start,
-  input  logic [DW-1:0] link_ingress_end,
-  input  logic [DW-1:0] link_ingress_end_good,
-  input  logic link_down,
+    // Received TLPs from the link layer
+    input logic link_ingress_valid,
+    input logic [BITS-1:0] link_ingress_data,
+    input logic [DW-1:0] link_ingress_dw_valid,
+    input logic [DW-1:0] link_ingress_start,
+    input logic [DW-1:0] link_ingress_end,
+    input logic [DW-1:0] link_ingress_end_good,
+    input logic link_down,
 
-  // Headers, granules and ends of one beat, in stream order
-  output logic parse_store_valid_q3,
-  output logic parse_store_force_end_q3,
-  output logic [MAX_BEAT_HEADERS-1:0] parse_store_hdr_valid_q3,
-  output parse_hdr_t [MAX_BEAT_HEADERS-1:0] parse_store_hdr_q3,
-  output logic [MAX_BEAT_GRANULES-1:0] parse_store_granule_valid_q3,
-  output parse_granule_t [MAX_BEAT_GRANULES-1:0] parse_store_granule_q3,
-  output logic [MAX_BEAT_HEADERS-1:0] parse_store_end_valid_q3,
-  output parse_end_t [MAX_BEAT_HEADERS-1:0] parse_store_end_q3
+    // Headers, granules and ends of one beat, in stream order
+    output logic parse_store_valid_q3,
+    output logic parse_store_force_end_q3,
+    output logic [MAX_BEAT_HEADERS-1:0] parse_store_hdr_valid_q3,
+    output parse_hdr_t [MAX_BEAT_HEADERS-1:0] parse_store_hdr_q3,
+    output logic [MAX_BEAT_GRANULES-1:0] parse_store_granule_valid_q3,
+    output parse_granule_t [MAX_BEAT_GRANULES-1:0] parse_store_granule_q3,
+    output logic [MAX_BEAT_HEADERS-1:0] parse_store_end_valid_q3,
+    output parse_end_t [MAX_BEAT_HEADERS-1:0] parse_store_end_q3
 );
 
   localparam int unsigned OFFSET_W = 13;
@@ -136,11 +136,11 @@ module pza_ingress_parse
   end
 
   always_comb begin
-    any_live = 1'b0;
+    any_live  = 1'b0;
     last_live = '0;
     for (int unsigned k = 0; k < DW; k++) begin
       if (dw_live[k]) begin
-        any_live = 1'b1;
+        any_live  = 1'b1;
         last_live = POS_W'(k);
       end
     end
@@ -314,8 +314,7 @@ module pza_ingress_parse
         if (info_q1[k].header_4dw) begin
           candidate[k].hdr_data[32*lane+:32] = window[k+1+lane];
         end else begin
-          candidate[k].hdr_data[32*lane+:32] =
-              (lane < 3) ? window[k+2+lane] : '0;
+          candidate[k].hdr_data[32*lane+:32] = (lane < 3) ? window[k+2+lane] : '0;
         end
         candidate[k].granule_data[32*lane+:32] = '0;
         for (int unsigned dws = 1; dws <= 4; dws++) begin

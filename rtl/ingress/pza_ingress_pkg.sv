@@ -48,8 +48,7 @@ package pza_ingress_pkg;
     return value;
   endfunction
 
-  function automatic bandwidth_t port_bandwidth(logic [NUM_PORTS-1:0][10:0] bandwidth,
-                                                port_t port);
+  function automatic bandwidth_t port_bandwidth(logic [NUM_PORTS-1:0][10:0] bandwidth, port_t port);
     bandwidth_t value;
     value = '0;
     for (int unsigned index = 0; index < NUM_PORTS; index++) begin
@@ -122,8 +121,8 @@ package pza_ingress_pkg;
   function automatic logic [12:0] request_byte_count(logic [10:0] length_dw, logic [3:0] first_be,
                                                      logic [3:0] last_be);
     logic [12:0] total;
-    logic [1:0] head_skip;
-    logic [1:0] tail_skip;
+    logic [ 1:0] head_skip;
+    logic [ 1:0] tail_skip;
     if (length_dw == 11'd1) begin
       casez (first_be)
         4'b1??1: return 13'd4;
@@ -213,7 +212,7 @@ package pza_ingress_pkg;
   // Group row waiting for the group table write port
   typedef struct packed {
     group_index_t index;
-    group_row_t row;
+    group_row_t   row;
     group_index_t next;
   } group_write_t;
 

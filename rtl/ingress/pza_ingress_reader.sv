@@ -4,85 +4,85 @@ module pza_ingress_reader
   import pza_pkg::*;
   import pza_ingress_pkg::*;
 #(
-  parameter int unsigned SLOT = 0,
-  parameter int unsigned QUADS = 4,
-  localparam int unsigned HEADERS = QUADS * RX_HDR_ROWS * RX_HDR_BANKS,
-  localparam int unsigned GROUP_ROWS = QUADS * RX_GROUP_ROWS,
-  localparam int unsigned WRITE_QUEUE = 4
+    parameter int unsigned SLOT = 0,
+    parameter int unsigned QUADS = 4,
+    localparam int unsigned HEADERS = QUADS * RX_HDR_ROWS * RX_HDR_BANKS,
+    localparam int unsigned GROUP_ROWS = QUADS * RX_GROUP_ROWS,
+    localparam int unsigned WRITE_QUEUE = 4
 ) (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Transfers of accepted bookings
-  input  logic queue_ingress_xfer_valid,
-  input  desc_t queue_ingress_xfer_desc,
-  output logic ingress_queue_xfer_ready,
-  output logic ingress_queue_xfer_lead,
+    // Transfers of accepted bookings
+    input  logic  queue_ingress_xfer_valid,
+    input  desc_t queue_ingress_xfer_desc,
+    output logic  ingress_queue_xfer_ready,
+    output logic  ingress_queue_xfer_lead,
 
-  // Storage released by the ordering queues and by the check stage
-  input  logic queue_ingress_free_valid,
-  input  desc_t queue_ingress_free_desc,
-  output logic ingress_queue_free_ready,
-  input  logic check_reader_free_valid,
-  input  reader_job_t check_reader_free_job,
-  output logic reader_check_free_ready,
+    // Storage released by the ordering queues and by the check stage
+    input logic queue_ingress_free_valid,
+    input desc_t queue_ingress_free_desc,
+    output logic ingress_queue_free_ready,
+    input logic check_reader_free_valid,
+    input reader_job_t check_reader_free_job,
+    output logic reader_check_free_ready,
 
-  // Bridge IDs
-  input  route_table_t cfg_route_table,
+    // Bridge IDs
+    input route_table_t cfg_route_table,
 
-  // Write side state
-  input  end_status_t [HEADERS-1:0] store_end_status,
-  input  logic store_open_valid,
-  input  hdr_index_t store_open_index,
-  input  granule_count_t store_open_placed,
-  input  group_index_t store_active_row,
-  input  group_row_t store_active_entries,
-  input  logic [WRITE_QUEUE-1:0] store_pending_valid,
-  input  group_write_t [WRITE_QUEUE-1:0] store_pending,
-  input  logic store_group_write_q4,
-  input  group_index_t store_group_index_q4,
-  input  group_index_t store_link_next_q4,
+    // Write side state
+    input end_status_t [HEADERS-1:0] store_end_status,
+    input logic store_open_valid,
+    input hdr_index_t store_open_index,
+    input granule_count_t store_open_placed,
+    input group_index_t store_active_row,
+    input group_row_t store_active_entries,
+    input logic [WRITE_QUEUE-1:0] store_pending_valid,
+    input group_write_t [WRITE_QUEUE-1:0] store_pending,
+    input logic store_group_write_q4,
+    input group_index_t store_group_index_q4,
+    input group_index_t store_link_next_q4,
 
-  // Start details and final counts per header bank
-  output logic [RX_HDR_BANKS-1:0] reader_start_read_q,
-  output hdr_row_t [RX_HDR_BANKS-1:0] reader_start_row_q,
-  input  start_info_t [RX_HDR_BANKS-1:0] store_reader_start_info,
-  output logic [RX_HDR_BANKS-1:0] reader_count_read_q,
-  output hdr_row_t [RX_HDR_BANKS-1:0] reader_count_row_q,
-  input  granule_count_t [RX_HDR_BANKS-1:0] store_reader_count,
+    // Start details and final counts per header bank
+    output logic [RX_HDR_BANKS-1:0] reader_start_read_q,
+    output hdr_row_t [RX_HDR_BANKS-1:0] reader_start_row_q,
+    input start_info_t [RX_HDR_BANKS-1:0] store_reader_start_info,
+    output logic [RX_HDR_BANKS-1:0] reader_count_read_q,
+    output hdr_row_t [RX_HDR_BANKS-1:0] reader_count_row_q,
+    input granule_count_t [RX_HDR_BANKS-1:0] store_reader_count,
 
-  // Bank reads
-  output logic [RX_HDR_BANKS-1:0] reader_hdr_read,
-  output logic [RX_HDR_BANKS-1:0] reader_hdr_read_q,
-  output hdr_row_t reader_hdr_row_q,
-  input  tlp_hdr_t [RX_HDR_BANKS-1:0] hdr_read_data,
-  output logic reader_group_read_q,
-  output group_index_t reader_group_index_q,
-  input  logic [RX_GROUP_BITS-1:0] group_read_data,
-  output logic [SUB_BANKS-1:0] reader_payload_read_q,
-  output granule_addr_t [SUB_BANKS-1:0] reader_payload_addr_q,
-  input  logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] payload_read_data,
+    // Bank reads
+    output logic [RX_HDR_BANKS-1:0] reader_hdr_read,
+    output logic [RX_HDR_BANKS-1:0] reader_hdr_read_q,
+    output hdr_row_t reader_hdr_row_q,
+    input tlp_hdr_t [RX_HDR_BANKS-1:0] hdr_read_data,
+    output logic reader_group_read_q,
+    output group_index_t reader_group_index_q,
+    input logic [RX_GROUP_BITS-1:0] group_read_data,
+    output logic [SUB_BANKS-1:0] reader_payload_read_q,
+    output granule_addr_t [SUB_BANKS-1:0] reader_payload_addr_q,
+    input logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] payload_read_data,
 
-  // Storage returned to the free lists
-  output logic reader_hdr_free_valid,
-  output hdr_index_t reader_hdr_free_index,
-  output logic [SUB_BANKS-1:0] reader_granule_free_valid,
-  output granule_addr_t [SUB_BANKS-1:0] reader_granule_free_addr,
-  output logic reader_group_free_valid,
-  output group_index_t reader_group_free_index,
+    // Storage returned to the free lists
+    output logic reader_hdr_free_valid,
+    output hdr_index_t reader_hdr_free_index,
+    output logic [SUB_BANKS-1:0] reader_granule_free_valid,
+    output granule_addr_t [SUB_BANKS-1:0] reader_granule_free_addr,
+    output logic reader_group_free_valid,
+    output group_index_t reader_group_free_index,
 
-  // Credits returned
-  output logic reader_release_valid,
-  output tlp_class_e reader_release_class,
-  output granule_count_t reader_release_credits,
+    // Credits returned
+    output logic reader_release_valid,
+    output tlp_class_e reader_release_class,
+    output granule_count_t reader_release_credits,
 
-  // Crossbar input
-  output logic ingress_xbar_valid,
-  output logic [MAX_BITS-1:0] ingress_xbar_data,
-  output logic ingress_xbar_first,
-  output logic ingress_xbar_last,
-  output logic ingress_xbar_bad_end,
-  output xbar_side_t ingress_xbar_side
+    // Crossbar input
+    output logic ingress_xbar_valid,
+    output logic [MAX_BITS-1:0] ingress_xbar_data,
+    output logic ingress_xbar_first,
+    output logic ingress_xbar_last,
+    output logic ingress_xbar_bad_end,
+    output xbar_side_t ingress_xbar_side
 );
 
   localparam int unsigned JOBS = 4;
@@ -134,7 +134,7 @@ module pza_ingress_reader
       hdr[0][31:29] = FMT_4DW_NO_DATA;
       hdr[0][28:24] = {2'b10, MSG_ROUTE_LOCAL};
       hdr[1][31:16] = own_id;
-      hdr[1][7:0] = MSG_DEASSERT_INTA + 8'(desc.intx_pin);
+      hdr[1][7:0]   = MSG_DEASSERT_INTA + 8'(desc.intx_pin);
     end else begin
       hdr[0][31:29] = FMT_3DW_NO_DATA;
       hdr[0][28:24] = TYPE_CPL;
@@ -182,12 +182,24 @@ module pza_ingress_reader
 
   always_comb begin
     if (queue_ingress_xfer_valid) begin
-      job_in = '{transfer: 1'b1, release_storage: queue_ingress_xfer_desc.route != ROUTE_BROADCAST &&
-                 !queue_ingress_xfer_desc.synthesized, internal: 1'b0,
-                 desc: queue_ingress_xfer_desc};
+      job_in = '{
+          transfer: 1'b1,
+          release_storage:
+          queue_ingress_xfer_desc.route
+          !=
+          ROUTE_BROADCAST
+          && !
+          queue_ingress_xfer_desc.synthesized,
+          internal: 1'b0,
+          desc: queue_ingress_xfer_desc
+      };
     end else if (queue_ingress_free_valid) begin
-      job_in = '{transfer: 1'b0, release_storage: 1'b1, internal: 1'b0,
-                 desc: queue_ingress_free_desc};
+      job_in = '{
+          transfer: 1'b0,
+          release_storage: 1'b1,
+          internal: 1'b0,
+          desc: queue_ingress_free_desc
+      };
     end else begin
       job_in = check_reader_free_job;
     end
@@ -195,7 +207,7 @@ module pza_ingress_reader
 
   logic [HDR_BANK_W-1:0] job_bank;
   logic job_reads;
-  assign job_bank = hdr_index_bank(job_in.desc.hdr_index);
+  assign job_bank  = hdr_index_bank(job_in.desc.hdr_index);
   assign job_reads = job_take && !job_in.desc.synthesized;
 
   always_comb begin
@@ -205,7 +217,7 @@ module pza_ingress_reader
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reader_hdr_read_q <= '0;
+      reader_hdr_read_q   <= '0;
       reader_start_read_q <= '0;
       start_stage_valid_q <= '0;
     end else begin
@@ -282,11 +294,15 @@ module pza_ingress_reader
     count_ask = 1'b0;
     count_ask_job = walk_fetch_q;
     if (head_valid && !head_job.job.desc.synthesized && !head_job.count_asked &&
-        head_status.done && (!head_job.job.transfer || status_bad(head_status))) begin
+        head_status.done && (!head_job.job.transfer || status_bad(
+            head_status
+        ))) begin
       count_ask = 1'b1;
       count_ask_job = walk_head_q;
     end else if (fetch_valid && !fetch_job.job.desc.synthesized && !fetch_job.count_asked &&
-                 fetch_status.done && (!fetch_job.job.transfer || status_bad(fetch_status))) begin
+                 fetch_status.done && (!fetch_job.job.transfer || status_bad(
+            fetch_status
+        ))) begin
       count_ask = 1'b1;
     end
     count_job = walk_q[count_ask_job];
@@ -376,16 +392,16 @@ module pza_ingress_reader
   assign link_address = fetch_address;
 
   pza_ram_2p #(
-    .WIDTH(GROUP_INDEX_W),
-    .DEPTH(GROUP_ROWS)
+      .WIDTH(GROUP_INDEX_W),
+      .DEPTH(GROUP_ROWS)
   ) u_links (
-    .clk          (clk),
-    .read_enable  (link_read),
-    .read_address (link_address[GROUP_INDEX_LOCAL_W-1:0]),
-    .read_data    (link_data),
-    .write_enable (store_group_write_q4),
-    .write_address(store_group_index_q4[GROUP_INDEX_LOCAL_W-1:0]),
-    .write_data   (store_link_next_q4)
+      .clk          (clk),
+      .read_enable  (link_read),
+      .read_address (link_address[GROUP_INDEX_LOCAL_W-1:0]),
+      .read_data    (link_data),
+      .write_enable (store_group_write_q4),
+      .write_address(store_group_index_q4[GROUP_INDEX_LOCAL_W-1:0]),
+      .write_data   (store_link_next_q4)
   );
 
   // Rows not yet in the group table come from the write side
@@ -437,7 +453,7 @@ module pza_ingress_reader
 
   always_ff @(posedge clk) begin
     if (fetch_issue) begin
-      link_bypass_next_q <= next_bypass_index;
+      link_bypass_next_q   <= next_bypass_index;
       reader_group_index_q <= fetch_address;
     end
   end
@@ -457,23 +473,24 @@ module pza_ingress_reader
   end
 
   always_ff @(posedge clk) begin
-    row_stage_bypass_q <= {row_stage_bypass_q[0], row_bypass};
+    row_stage_bypass_q  <= {row_stage_bypass_q[0], row_bypass};
     row_stage_entries_q <= {row_stage_entries_q[0], row_bypass_entries};
-    row_stage_index_q <= {row_stage_index_q[0], fetch_address};
+    row_stage_index_q   <= {row_stage_index_q[0], fetch_address};
   end
 
   // Rows ready for the read stage
   typedef struct packed {
     group_index_t index;
-    group_row_t entries;
+    group_row_t   entries;
   } fetched_row_t;
 
   fetched_row_t [ROW_FIFO-1:0] row_fifo_q;
   fetched_row_t row_arrival;
 
   assign row_arrival.index = row_stage_index_q[1];
-  assign row_arrival.entries = row_stage_bypass_q[1] ? row_stage_entries_q[1] :
-      unpack_group_row(group_read_data);
+  assign row_arrival.entries = row_stage_bypass_q[1] ? row_stage_entries_q[1] : unpack_group_row(
+      group_read_data
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -592,9 +609,9 @@ module pza_ingress_reader
       head_sent_q <= 1'b0;
     end else begin
       if (step_output || step_free) begin
-        out_index_q <= out_index_q + 1'b1;
+        out_index_q   <= out_index_q + 1'b1;
         carry_valid_q <= lo_needed && !last_output;
-        head_sent_q <= 1'b1;
+        head_sent_q   <= 1'b1;
       end
       if (step_header_only) begin
         head_sent_q <= 1'b1;
@@ -725,7 +742,7 @@ module pza_ingress_reader
   logic [2:0] release_kept;
   logic release_pop;
 
-  assign release_pop = (release_count_q != '0);
+  assign release_pop  = (release_count_q != '0);
   assign release_kept = release_count_q - 3'(release_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -766,16 +783,16 @@ module pza_ingress_reader
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reader_hdr_free_valid <= 1'b0;
-      reader_release_valid <= 1'b0;
+      reader_release_valid  <= 1'b0;
     end else begin
       reader_hdr_free_valid <= step_finish && release_now;
-      reader_release_valid <= step_finish && release_now && head_status.link_good;
+      reader_release_valid  <= step_finish && release_now && head_status.link_good;
     end
   end
 
   always_ff @(posedge clk) begin
-    reader_hdr_free_index <= head_job.job.desc.hdr_index;
-    reader_release_class <= head_job.tlp_class;
+    reader_hdr_free_index  <= head_job.job.desc.hdr_index;
+    reader_release_class   <= head_job.tlp_class;
     reader_release_credits <= head_job.credits;
   end
 

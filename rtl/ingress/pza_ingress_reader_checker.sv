@@ -1,23 +1,23 @@
 // Receive buffer reader checker
 
 module pza_ingress_reader_checker (
-  input logic clk,
-  input logic rst_n,
-  input logic [2:0] walk_count,
-  input logic [2:0] fetch_pending,
-  input logic [2:0] rows_in_flight,
-  input logic [2:0] row_fifo_count,
-  input logic [1:0] row_pop_count,
-  input logic [2:0] release_count,
-  input logic hi_done,
-  input logic lo_done,
-  input logic [3:0] hi_count,
-  input logic [3:0] lo_count,
-  input logic [3:0] hi_freed,
-  input logic [3:0] lo_freed,
-  input logic step_output,
-  input logic step_abort,
-  input logic step_header_only
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] walk_count,
+    input logic [2:0] fetch_pending,
+    input logic [2:0] rows_in_flight,
+    input logic [2:0] row_fifo_count,
+    input logic [1:0] row_pop_count,
+    input logic [2:0] release_count,
+    input logic hi_done,
+    input logic lo_done,
+    input logic [3:0] hi_count,
+    input logic [3:0] lo_count,
+    input logic [3:0] hi_freed,
+    input logic [3:0] lo_freed,
+    input logic step_output,
+    input logic step_abort,
+    input logic step_header_only
 );
 
   // Queues stay within their sizes
@@ -47,27 +47,28 @@ module pza_ingress_reader_checker (
 
   // One crossbar step at a time
   a_one_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({step_output, step_abort, step_header_only}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {step_output, step_abort, step_header_only}
+  ));
 
 endmodule
 
 bind pza_ingress_reader pza_ingress_reader_checker u_reader_checker (
-  .clk             (clk),
-  .rst_n           (rst_n),
-  .walk_count      (walk_count_q),
-  .fetch_pending   (fetch_pending_q),
-  .rows_in_flight  (rows_in_flight_q),
-  .row_fifo_count  (row_fifo_count_q),
-  .row_pop_count   (row_pop_count),
-  .release_count   (release_count_q),
-  .hi_done         (hi_done),
-  .lo_done         (lo_done),
-  .hi_count        (hi_count),
-  .lo_count        (lo_count),
-  .hi_freed        (row_freed_q[GROUP_INDEX_LOCAL_W'(hi_row.index)]),
-  .lo_freed        (row_freed_q[GROUP_INDEX_LOCAL_W'(lo_row.index)]),
-  .step_output     (step_output),
-  .step_abort      (step_abort),
-  .step_header_only(step_header_only)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .walk_count      (walk_count_q),
+    .fetch_pending   (fetch_pending_q),
+    .rows_in_flight  (rows_in_flight_q),
+    .row_fifo_count  (row_fifo_count_q),
+    .row_pop_count   (row_pop_count),
+    .release_count   (release_count_q),
+    .hi_done         (hi_done),
+    .lo_done         (lo_done),
+    .hi_count        (hi_count),
+    .lo_count        (lo_count),
+    .hi_freed        (row_freed_q[GROUP_INDEX_LOCAL_W'(hi_row.index)]),
+    .lo_freed        (row_freed_q[GROUP_INDEX_LOCAL_W'(lo_row.index)]),
+    .step_output     (step_output),
+    .step_abort      (step_abort),
+    .step_header_only(step_header_only)
 );

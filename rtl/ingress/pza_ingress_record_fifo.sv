@@ -1,19 +1,19 @@
 // Header record queue
 
 module pza_ingress_record_fifo #(
-  parameter int unsigned WIDTH = 16,
-  parameter int unsigned DEPTH = 64,
-  localparam int unsigned POINTER_W = $clog2(DEPTH),
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter int unsigned WIDTH = 16,
+    parameter int unsigned DEPTH = 64,
+    localparam int unsigned POINTER_W = $clog2(DEPTH),
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic push_valid,
-  output logic push_ready,
-  input  logic [WIDTH-1:0] push_data,
-  output logic pop_valid,
-  input  logic pop_ready,
-  output logic [WIDTH-1:0] pop_data
+    input logic clk,
+    input logic rst_n,
+    input logic push_valid,
+    output logic push_ready,
+    input logic [WIDTH-1:0] push_data,
+    output logic pop_valid,
+    input logic pop_ready,
+    output logic [WIDTH-1:0] pop_data
 );
 
   localparam int unsigned BUFFER = 2;
@@ -41,28 +41,27 @@ module pza_ingress_record_fifo #(
   assign direct = push_valid && (stored_count_q == '0) && !read_issue_q1 &&
       (buffer_kept < 2'(BUFFER));
   assign ram_push = push_valid && push_ready && !direct;
-  assign read_issue = (stored_count_q != '0) &&
-      (3'(buffer_kept) + 3'(read_issue_q1) < 3'(BUFFER));
+  assign read_issue = (stored_count_q != '0) && (3'(buffer_kept) + 3'(read_issue_q1) < 3'(BUFFER));
 
   pza_ram_2p #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
   ) u_ram (
-    .clk          (clk),
-    .read_enable  (read_issue),
-    .read_address (read_pointer_q),
-    .read_data    (ram_read_data),
-    .write_enable (ram_push),
-    .write_address(write_pointer_q),
-    .write_data   (push_data)
+      .clk          (clk),
+      .read_enable  (read_issue),
+      .read_address (read_pointer_q),
+      .read_data    (ram_read_data),
+      .write_enable (ram_push),
+      .write_address(write_pointer_q),
+      .write_data   (push_data)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pointer_q <= '0;
-      read_pointer_q <= '0;
-      stored_count_q <= '0;
-      read_issue_q1 <= 1'b0;
+      read_pointer_q  <= '0;
+      stored_count_q  <= '0;
+      read_issue_q1   <= 1'b0;
     end else begin
       if (ram_push) begin
         write_pointer_q <= write_pointer_q + 1'b1;

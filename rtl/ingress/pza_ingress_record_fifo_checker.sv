@@ -1,19 +1,19 @@
 // Header record queue checker
 
 module pza_ingress_record_fifo_checker #(
-  parameter int unsigned DEPTH = 64,
-  parameter int unsigned COUNT_W = 7
+    parameter int unsigned DEPTH   = 64,
+    parameter int unsigned COUNT_W = 7
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic push_valid,
-  input logic push_ready,
-  input logic pop_valid,
-  input logic pop_ready,
-  input logic [COUNT_W-1:0] stored_count,
-  input logic [1:0] buffer_count,
-  input logic direct,
-  input logic read_issue_q1
+    input logic clk,
+    input logic rst_n,
+    input logic push_valid,
+    input logic push_ready,
+    input logic pop_valid,
+    input logic pop_ready,
+    input logic [COUNT_W-1:0] stored_count,
+    input logic [1:0] buffer_count,
+    input logic direct,
+    input logic read_issue_q1
 );
 
   // Never push when full
@@ -37,17 +37,17 @@ module pza_ingress_record_fifo_checker #(
 endmodule
 
 bind pza_ingress_record_fifo pza_ingress_record_fifo_checker #(
-  .DEPTH  (DEPTH),
-  .COUNT_W(COUNT_W)
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
 ) u_record_fifo_checker (
-  .clk          (clk),
-  .rst_n        (rst_n),
-  .push_valid   (push_valid),
-  .push_ready   (push_ready),
-  .pop_valid    (pop_valid),
-  .pop_ready    (pop_ready),
-  .stored_count (stored_count_q),
-  .buffer_count (buffer_count_q),
-  .direct       (direct),
-  .read_issue_q1(read_issue_q1)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .push_valid   (push_valid),
+    .push_ready   (push_ready),
+    .pop_valid    (pop_valid),
+    .pop_ready    (pop_ready),
+    .stored_count (stored_count_q),
+    .buffer_count (buffer_count_q),
+    .direct       (direct),
+    .read_issue_q1(read_issue_q1)
 );

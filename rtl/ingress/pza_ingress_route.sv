@@ -4,38 +4,38 @@ module pza_ingress_route
   import pza_pkg::*;
   import pza_ingress_pkg::*;
 #(
-  parameter int unsigned SLOT = 0
+    parameter int unsigned SLOT = 0
 ) (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Header in, one per cycle
-  input  logic check_route_valid,
-  input  tlp_hdr_t check_route_hdr,
-  input  route_table_t cfg_route_table,
-  input  port_mask_t route_active,
-  input  port_mask_t route_down,
-  input  port_mask_t [NUM_PORTS-1:0] route_p2p_allow,
+    // Header in, one per cycle
+    input logic check_route_valid,
+    input tlp_hdr_t check_route_hdr,
+    input route_table_t cfg_route_table,
+    input port_mask_t route_active,
+    input port_mask_t route_down,
+    input port_mask_t [NUM_PORTS-1:0] route_p2p_allow,
 
-  // Outcome one cycle later
-  output logic route_check_valid,
-  output route_result_t route_check_result
+    // Outcome one cycle later
+    output logic route_check_valid,
+    output route_result_t route_check_result
 );
 
   localparam port_t THIS_PORT = port_t'(SLOT);
   localparam bit UPSTREAM = (SLOT == UPSTREAM_PORT);
 
   // Decode the header
-  logic [2:0] fmt;
-  logic [4:0] tlp_type;
+  logic [ 2:0] fmt;
+  logic [ 4:0] tlp_type;
   logic [10:0] length_dw;
   logic [63:0] address;
-  logic [7:0] target_bus;
-  logic [4:0] target_device;
-  logic [2:0] target_function;
-  logic [2:0] message_route;
-  logic [3:0] first_be;
-  logic [3:0] last_be;
+  logic [ 7:0] target_bus;
+  logic [ 4:0] target_device;
+  logic [ 2:0] target_function;
+  logic [ 2:0] message_route;
+  logic [ 3:0] first_be;
+  logic [ 3:0] last_be;
 
   assign fmt = hdr_fmt(check_route_hdr);
   assign tlp_type = hdr_type(check_route_hdr);
@@ -71,15 +71,15 @@ module pza_ingress_route
     target_device = check_route_hdr[2][23:19];
     target_function = check_route_hdr[2][18:16];
     if (is_cpl) begin
-      target_bus = hdr_cpl_requester_id(check_route_hdr)[15:8];
-      target_device = hdr_cpl_requester_id(check_route_hdr)[7:3];
-      target_function = hdr_cpl_requester_id(check_route_hdr)[2:0];
+      target_bus = hdr_cpl_requester_id(check_route_hdr) [15:8];
+      target_device = hdr_cpl_requester_id(check_route_hdr) [7:3];
+      target_function = hdr_cpl_requester_id(check_route_hdr) [2:0];
     end
   end
 
   // Payload limit of this port's Max_Payload_Size, 128 to 512 bytes
   logic [10:0] payload_limit;
-  logic [2:0] max_payload_size;
+  logic [ 2:0] max_payload_size;
 
   assign max_payload_size = cfg_route_table[SLOT].max_payload_size;
   assign payload_limit = (max_payload_size >= 3'd2) ? 11'd128 :
@@ -100,7 +100,7 @@ module pza_ingress_route
       bad_format = is_locked && has_data;
     end else if (is_io || is_cfg) begin
       bad_format = is_4dw || (length_dw != 11'd1) || (hdr_tc(check_route_hdr) != '0) ||
-          (hdr_attr(check_route_hdr)[1:0] != '0) || (last_be != '0);
+          (hdr_attr(check_route_hdr) [1:0] != '0) || (last_be != '0);
     end else if (is_cpl) begin
       bad_format = is_4dw;
     end else if (is_message) begin
@@ -192,7 +192,7 @@ module pza_ingress_route
   logic [2:0] fmt_q;
   logic [4:0] type_q;
 
-  assign fmt_q = hdr_fmt(hdr_q);
+  assign fmt_q  = hdr_fmt(hdr_q);
   assign type_q = hdr_type(hdr_q);
 
   function automatic logic [PORT_W:0] lowest_downstream(port_mask_t hits);
@@ -272,14 +272,17 @@ module pza_ingress_route
         end else if (!bus_hit_q[UPSTREAM_PORT]) begin
           result.kind = ROUTE_UNSUPPORTED;
         end else if (secondary_hit_q[UPSTREAM_PORT]) begin
-          if (target_function_q == '0 && target_device_q < 5'(NUM_DOWN_PORTS) &&
-              active_q[target_device_q+1]) begin
+          if (target_function_q == '0 && target_device_q < 5'(NUM_DOWN_PORTS) && port_bit(
+                  active_q, port_t'(target_device_q + 1'b1)
+              )) begin
             result.kind = ROUTE_CONFIG;
           end
         end else if (claim[PORT_W]) begin
           result.egress = claim[PORT_W-1:0];
-          if (secondary_hit_q[claim[PORT_W-1:0]]) begin
-            if (target_device_q == '0 || table_q[claim[PORT_W-1:0]].ari_forwarding) begin
+          if (port_bit(secondary_hit_q, claim[PORT_W-1:0])) begin
+            if (target_device_q == '0 || port_bridge(
+                    table_q, claim[PORT_W-1:0]
+                ).ari_forwarding) begin
               result.kind = ROUTE_PORT;
               result.convert_type0 = 1'b1;
             end
@@ -295,7 +298,7 @@ module pza_ingress_route
       case (message_route_q)
         MSG_ROUTE_ROOT: begin
           if (!UPSTREAM) begin
-            result.kind = ROUTE_PORT;
+            result.kind   = ROUTE_PORT;
             result.egress = port_t'(UPSTREAM_PORT);
             if (code == MSG_ERR_COR || code == MSG_ERR_NONFATAL || code == MSG_ERR_FATAL) begin
               result.error_message = (code == MSG_ERR_COR) ? 3'b001 :
@@ -346,21 +349,21 @@ module pza_ingress_route
     end else begin
       // Address and ID routing through the bridges
       if (UPSTREAM) begin
-        if (!upward && claim[PORT_W] && (down_enable || !request) &&
-            (up_enable || !request)) begin
-          result.kind = ROUTE_PORT;
+        if (!upward && claim[PORT_W] && (down_enable || !request) && (up_enable || !request)) begin
+          result.kind   = ROUTE_PORT;
           result.egress = claim[PORT_W-1:0];
         end
       end else begin
         if (upward) begin
           if (!request || (own.bus_master_enable && up_bridge.bus_master_enable)) begin
-            result.kind = ROUTE_PORT;
+            result.kind   = ROUTE_PORT;
             result.egress = port_t'(UPSTREAM_PORT);
           end
         end else if (claim[PORT_W] && claim[PORT_W-1:0] != THIS_PORT) begin
-          if (!request || (own.bus_master_enable && down_enable &&
-                           port_bit(p2p_allow_q[SLOT], claim[PORT_W-1:0]))) begin
-            result.kind = ROUTE_PORT;
+          if (!request || (own.bus_master_enable && down_enable && port_bit(
+                  p2p_allow_q[SLOT], claim[PORT_W-1:0]
+              ))) begin
+            result.kind   = ROUTE_PORT;
             result.egress = claim[PORT_W-1:0];
           end
         end
@@ -383,8 +386,7 @@ module pza_ingress_route
     if (result.kind == ROUTE_UNSUPPORTED && !egress_down) begin
       result.unsupported = 1'b1;
     end
-    if (result.kind == ROUTE_DROP && posted && !egress_down &&
-        type_q[4:3] != 2'b10) begin
+    if (result.kind == ROUTE_DROP && posted && !egress_down && type_q[4:3] != 2'b10) begin
       result.unsupported = 1'b1;
     end
 

@@ -4,86 +4,86 @@ module pza_ingress_store
   import pza_pkg::*;
   import pza_ingress_pkg::*;
 #(
-  parameter int unsigned QUADS = 4,
-  localparam int unsigned HEADERS = QUADS * RX_HDR_ROWS * RX_HDR_BANKS,
-  localparam int unsigned HDR_BANK_ROWS = QUADS * RX_HDR_ROWS,
-  localparam int unsigned GROUP_ROWS = QUADS * RX_GROUP_ROWS,
-  localparam int unsigned SUB_ROWS = QUADS * RX_SUB_ROWS,
-  localparam int unsigned WRITE_QUEUE = 4,
-  localparam int unsigned HEADER_INDEX_W = $clog2(HEADERS)
+    parameter int unsigned QUADS = 4,
+    localparam int unsigned HEADERS = QUADS * RX_HDR_ROWS * RX_HDR_BANKS,
+    localparam int unsigned HDR_BANK_ROWS = QUADS * RX_HDR_ROWS,
+    localparam int unsigned GROUP_ROWS = QUADS * RX_GROUP_ROWS,
+    localparam int unsigned SUB_ROWS = QUADS * RX_SUB_ROWS,
+    localparam int unsigned WRITE_QUEUE = 4,
+    localparam int unsigned HEADER_INDEX_W = $clog2(HEADERS)
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic [2:0] active_quads,
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] active_quads,
 
-  // Parsed beat
-  input  logic parse_store_valid_q3,
-  input  logic parse_store_force_end_q3,
-  input  logic [MAX_BEAT_HEADERS-1:0] parse_store_hdr_valid_q3,
-  input  parse_hdr_t [MAX_BEAT_HEADERS-1:0] parse_store_hdr_q3,
-  input  logic [MAX_BEAT_GRANULES-1:0] parse_store_granule_valid_q3,
-  input  parse_granule_t [MAX_BEAT_GRANULES-1:0] parse_store_granule_q3,
-  input  logic [MAX_BEAT_HEADERS-1:0] parse_store_end_valid_q3,
-  input  parse_end_t [MAX_BEAT_HEADERS-1:0] parse_store_end_q3,
+    // Parsed beat
+    input logic parse_store_valid_q3,
+    input logic parse_store_force_end_q3,
+    input logic [MAX_BEAT_HEADERS-1:0] parse_store_hdr_valid_q3,
+    input parse_hdr_t [MAX_BEAT_HEADERS-1:0] parse_store_hdr_q3,
+    input logic [MAX_BEAT_GRANULES-1:0] parse_store_granule_valid_q3,
+    input parse_granule_t [MAX_BEAT_GRANULES-1:0] parse_store_granule_q3,
+    input logic [MAX_BEAT_HEADERS-1:0] parse_store_end_valid_q3,
+    input parse_end_t [MAX_BEAT_HEADERS-1:0] parse_store_end_q3,
 
-  // Bank writes, registered
-  output logic [RX_HDR_BANKS-1:0] store_hdr_write_q4,
-  output hdr_row_t [RX_HDR_BANKS-1:0] store_hdr_row_q4,
-  output tlp_hdr_t [RX_HDR_BANKS-1:0] store_hdr_data_q4,
-  output logic [SUB_BANKS-1:0] store_payload_write_q4,
-  output granule_addr_t [SUB_BANKS-1:0] store_payload_addr_q4,
-  output logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] store_payload_data_q4,
-  output logic store_group_write_q4,
-  output group_index_t store_group_index_q4,
-  output logic [RX_GROUP_BITS-1:0] store_group_data_q4,
-  output group_index_t store_link_next_q4,
+    // Bank writes, registered
+    output logic [RX_HDR_BANKS-1:0] store_hdr_write_q4,
+    output hdr_row_t [RX_HDR_BANKS-1:0] store_hdr_row_q4,
+    output tlp_hdr_t [RX_HDR_BANKS-1:0] store_hdr_data_q4,
+    output logic [SUB_BANKS-1:0] store_payload_write_q4,
+    output granule_addr_t [SUB_BANKS-1:0] store_payload_addr_q4,
+    output logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] store_payload_data_q4,
+    output logic store_group_write_q4,
+    output group_index_t store_group_index_q4,
+    output logic [RX_GROUP_BITS-1:0] store_group_data_q4,
+    output group_index_t store_link_next_q4,
 
-  // Start details and in-order records per header bank
-  output logic [RX_HDR_BANKS-1:0] store_record_push,
-  output order_record_t [RX_HDR_BANKS-1:0] store_record,
-  input  logic [RX_HDR_BANKS-1:0] reader_start_read,
-  input  hdr_row_t [RX_HDR_BANKS-1:0] reader_start_row,
-  output start_info_t [RX_HDR_BANKS-1:0] store_reader_start_info,
-  input  logic [RX_HDR_BANKS-1:0] reader_count_read,
-  input  hdr_row_t [RX_HDR_BANKS-1:0] reader_count_row,
-  output granule_count_t [RX_HDR_BANKS-1:0] store_reader_count,
-  input  logic [RX_HDR_BANKS-1:0] check_first_read,
-  input  hdr_row_t [RX_HDR_BANKS-1:0] check_first_row,
-  output logic [RX_HDR_BANKS-1:0][DW_BITS-1:0] store_check_first_dw,
+    // Start details and in-order records per header bank
+    output logic [RX_HDR_BANKS-1:0] store_record_push,
+    output order_record_t [RX_HDR_BANKS-1:0] store_record,
+    input logic [RX_HDR_BANKS-1:0] reader_start_read,
+    input hdr_row_t [RX_HDR_BANKS-1:0] reader_start_row,
+    output start_info_t [RX_HDR_BANKS-1:0] store_reader_start_info,
+    input logic [RX_HDR_BANKS-1:0] reader_count_read,
+    input hdr_row_t [RX_HDR_BANKS-1:0] reader_count_row,
+    output granule_count_t [RX_HDR_BANKS-1:0] store_reader_count,
+    input logic [RX_HDR_BANKS-1:0] check_first_read,
+    input hdr_row_t [RX_HDR_BANKS-1:0] check_first_row,
+    output logic [RX_HDR_BANKS-1:0][DW_BITS-1:0] store_check_first_dw,
 
-  // End status of every header
-  output end_status_t [HEADERS-1:0] store_end_status,
+    // End status of every header
+    output end_status_t [HEADERS-1:0] store_end_status,
 
-  // Open TLP and group rows not yet in the group table
-  output logic store_open_valid,
-  output hdr_index_t store_open_index,
-  output granule_count_t store_open_placed,
-  output group_index_t store_active_row,
-  output group_row_t store_active_entries,
-  output logic [WRITE_QUEUE-1:0] store_pending_valid,
-  output group_write_t [WRITE_QUEUE-1:0] store_pending,
+    // Open TLP and group rows not yet in the group table
+    output logic store_open_valid,
+    output hdr_index_t store_open_index,
+    output granule_count_t store_open_placed,
+    output group_index_t store_active_row,
+    output group_row_t store_active_entries,
+    output logic [WRITE_QUEUE-1:0] store_pending_valid,
+    output group_write_t [WRITE_QUEUE-1:0] store_pending,
 
-  // Free lists, returned from the reader
-  input  logic reader_hdr_free_valid,
-  input  hdr_index_t reader_hdr_free_index,
-  input  logic [SUB_BANKS-1:0] reader_granule_free_valid,
-  input  granule_addr_t [SUB_BANKS-1:0] reader_granule_free_addr,
-  input  logic reader_group_free_valid,
-  input  group_index_t reader_group_free_index,
-  output logic [RX_HDR_BANKS-1:0][$clog2(HDR_BANK_ROWS+1)-1:0] store_hdr_free_count,
-  output logic [SUB_BANKS-1:0][$clog2(SUB_ROWS+1)-1:0] store_granule_free_count,
-  output logic [$clog2(GROUP_ROWS+1)-1:0] store_group_free_count,
+    // Free lists, returned from the reader
+    input logic reader_hdr_free_valid,
+    input hdr_index_t reader_hdr_free_index,
+    input logic [SUB_BANKS-1:0] reader_granule_free_valid,
+    input granule_addr_t [SUB_BANKS-1:0] reader_granule_free_addr,
+    input logic reader_group_free_valid,
+    input group_index_t reader_group_free_index,
+    output logic [RX_HDR_BANKS-1:0][$clog2(HDR_BANK_ROWS+1)-1:0] store_hdr_free_count,
+    output logic [SUB_BANKS-1:0][$clog2(SUB_ROWS+1)-1:0] store_granule_free_count,
+    output logic [$clog2(GROUP_ROWS+1)-1:0] store_group_free_count,
 
-  // Credits consumed and returned at once, per class
-  output logic [NUM_CLASSES-1:0][3:0] store_consumed_hdr,
-  output logic [NUM_CLASSES-1:0][12:0] store_consumed_data,
-  output logic [NUM_CLASSES-1:0][3:0] store_released_hdr,
-  output logic [NUM_CLASSES-1:0][12:0] store_released_data,
+    // Credits consumed and returned at once, per class
+    output logic [NUM_CLASSES-1:0][ 3:0] store_consumed_hdr,
+    output logic [NUM_CLASSES-1:0][12:0] store_consumed_data,
+    output logic [NUM_CLASSES-1:0][ 3:0] store_released_hdr,
+    output logic [NUM_CLASSES-1:0][12:0] store_released_data,
 
-  // Errors and counters
-  output logic store_overflow,
-  output logic store_truncated,
-  output count_event_t store_count
+    // Errors and counters
+    output logic store_overflow,
+    output logic store_truncated,
+    output count_event_t store_count
 );
 
   localparam int unsigned CONTINUING = MAX_BEAT_HEADERS;
@@ -95,19 +95,19 @@ module pza_ingress_store
 
   for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_hdr_free
     pza_ingress_free_list #(
-      .QUADS(QUADS),
-      .ROWS_PER_QUAD(RX_HDR_ROWS),
-      .ROW_W(RX_HDR_ADDR_W)
+        .QUADS(QUADS),
+        .ROWS_PER_QUAD(RX_HDR_ROWS),
+        .ROW_W(RX_HDR_ADDR_W)
     ) u_free (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .active_quads(active_quads),
-      .head_valid  (hdr_head_valid[bank]),
-      .head_addr   (hdr_head_row[bank]),
-      .pop         ({1'b0, hdr_pop[bank]}),
-      .push_valid  (reader_hdr_free_valid && hdr_index_bank(reader_hdr_free_index) == 3'(bank)),
-      .push_addr   (hdr_index_row(reader_hdr_free_index)),
-      .free_count  (store_hdr_free_count[bank])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .active_quads(active_quads),
+        .head_valid  (hdr_head_valid[bank]),
+        .head_addr   (hdr_head_row[bank]),
+        .pop         ({1'b0, hdr_pop[bank]}),
+        .push_valid  (reader_hdr_free_valid && hdr_index_bank(reader_hdr_free_index) == 3'(bank)),
+        .push_addr   (hdr_index_row(reader_hdr_free_index)),
+        .free_count  (store_hdr_free_count[bank])
     );
   end
 
@@ -118,19 +118,19 @@ module pza_ingress_store
 
   for (genvar bank = 0; bank < SUB_BANKS; bank++) begin : g_granule_free
     pza_ingress_free_list #(
-      .QUADS(QUADS),
-      .ROWS_PER_QUAD(RX_SUB_ROWS),
-      .ROW_W(RX_SUB_ADDR_W)
+        .QUADS(QUADS),
+        .ROWS_PER_QUAD(RX_SUB_ROWS),
+        .ROW_W(RX_SUB_ADDR_W)
     ) u_free (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .active_quads(active_quads),
-      .head_valid  (granule_head_valid[bank]),
-      .head_addr   (granule_head_addr[bank]),
-      .pop         (granule_pop[bank]),
-      .push_valid  (reader_granule_free_valid[bank]),
-      .push_addr   (reader_granule_free_addr[bank]),
-      .free_count  (store_granule_free_count[bank])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .active_quads(active_quads),
+        .head_valid  (granule_head_valid[bank]),
+        .head_addr   (granule_head_addr[bank]),
+        .pop         (granule_pop[bank]),
+        .push_valid  (reader_granule_free_valid[bank]),
+        .push_addr   (reader_granule_free_addr[bank]),
+        .free_count  (store_granule_free_count[bank])
     );
   end
 
@@ -140,19 +140,19 @@ module pza_ingress_store
   logic [1:0] group_pop;
 
   pza_ingress_free_list #(
-    .QUADS(QUADS),
-    .ROWS_PER_QUAD(RX_GROUP_ROWS),
-    .ROW_W(RX_GROUP_ADDR_W)
+      .QUADS(QUADS),
+      .ROWS_PER_QUAD(RX_GROUP_ROWS),
+      .ROW_W(RX_GROUP_ADDR_W)
   ) u_group_free (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .active_quads(active_quads),
-    .head_valid  (group_head_valid),
-    .head_addr   (group_head_index),
-    .pop         (group_pop),
-    .push_valid  (reader_group_free_valid),
-    .push_addr   (reader_group_free_index),
-    .free_count  (store_group_free_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .active_quads(active_quads),
+      .head_valid  (group_head_valid),
+      .head_addr   (group_head_index),
+      .pop         (group_pop),
+      .push_valid  (reader_group_free_valid),
+      .push_addr   (reader_group_free_index),
+      .free_count  (store_group_free_count)
   );
 
   // Stream state
@@ -177,12 +177,12 @@ module pza_ingress_store
   logic [3:0] hdr_total;
 
   always_comb begin
-    hdr_pop = '0;
+    hdr_pop   = '0;
     hdr_total = '0;
     for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
-      hdr_bank[slot] = hdr_next_bank_q + HDR_BANK_W'(slot);
+      hdr_bank[slot]   = hdr_next_bank_q + HDR_BANK_W'(slot);
       hdr_stored[slot] = parse_store_hdr_valid_q3[slot] && hdr_head_valid[hdr_bank[slot]][0];
-      hdr_index[slot] = make_hdr_index(hdr_head_row[hdr_bank[slot]][0], hdr_bank[slot]);
+      hdr_index[slot]  = make_hdr_index(hdr_head_row[hdr_bank[slot]][0], hdr_bank[slot]);
       if (hdr_stored[slot]) begin
         hdr_pop[hdr_bank[slot]] = 1'b1;
       end
@@ -225,8 +225,8 @@ module pza_ingress_store
 
   always_comb begin
     logic [1:0] rows_free;
-    rows_free = 2'(group_head_valid[0]) + 2'(group_head_valid[1]);
-    row_limit = 5'd7 - 5'(position_q) + (5'(rows_free) << 3);
+    rows_free   = 2'(group_head_valid[0]) + 2'(group_head_valid[1]);
+    row_limit   = 5'd7 - 5'(position_q) + (5'(rows_free) << 3);
     place_limit = (row_limit > 5'd9) ? 4'd9 : row_limit[3:0];
     if (!active_valid_q) begin
       place_limit = '0;
@@ -245,7 +245,7 @@ module pza_ingress_store
     placed = (kept_ahead[MAX_BEAT_GRANULES] < place_limit) ? kept_ahead[MAX_BEAT_GRANULES] :
         place_limit;
     for (int unsigned slot = 0; slot < MAX_BEAT_GRANULES; slot++) begin
-      granule_placed[slot] = granule_keep[slot] && (granule_position[slot] < placed);
+      granule_placed[slot]  = granule_keep[slot] && (granule_position[slot] < placed);
       granule_refused[slot] = granule_keep[slot] && !granule_placed[slot];
     end
     end_position = 5'(position_q) + 5'(placed);
@@ -300,8 +300,16 @@ module pza_ingress_store
 
   assign pending_pop = pending_valid[0];
   assign pending_push_count = 2'(close_current) + 2'(close_next);
-  assign pending_push[0] = '{index: active_row_q, row: current_entries, next: group_head_index[0]};
-  assign pending_push[1] = '{index: group_head_index[0], row: next_entries, next: group_head_index[1]};
+  assign pending_push[0] = '{
+          index: active_row_q,
+          row: current_entries,
+          next: group_head_index[0]
+      };
+  assign pending_push[1] = '{
+          index: group_head_index[0],
+          row: next_entries,
+          next: group_head_index[1]
+      };
 
   logic [2:0] pending_count_q;
   logic [2:0] pending_kept;
@@ -353,7 +361,7 @@ module pza_ingress_store
       end
       if (!active_valid_q && group_head_valid[0]) begin
         active_valid_q <= 1'b1;
-        active_row_q <= group_head_index[0];
+        active_row_q   <= group_head_index[0];
       end else if (close_next) begin
         active_row_q <= group_head_index[1];
       end else if (close_current) begin
@@ -385,12 +393,12 @@ module pza_ingress_store
     continuing_refused = 1'b0;
     for (int unsigned slot = 0; slot < MAX_BEAT_GRANULES; slot++) begin
       if (granule_tag[slot] == 4'(CONTINUING)) begin
-        continuing_placed = continuing_placed + 4'(granule_placed[slot]);
+        continuing_placed  = continuing_placed + 4'(granule_placed[slot]);
         continuing_refused = continuing_refused || granule_refused[slot];
       end
       for (int unsigned tag = 0; tag < MAX_BEAT_HEADERS; tag++) begin
         if (granule_tag[slot] == 4'(tag)) begin
-          tag_placed[tag] = tag_placed[tag] + 4'(granule_placed[slot]);
+          tag_placed[tag]  = tag_placed[tag] + 4'(granule_placed[slot]);
           tag_refused[tag] = tag_refused[tag] || granule_refused[slot];
         end
       end
@@ -432,14 +440,21 @@ module pza_ingress_store
               stored: hdr_stored[slot],
               cfg_write: parse_store_hdr_q3[slot].cfg_write,
               row: hdr_index_row(hdr_index[slot]),
-              group_row: (first_position[slot] < 5'd8) ? active_row_q :
-                  group_head_index[(first_position[slot] < 5'd16) ? 0 : 1]};
+              group_row:
+              (
+              first_position[slot] < 5'd8
+              ) ?
+              active_row_q
+              :
+              group_head_index[(first_position[slot]<5'd16)?0 : 1]
+          };
           start_write[bank] = hdr_stored[slot];
           start_row[bank] = hdr_index_row(hdr_index[slot]);
           start_data[bank] = '{
               first_bank: first_position[slot][2:0],
               tlp_class: parse_store_hdr_q3[slot].tlp_class,
-              credits: parse_store_hdr_q3[slot].credits};
+              credits: parse_store_hdr_q3[slot].credits
+          };
         end
       end
     end
@@ -458,7 +473,7 @@ module pza_ingress_store
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
       if (hdr_stored[slot]) begin
-        store_hdr_row_q4[hdr_bank[slot]] <= hdr_index_row(hdr_index[slot]);
+        store_hdr_row_q4[hdr_bank[slot]]  <= hdr_index_row(hdr_index[slot]);
         store_hdr_data_q4[hdr_bank[slot]] <= parse_store_hdr_q3[slot].hdr;
       end
     end
@@ -466,16 +481,16 @@ module pza_ingress_store
 
   for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_start_info
     pza_ram_2p #(
-      .WIDTH($bits(start_info_t)),
-      .DEPTH(HDR_BANK_ROWS)
+        .WIDTH($bits(start_info_t)),
+        .DEPTH(HDR_BANK_ROWS)
     ) u_start (
-      .clk          (clk),
-      .read_enable  (reader_start_read[bank]),
-      .read_address (reader_start_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
-      .read_data    (store_reader_start_info[bank]),
-      .write_enable (start_write[bank]),
-      .write_address(start_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
-      .write_data   (start_data[bank])
+        .clk          (clk),
+        .read_enable  (reader_start_read[bank]),
+        .read_address (reader_start_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
+        .read_data    (store_reader_start_info[bank]),
+        .write_enable (start_write[bank]),
+        .write_address(start_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
+        .write_data   (start_data[bank])
     );
   end
 
@@ -491,24 +506,24 @@ module pza_ingress_store
   logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] second_data;
 
   always_comb begin
-    first_valid = '0;
-    first_addr = '0;
-    first_data = '0;
+    first_valid  = '0;
+    first_addr   = '0;
+    first_data   = '0;
     second_valid = '0;
-    second_addr = '0;
-    second_data = '0;
+    second_addr  = '0;
+    second_data  = '0;
     for (int unsigned slot = 0; slot < MAX_BEAT_GRANULES; slot++) begin
       logic [SUB_BANK_W-1:0] bank;
       bank = position_q + SUB_BANK_W'(granule_position[slot]);
       if (granule_placed[slot]) begin
         if (granule_position[slot][3]) begin
           second_valid[bank] = 1'b1;
-          second_addr[bank] = granule_addr[slot];
-          second_data[bank] = parse_store_granule_q3[slot].data;
+          second_addr[bank]  = granule_addr[slot];
+          second_data[bank]  = parse_store_granule_q3[slot].data;
         end else begin
           first_valid[bank] = 1'b1;
-          first_addr[bank] = granule_addr[slot];
-          first_data[bank] = parse_store_granule_q3[slot].data;
+          first_addr[bank]  = granule_addr[slot];
+          first_data[bank]  = parse_store_granule_q3[slot].data;
         end
       end
     end
@@ -560,8 +575,8 @@ module pza_ingress_store
   always_ff @(posedge clk) begin
     if (pending_pop) begin
       store_group_index_q4 <= pending_q[0].index;
-      store_group_data_q4 <= pack_group_row(pending_q[0].row);
-      store_link_next_q4 <= pending_q[0].next;
+      store_group_data_q4  <= pack_group_row(pending_q[0].row);
+      store_link_next_q4   <= pending_q[0].next;
     end
   end
 
@@ -571,7 +586,7 @@ module pza_ingress_store
   logic [2:0] last_hdr_slot;
 
   always_comb begin
-    hdr_ends_here = '0;
+    hdr_ends_here   = '0;
     continuing_ends = parse_store_force_end_q3;
     for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
       if (parse_store_end_valid_q3[slot] && parse_store_end_q3[slot].has_header) begin
@@ -660,8 +675,10 @@ module pza_ingress_store
 
   always_ff @(posedge clk) begin
     end_delay_index_q[0] <= {open_index_q, end_index};
-    end_delay_state_q[0] <= {end_status_t'{done: 1'b1, link_good: 1'b0, length_ok: 1'b0,
-                                            overflow: open_suppressed_q}, end_state};
+    end_delay_state_q[0] <= {
+      end_status_t'{done: 1'b1, link_good: 1'b0, length_ok: 1'b0, overflow: open_suppressed_q},
+      end_state
+    };
     end_delay_index_q[1] <= end_delay_index_q[0];
     end_delay_state_q[1] <= end_delay_state_q[0];
   end
@@ -691,34 +708,34 @@ module pza_ingress_store
 
   always_comb begin
     count_write = '0;
-    count_row = '0;
-    count_data = '0;
+    count_row   = '0;
+    count_data  = '0;
     for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
       if (end_known[slot]) begin
         count_write[hdr_index_bank(end_index[slot])] = 1'b1;
-        count_row[hdr_index_bank(end_index[slot])] = hdr_index_row(end_index[slot]);
-        count_data[hdr_index_bank(end_index[slot])] = end_count[slot];
+        count_row[hdr_index_bank(end_index[slot])]   = hdr_index_row(end_index[slot]);
+        count_data[hdr_index_bank(end_index[slot])]  = end_count[slot];
       end
     end
     if (force_known) begin
       count_write[hdr_index_bank(open_index_q)] = 1'b1;
-      count_row[hdr_index_bank(open_index_q)] = hdr_index_row(open_index_q);
-      count_data[hdr_index_bank(open_index_q)] = open_placed_q;
+      count_row[hdr_index_bank(open_index_q)]   = hdr_index_row(open_index_q);
+      count_data[hdr_index_bank(open_index_q)]  = open_placed_q;
     end
   end
 
   for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_count
     pza_ram_2p #(
-      .WIDTH(GRANULE_COUNT_W),
-      .DEPTH(HDR_BANK_ROWS)
+        .WIDTH(GRANULE_COUNT_W),
+        .DEPTH(HDR_BANK_ROWS)
     ) u_count (
-      .clk          (clk),
-      .read_enable  (reader_count_read[bank]),
-      .read_address (reader_count_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
-      .read_data    (store_reader_count[bank]),
-      .write_enable (count_write[bank]),
-      .write_address(count_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
-      .write_data   (count_data[bank])
+        .clk          (clk),
+        .read_enable  (reader_count_read[bank]),
+        .read_address (reader_count_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
+        .read_data    (store_reader_count[bank]),
+        .write_enable (count_write[bank]),
+        .write_address(count_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
+        .write_data   (count_data[bank])
     );
   end
 
@@ -729,19 +746,20 @@ module pza_ingress_store
 
   always_comb begin
     dw0_write = '0;
-    dw0_row = '0;
-    dw0_data = '0;
+    dw0_row   = '0;
+    dw0_data  = '0;
     for (int slot = MAX_BEAT_GRANULES - 1; slot >= 0; slot--) begin
       if (granule_placed[slot]) begin
         if (granule_tag[slot] == 4'(CONTINUING)) begin
           if (open_placed_q == '0) begin
             dw0_write[hdr_index_bank(open_index_q)] = 1'b1;
-            dw0_row[hdr_index_bank(open_index_q)] = hdr_index_row(open_index_q);
-            dw0_data[hdr_index_bank(open_index_q)] = parse_store_granule_q3[slot].data[31:0];
+            dw0_row[hdr_index_bank(open_index_q)]   = hdr_index_row(open_index_q);
+            dw0_data[hdr_index_bank(open_index_q)]  = parse_store_granule_q3[slot].data[31:0];
           end
         end else begin
           dw0_write[hdr_bank[granule_tag[slot][2:0]]] = 1'b1;
-          dw0_row[hdr_bank[granule_tag[slot][2:0]]] = hdr_index_row(hdr_index[granule_tag[slot][2:0]]);
+          dw0_row[hdr_bank[granule_tag[slot][2:0]]] =
+              hdr_index_row(hdr_index[granule_tag[slot][2:0]]);
           dw0_data[hdr_bank[granule_tag[slot][2:0]]] = parse_store_granule_q3[slot].data[31:0];
         end
       end
@@ -750,16 +768,16 @@ module pza_ingress_store
 
   for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_first
     pza_ram_2p #(
-      .WIDTH(DW_BITS),
-      .DEPTH(HDR_BANK_ROWS)
+        .WIDTH(DW_BITS),
+        .DEPTH(HDR_BANK_ROWS)
     ) u_first (
-      .clk          (clk),
-      .read_enable  (check_first_read[bank]),
-      .read_address (check_first_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
-      .read_data    (store_check_first_dw[bank]),
-      .write_enable (dw0_write[bank]),
-      .write_address(dw0_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
-      .write_data   (dw0_data[bank])
+        .clk          (clk),
+        .read_enable  (check_first_read[bank]),
+        .read_address (check_first_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
+        .read_data    (store_check_first_dw[bank]),
+        .write_enable (dw0_write[bank]),
+        .write_address(dw0_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
+        .write_data   (dw0_data[bank])
     );
   end
 
@@ -770,12 +788,12 @@ module pza_ingress_store
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_delay_valid_q <= '0;
-      open_delay_index_q <= '0;
+      open_delay_valid_q  <= '0;
+      open_delay_index_q  <= '0;
       open_delay_placed_q <= '0;
     end else begin
-      open_delay_valid_q <= {open_delay_valid_q[0], open_valid_q && open_stored_q};
-      open_delay_index_q <= {open_delay_index_q[0], open_index_q};
+      open_delay_valid_q  <= {open_delay_valid_q[0], open_valid_q && open_stored_q};
+      open_delay_index_q  <= {open_delay_index_q[0], open_index_q};
       open_delay_placed_q <= {open_delay_placed_q[0], open_placed_q};
     end
   end
@@ -789,34 +807,34 @@ module pza_ingress_store
   // Credits by class at the good end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      store_consumed_hdr <= '0;
+      store_consumed_hdr  <= '0;
       store_consumed_data <= '0;
-      store_released_hdr <= '0;
+      store_released_hdr  <= '0;
       store_released_data <= '0;
     end else begin
       for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        logic [3:0] hdr_sum;
+        logic [ 3:0] hdr_sum;
         logic [12:0] data_sum;
-        logic [3:0] hdr_free;
+        logic [ 3:0] hdr_free;
         logic [12:0] data_free;
-        hdr_sum = '0;
-        data_sum = '0;
-        hdr_free = '0;
+        hdr_sum   = '0;
+        data_sum  = '0;
+        hdr_free  = '0;
         data_free = '0;
         for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
           if (parse_store_end_valid_q3[slot] && parse_store_end_q3[slot].link_good && parse_store_end_q3[slot].has_header &&
               parse_store_end_q3[slot].tlp_class == tlp_class_e'(class_index)) begin
-            hdr_sum = hdr_sum + 1'b1;
+            hdr_sum  = hdr_sum + 1'b1;
             data_sum = data_sum + 13'(parse_store_end_q3[slot].credits);
             if (!end_known[slot]) begin
-              hdr_free = hdr_free + 1'b1;
+              hdr_free  = hdr_free + 1'b1;
               data_free = data_free + 13'(parse_store_end_q3[slot].credits);
             end
           end
         end
-        store_consumed_hdr[class_index] <= hdr_sum;
+        store_consumed_hdr[class_index]  <= hdr_sum;
         store_consumed_data[class_index] <= data_sum;
-        store_released_hdr[class_index] <= hdr_free;
+        store_released_hdr[class_index]  <= hdr_free;
         store_released_data[class_index] <= data_free;
       end
     end

@@ -4,18 +4,18 @@ module pza_ingress_store_checker
   import pza_pkg::*;
   import pza_ingress_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
-  input logic [SUB_BANKS-1:0] skid_valid,
-  input logic [SUB_BANKS-1:0] first_valid,
-  input logic [SUB_BANKS-1:0] second_valid,
-  input logic [2:0] pending_count,
-  input logic [1:0] pending_push_count,
-  input logic pending_pop,
-  input logic [MAX_BEAT_GRANULES-1:0] granule_refused,
-  input logic store_overflow,
-  input logic beat,
-  input logic [4:0] end_position
+    input logic clk,
+    input logic rst_n,
+    input logic [SUB_BANKS-1:0] skid_valid,
+    input logic [SUB_BANKS-1:0] first_valid,
+    input logic [SUB_BANKS-1:0] second_valid,
+    input logic [2:0] pending_count,
+    input logic [1:0] pending_push_count,
+    input logic pending_pop,
+    input logic [MAX_BEAT_GRANULES-1:0] granule_refused,
+    input logic store_overflow,
+    input logic beat,
+    input logic [4:0] end_position
 );
 
   // One write per sub-bank and cycle is enough with a one-granule skid
@@ -24,8 +24,7 @@ module pza_ingress_store_checker
       (skid_valid & first_valid & second_valid) == '0);
 
   a_second_only_with_first_or_skid_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (skid_valid & second_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (skid_valid & second_valid) == '0);
 
   // Closed rows wait in a short queue for the group table
   a_pending_bound :
@@ -44,16 +43,16 @@ module pza_ingress_store_checker
 endmodule
 
 bind pza_ingress_store pza_ingress_store_checker u_store_checker (
-  .clk               (clk),
-  .rst_n             (rst_n),
-  .skid_valid        (skid_valid_q),
-  .first_valid       (first_valid),
-  .second_valid      (second_valid),
-  .pending_count     (pending_count_q),
-  .pending_push_count(pending_push_count),
-  .pending_pop       (pending_pop),
-  .granule_refused   (granule_refused),
-  .store_overflow    (store_overflow),
-  .beat              (beat),
-  .end_position      (end_position)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .skid_valid        (skid_valid_q),
+    .first_valid       (first_valid),
+    .second_valid      (second_valid),
+    .pending_count     (pending_count_q),
+    .pending_push_count(pending_push_count),
+    .pending_pop       (pending_pop),
+    .granule_refused   (granule_refused),
+    .store_overflow    (store_overflow),
+    .beat              (beat),
+    .end_position      (end_position)
 );

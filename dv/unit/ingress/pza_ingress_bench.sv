@@ -3,16 +3,16 @@
 module pza_ingress_bench
   import pza_pkg::*;
 #(
-  parameter int unsigned SLOT = 0,
-  parameter lane_mode_e MODE = LANE_MODE_X16,
-  parameter int unsigned TLPS = 400,
-  parameter int unsigned BAD_PERCENT = 5,
-  parameter int unsigned SEED = 1
+    parameter int unsigned SLOT = 0,
+    parameter lane_mode_e MODE = LANE_MODE_X16,
+    parameter int unsigned TLPS = 400,
+    parameter int unsigned BAD_PERCENT = 5,
+    parameter int unsigned SEED = 1
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  output logic done,
-  output int error_count
+    input  logic clk,
+    input  logic rst_n,
+    output logic done,
+    output int   error_count
 );
 
   localparam int unsigned DW = slot_dw(SLOT);
@@ -70,58 +70,58 @@ module pza_ingress_bench
   count_event_t count;
 
   pza_ingress #(
-    .SLOT(SLOT)
+      .SLOT(SLOT)
   ) u_dut (
-    .clk                             (clk),
-    .rst_n                           (rst_n),
-    .strap_lane_mode                 (MODE),
-    .link_ingress_valid              (link_ingress_valid),
-    .link_ingress_data               (link_ingress_data),
-    .link_ingress_dw_valid           (link_ingress_dw_valid),
-    .link_ingress_start              (link_ingress_start),
-    .link_ingress_end                (link_ingress_end),
-    .link_ingress_end_good           (link_ingress_end_good),
-    .link_dl_state                   (link_dl_state),
-    .ingress_link_fc_init            (fc_init),
-    .ingress_link_fc_allocated       (fc_allocated),
-    .ingress_rx_mem_req              (mem_req),
-    .rx_ingress_mem_rsp              (mem_rsp),
-    .cfg_route_table                 (route_table),
-    .route_state                     (route_state),
-    .hotplug_port_down               (port_down),
-    .ingress_queue_valid             (queue_valid),
-    .ingress_queue_desc              (queue_desc),
-    .queue_ingress_ready             (queue_ready),
-    .ingress_cfg_valid               (cfg_valid),
-    .ingress_cfg_hdr                 (cfg_hdr),
-    .ingress_cfg_data                (cfg_data),
-    .cfg_ingress_ready               (cfg_ready),
-    .cfg_ingress_done                (cfg_done),
-    .ingress_msg_valid               (msg_valid),
-    .ingress_msg_hdr                 (msg_hdr),
-    .ingress_msg_data                (msg_data),
-    .msg_ingress_ready               (msg_ready),
-    .queue_ingress_xfer_valid        (xfer_valid),
-    .queue_ingress_xfer_desc         (xfer_desc),
-    .ingress_queue_xfer_ready        (xfer_ready),
-    .ingress_queue_xfer_lead         (xfer_lead),
-    .queue_ingress_free_valid        (free_valid),
-    .queue_ingress_free_desc         (free_desc),
-    .ingress_queue_free_ready        (free_ready),
-    .ingress_xbar_valid              (xbar_valid),
-    .ingress_xbar_data               (xbar_data),
-    .ingress_xbar_first              (xbar_first),
-    .ingress_xbar_last               (xbar_last),
-    .ingress_xbar_bad_end            (xbar_bad_end),
-    .ingress_xbar_side               (xbar_side),
-    .ingress_tracker_cpl_valid       (tracker_valid),
-    .ingress_tracker_cpl_requester_id(tracker_requester_id),
-    .ingress_tracker_cpl_tag         (tracker_tag),
-    .ingress_tracker_cpl_last        (tracker_last),
-    .ingress_error                   (ingress_error),
-    .ingress_header_log              (header_log),
-    .ingress_cfg_err_message         (err_message),
-    .ingress_count                   (count)
+      .clk                             (clk),
+      .rst_n                           (rst_n),
+      .strap_lane_mode                 (MODE),
+      .link_ingress_valid              (link_ingress_valid),
+      .link_ingress_data               (link_ingress_data),
+      .link_ingress_dw_valid           (link_ingress_dw_valid),
+      .link_ingress_start              (link_ingress_start),
+      .link_ingress_end                (link_ingress_end),
+      .link_ingress_end_good           (link_ingress_end_good),
+      .link_dl_state                   (link_dl_state),
+      .ingress_link_fc_init            (fc_init),
+      .ingress_link_fc_allocated       (fc_allocated),
+      .ingress_rx_mem_req              (mem_req),
+      .rx_ingress_mem_rsp              (mem_rsp),
+      .cfg_route_table                 (route_table),
+      .route_state                     (route_state),
+      .hotplug_port_down               (port_down),
+      .ingress_queue_valid             (queue_valid),
+      .ingress_queue_desc              (queue_desc),
+      .queue_ingress_ready             (queue_ready),
+      .ingress_cfg_valid               (cfg_valid),
+      .ingress_cfg_hdr                 (cfg_hdr),
+      .ingress_cfg_data                (cfg_data),
+      .cfg_ingress_ready               (cfg_ready),
+      .cfg_ingress_done                (cfg_done),
+      .ingress_msg_valid               (msg_valid),
+      .ingress_msg_hdr                 (msg_hdr),
+      .ingress_msg_data                (msg_data),
+      .msg_ingress_ready               (msg_ready),
+      .queue_ingress_xfer_valid        (xfer_valid),
+      .queue_ingress_xfer_desc         (xfer_desc),
+      .ingress_queue_xfer_ready        (xfer_ready),
+      .ingress_queue_xfer_lead         (xfer_lead),
+      .queue_ingress_free_valid        (free_valid),
+      .queue_ingress_free_desc         (free_desc),
+      .ingress_queue_free_ready        (free_ready),
+      .ingress_xbar_valid              (xbar_valid),
+      .ingress_xbar_data               (xbar_data),
+      .ingress_xbar_first              (xbar_first),
+      .ingress_xbar_last               (xbar_last),
+      .ingress_xbar_bad_end            (xbar_bad_end),
+      .ingress_xbar_side               (xbar_side),
+      .ingress_tracker_cpl_valid       (tracker_valid),
+      .ingress_tracker_cpl_requester_id(tracker_requester_id),
+      .ingress_tracker_cpl_tag         (tracker_tag),
+      .ingress_tracker_cpl_last        (tracker_last),
+      .ingress_error                   (ingress_error),
+      .ingress_header_log              (header_log),
+      .ingress_cfg_err_message         (err_message),
+      .ingress_count                   (count)
   );
 
   // Receive banks of the quads, one-cycle synchronous read
@@ -285,12 +285,24 @@ module pza_ingress_bench
     first_be = 4'hF;
     last_be = (length == 1) ? 4'h0 : 4'hF;
     tlp.dws = {};
-    tlp.dws.push_back(dw0({1'b0, write, four_dw}, TYPE_MEM, 10'(length), 3'($urandom_range(0, 7)),
-                          3'($urandom_range(0, 7)), ep));
+    tlp.dws.push_back(dw0(
+                      {
+                        1'b0, write, four_dw
+                      },
+                      TYPE_MEM,
+                      10'(length),
+                      3'($urandom_range(
+                          0, 7
+                      )),
+                      3'($urandom_range(
+                          0, 7
+                      )),
+                      ep
+                      ));
     tlp.dws.push_back({16'h0100 + 16'($urandom_range(0, 255)), 8'($urandom), last_be, first_be});
     if (four_dw) tlp.dws.push_back(address[63:32]);
     tlp.dws.push_back({address[31:2], 2'b00});
-    tlp.header_dws = four_dw ? 4 : 3;
+    tlp.header_dws  = four_dw ? 4 : 3;
     tlp.payload_dws = write ? length : 0;
     for (int k = 0; k < tlp.payload_dws; k++) tlp.dws.push_back($urandom);
     tlp.poisoned = ep;
@@ -302,11 +314,11 @@ module pza_ingress_bench
                                    logic [2:0] function_number);
     tlp_t tlp;
     tlp = blank_tlp();
-    tlp.dws.push_back(dw0({1'b0, write, 1'b0}, type1 ? TYPE_CFG1 : TYPE_CFG0, 10'd1, 3'd0, 3'd0,
-                          1'b0));
+    tlp.dws.push_back(dw0(
+                      {1'b0, write, 1'b0}, type1 ? TYPE_CFG1 : TYPE_CFG0, 10'd1, 3'd0, 3'd0, 1'b0));
     tlp.dws.push_back({16'h0000, 8'($urandom), 4'h0, 4'hF});
     tlp.dws.push_back({bus, device, function_number, 4'h0, 4'h0, 6'($urandom), 2'b00});
-    tlp.header_dws = 3;
+    tlp.header_dws  = 3;
     tlp.payload_dws = write ? 1 : 0;
     if (write) tlp.dws.push_back($urandom);
     tlp.poisoned = 1'b0;
@@ -319,14 +331,22 @@ module pza_ingress_bench
     tlp_t tlp;
     logic [31:0] first;
     tlp = blank_tlp();
-    first = dw0((length > 0) ? FMT_3DW_DATA : FMT_3DW_NO_DATA, TYPE_CPL, 10'(length), 3'd0,
-                3'($urandom_range(0, 3)), 1'b0);
+    first = dw0(
+        (length > 0) ? FMT_3DW_DATA : FMT_3DW_NO_DATA,
+        TYPE_CPL,
+        10'(length),
+        3'd0,
+        3'($urandom_range(
+            0, 3
+        )),
+        1'b0
+    );
     first[23] = tag[9];
     first[19] = tag[8];
     tlp.dws.push_back(first);
     tlp.dws.push_back({16'h0200, 3'b000, 1'b0, byte_count});
     tlp.dws.push_back({requester, tag[7:0], 1'b0, lower_address});
-    tlp.header_dws = 3;
+    tlp.header_dws  = 3;
     tlp.payload_dws = length;
     for (int k = 0; k < length; k++) tlp.dws.push_back($urandom);
     tlp.poisoned = 1'b0;
@@ -337,12 +357,14 @@ module pza_ingress_bench
   function automatic tlp_t message_tlp(logic [2:0] route, logic [7:0] code, int length);
     tlp_t tlp;
     tlp = blank_tlp();
-    tlp.dws.push_back(dw0((length > 0) ? FMT_4DW_DATA : FMT_4DW_NO_DATA, {2'b10, route},
-                          10'(length), 3'd0, 3'd0, 1'b0));
+    tlp.dws.push_back(
+        dw0(
+        (length > 0) ? FMT_4DW_DATA : FMT_4DW_NO_DATA, {2'b10, route}, 10'(length), 3'd0, 3'd0, 1'b0
+        ));
     tlp.dws.push_back({16'h0300, 8'd0, code});
     tlp.dws.push_back(32'd0);
     tlp.dws.push_back(32'd0);
-    tlp.header_dws = 4;
+    tlp.header_dws  = 4;
     tlp.payload_dws = length;
     for (int k = 0; k < length; k++) tlp.dws.push_back($urandom);
     tlp.poisoned = 1'b0;
@@ -392,10 +414,10 @@ module pza_ingress_bench
 
   function automatic void expect_ur(ref tlp_t tlp);
     if (class_of(tlp) == CLASS_NP) begin
-      tlp.out = OUT_QUEUE;
+      tlp.out  = OUT_QUEUE;
       tlp.kind = ROUTE_UNSUPPORTED;
     end else begin
-      tlp.out = OUT_NONE;
+      tlp.out  = OUT_NONE;
       tlp.kind = ROUTE_DROP;
     end
     tlp.unsupported = 1'b1;
@@ -413,8 +435,11 @@ module pza_ingress_bench
   endfunction
 
   function automatic logic [63:0] window_address(int port);
-    return {32'h0, 12'h800 + 12'(16 * (port - 1)) + 12'($urandom_range(0, 15)),
-            20'($urandom_range(0, 255) * 1024)};
+    return {
+      32'h0,
+      12'h800 + 12'(16 * (port - 1)) + 12'($urandom_range(0, 15)),
+      20'($urandom_range(0, 255) * 1024)
+    };
   endfunction
 
   function automatic tlp_t random_tlp();
@@ -423,10 +448,10 @@ module pza_ingress_bench
     int length;
     int port;
     logic [63:0] address;
-    pick = $urandom_range(0, 99);
+    pick   = $urandom_range(0, 99);
     length = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 128) : $urandom_range(1, 16) * 4;
     if (length == 3 || length == 127) length = 4;
-    tlp = blank_tlp();
+    tlp  = blank_tlp();
     port = other_port();
     if (UPSTREAM) begin
       if (pick < 40) begin
@@ -453,8 +478,8 @@ module pza_ingress_bench
         expect_port(tlp, port_t'(port));
         tlp.convert = 1'b1;
       end else if (pick < 80) begin
-        tlp = cfg_tlp($urandom_range(0, 1) == 1, 1'b1, 8'(3 * port), 5'($urandom_range(0, 31)),
-                      3'd0);
+        tlp =
+            cfg_tlp($urandom_range(0, 1) == 1, 1'b1, 8'(3 * port), 5'($urandom_range(0, 31)), 3'd0);
         expect_port(tlp, port_t'(port));
       end else if (pick < 85) begin
         tlp = cfg_tlp($urandom_range(0, 1) == 1, 1'b1, 8'(3 * port - 1), 5'($urandom_range(1, 31)),
@@ -469,14 +494,32 @@ module pza_ingress_bench
         tlp.out = OUT_CFG;
         tlp.kind = ROUTE_CONFIG;
       end else begin
-        tlp = completion_tlp({8'(3 * port), 8'($urandom)}, 10'($urandom), length,
-                             12'($urandom_range(1, 4095)), 7'($urandom));
+        tlp = completion_tlp(
+            {
+              8'(3 * port), 8'($urandom)
+            },
+            10'($urandom),
+            length,
+            12'($urandom_range(
+                1, 4095
+            )),
+            7'($urandom)
+        );
         expect_port(tlp, port_t'(port));
       end
     end else begin
       if (pick < 35) begin
-        tlp = completion_tlp(16'h0000 + 16'($urandom_range(0, 255)), 10'($urandom), length,
-                             12'($urandom_range(1, 4095)), 7'($urandom));
+        tlp = completion_tlp(
+            16'h0000 + 16'($urandom_range(
+                0, 255
+            )),
+            10'($urandom),
+            length,
+            12'($urandom_range(
+                1, 4095
+            )),
+            7'($urandom)
+        );
         expect_port(tlp, 0);
         tlp.tracker = 1'b1;
         tlp.tracker_last = (int'(tlp.dws[1][11:0] == 0 ? 4096 : tlp.dws[1][11:0]) <=
@@ -487,15 +530,26 @@ module pza_ingress_bench
         tlp.tracker = 1'b1;
         tlp.tracker_last = 1'b1;
       end else if (pick < 60) begin
-        address = {32'h0, 12'h100 + 12'($urandom_range(0, 255)), 20'($urandom_range(0, 255) * 1024)};
+        address = {
+          32'h0, 12'h100 + 12'($urandom_range(0, 255)), 20'($urandom_range(0, 255) * 1024)
+        };
         tlp = memory_tlp($urandom_range(0, 1) == 1, address, length, 1'b0);
         expect_port(tlp, 0);
       end else if (pick < 70) begin
         tlp = memory_tlp($urandom_range(0, 1) == 1, window_address(port), length, 1'b0);
         expect_port(tlp, port_t'(port));
       end else if (pick < 75) begin
-        tlp = completion_tlp({8'(3 * port), 8'($urandom)}, 10'($urandom), length,
-                             12'($urandom_range(1, 4095)), 7'($urandom));
+        tlp = completion_tlp(
+            {
+              8'(3 * port), 8'($urandom)
+            },
+            10'($urandom),
+            length,
+            12'($urandom_range(
+                1, 4095
+            )),
+            7'($urandom)
+        );
         expect_port(tlp, port_t'(port));
         tlp.tracker = 1'b1;
         tlp.tracker_last = (int'(tlp.dws[1][11:0] == 0 ? 4096 : tlp.dws[1][11:0]) <=
@@ -508,16 +562,17 @@ module pza_ingress_bench
         logic assert_wire;
         pin = 2'($urandom_range(0, 3));
         assert_wire = ($urandom_range(0, 1) == 1);
-        tlp = message_tlp(MSG_ROUTE_LOCAL, (assert_wire ? MSG_ASSERT_INTA : MSG_DEASSERT_INTA) + 8'(pin), 0);
+        tlp = message_tlp(MSG_ROUTE_LOCAL,
+                          (assert_wire ? MSG_ASSERT_INTA : MSG_DEASSERT_INTA) + 8'(pin), 0);
         expect_port(tlp, 0);
-        tlp.intx_op = assert_wire ? INTX_ASSERT : INTX_DEASSERT;
+        tlp.intx_op  = assert_wire ? INTX_ASSERT : INTX_DEASSERT;
         tlp.intx_pin = pin + 2'(SLOT) - 2'd1;
       end else if (pick < 93) begin
         logic [7:0] code;
         int which;
         which = $urandom_range(0, 2);
-        code = (which == 0) ? MSG_ERR_COR : (which == 1) ? MSG_ERR_NONFATAL : MSG_ERR_FATAL;
-        tlp = message_tlp(MSG_ROUTE_ROOT, code, 0);
+        code  = (which == 0) ? MSG_ERR_COR : (which == 1) ? MSG_ERR_NONFATAL : MSG_ERR_FATAL;
+        tlp   = message_tlp(MSG_ROUTE_ROOT, code, 0);
         expect_port(tlp, 0);
         tlp.err_message = 3'(1 << which);
       end else begin
@@ -567,9 +622,11 @@ module pza_ingress_bench
   function automatic logic credits_allow(tlp_t tlp);
     tlp_class_e tlp_class;
     tlp_class = class_of(tlp);
-    return (credit_room(int'(fc_allocated[tlp_class].hdr), consumed_hdr[tlp_class], 12) >= 1) &&
-        (credit_room(int'(fc_allocated[tlp_class].data), consumed_data[tlp_class], 16) >=
-         tlp.data_credits);
+    return (credit_room(
+        int'(fc_allocated[tlp_class].hdr), consumed_hdr[tlp_class], 12
+    ) >= 1) && (credit_room(
+        int'(fc_allocated[tlp_class].data), consumed_data[tlp_class], 16
+    ) >= tlp.data_credits);
   endfunction
 
   task automatic send(tlp_t tlp, logic good);
@@ -577,16 +634,18 @@ module pza_ingress_bench
     tlp_class = class_of(tlp);
     while (!credits_allow(tlp) && !ignore_credits) @(posedge clk);
     if (good) begin
-      consumed_hdr[tlp_class] = (consumed_hdr[tlp_class] + 1) % 4096;
+      consumed_hdr[tlp_class]  = (consumed_hdr[tlp_class] + 1) % 4096;
       consumed_data[tlp_class] = (consumed_data[tlp_class] + tlp.data_credits) % 65536;
     end
     wire_queue.push_back('{valid: 1'b0, start: 1'b0, last: 1'b0, good: 1'b0, data: 32'h0});
     for (int k = 0; k < tlp.dws.size(); k++) begin
       wire_queue.push_back('{valid: 1'b1, start: (k == 0), last: (k == tlp.dws.size() - 1),
-                             good: good, data: tlp.dws[k]});
+                           good: good, data: tlp.dws[k]});
     end
     wire_queue.push_back('{valid: 1'b0, start: 1'b0, last: 1'b0, good: 1'b0, data: 32'h0});
-    repeat ($urandom_range(0, 2)) begin
+    repeat ($urandom_range(
+        0, 2
+    )) begin
       wire_queue.push_back('{valid: 1'b0, start: 1'b0, last: 1'b0, good: 1'b0, data: 32'h0});
     end
   endtask
@@ -605,11 +664,11 @@ module pza_ingress_bench
       beat_phase <= 0;
     end else begin
       logic [BITS-1:0] data;
-      logic [DW-1:0] dw_valid;
-      logic [DW-1:0] start;
-      logic [DW-1:0] last;
-      logic [DW-1:0] good;
-      logic [DW-1:0] any;
+      logic [  DW-1:0] dw_valid;
+      logic [  DW-1:0] start;
+      logic [  DW-1:0] last;
+      logic [  DW-1:0] good;
+      logic [  DW-1:0] any;
       beat_phase <= (beat_phase == 12) ? 0 : beat_phase + 1;
       data = '0;
       dw_valid = '0;
@@ -663,12 +722,12 @@ module pza_ingress_bench
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_ready <= 1'b0;
-      cfg_ready <= 1'b0;
-      msg_ready <= 1'b0;
+      cfg_ready   <= 1'b0;
+      msg_ready   <= 1'b0;
     end else begin
       queue_ready <= ($urandom_range(0, 3) != 0);
-      cfg_ready <= ($urandom_range(0, 1) != 0);
-      msg_ready <= ($urandom_range(0, 1) != 0);
+      cfg_ready   <= ($urandom_range(0, 1) != 0);
+      msg_ready   <= ($urandom_range(0, 1) != 0);
     end
   end
 
@@ -726,9 +785,16 @@ module pza_ingress_bench
           tlp = expect_error.pop_front();
           if (ingress_error.unsupported != tlp.unsupported ||
               ingress_error.poisoned != tlp.poisoned || ingress_error.malformed != tlp.malformed) begin
-            fail($sformatf("TLP %0d errors unsupported %b poisoned %b malformed %b, expected %b %b %b",
-                           tlp.id, ingress_error.unsupported, ingress_error.poisoned,
-                           ingress_error.malformed, tlp.unsupported, tlp.poisoned, tlp.malformed));
+            fail($sformatf(
+                 "TLP %0d errors unsupported %b poisoned %b malformed %b, expected %b %b %b",
+                 tlp.id,
+                 ingress_error.unsupported,
+                 ingress_error.poisoned,
+                 ingress_error.malformed,
+                 tlp.unsupported,
+                 tlp.poisoned,
+                 tlp.malformed
+                 ));
           end
           if (!header_log.valid) fail("error without header log");
           check_header("header log", header_log.hdr, tlp);
@@ -736,7 +802,8 @@ module pza_ingress_bench
       end
       if (err_message != '0) begin
         if (expect_err_message.size() == 0) fail("error message reported with none expected");
-        else if (int'(err_message) != expect_err_message.pop_front()) fail("wrong error message kind");
+        else if (int'(err_message) != expect_err_message.pop_front())
+          fail("wrong error message kind");
       end
       if (tracker_valid) begin
         if (expect_tracker.size() == 0) begin
@@ -747,8 +814,13 @@ module pza_ingress_bench
           if (tracker_requester_id != tlp.dws[2][31:16] ||
               tracker_tag != {tlp.dws[0][23], tlp.dws[0][19], tlp.dws[2][15:8]} ||
               tracker_last != tlp.tracker_last) begin
-            fail($sformatf("TLP %0d tracker report %h %h %b", tlp.id, tracker_requester_id,
-                           tracker_tag, tracker_last));
+            fail($sformatf(
+                 "TLP %0d tracker report %h %h %b",
+                 tlp.id,
+                 tracker_requester_id,
+                 tracker_tag,
+                 tracker_last
+                 ));
           end
         end
       end
@@ -792,28 +864,33 @@ module pza_ingress_bench
     case (kind)
       OUT_QUEUE: begin
         if (cfg_write_open >= 0 && tlp.id > cfg_write_open) begin
-          fail($sformatf("TLP %0d left before configuration write %0d committed", tlp.id,
-                         cfg_write_open));
+          fail($sformatf(
+               "TLP %0d left before configuration write %0d committed", tlp.id, cfg_write_open));
         end
         if (queue_desc.route != tlp.kind) begin
-          fail($sformatf("TLP %0d route %s, expected %s", tlp.id, queue_desc.route.name(),
-                         tlp.kind.name()));
+          fail($sformatf(
+               "TLP %0d route %s, expected %s", tlp.id, queue_desc.route.name(), tlp.kind.name()));
         end
         if (queue_desc.tlp_class != tlp.tlp_class) fail($sformatf("TLP %0d class", tlp.id));
         if (tlp.kind == ROUTE_PORT) begin
           if (queue_desc.egress != tlp.egress) begin
-            fail($sformatf("TLP %0d egress %0d, expected %0d", tlp.id, queue_desc.egress,
-                           tlp.egress));
+            fail($sformatf("TLP %0d egress %0d, expected %0d", tlp.id, queue_desc.egress, tlp.egress
+                 ));
           end
           if (queue_desc.payload_dw != 11'(tlp.payload_dws)) begin
-            fail($sformatf("TLP %0d payload %0d DWs, expected %0d", tlp.id,
-                           queue_desc.payload_dw, tlp.payload_dws));
+            fail($sformatf(
+                 "TLP %0d payload %0d DWs, expected %0d",
+                 tlp.id,
+                 queue_desc.payload_dw,
+                 tlp.payload_dws
+                 ));
           end
           if (queue_desc.rows != 6'(expected_rows(tlp.payload_dws))) fail("rows");
           if (queue_desc.convert_type0 != tlp.convert) fail($sformatf("TLP %0d convert", tlp.id));
           if (queue_desc.intx_op != tlp.intx_op || queue_desc.intx_pin != tlp.intx_pin) begin
-            fail($sformatf("TLP %0d INTx %s pin %0d", tlp.id, queue_desc.intx_op.name(),
-                           queue_desc.intx_pin));
+            fail($sformatf(
+                 "TLP %0d INTx %s pin %0d", tlp.id, queue_desc.intx_op.name(), queue_desc.intx_pin
+                 ));
           end
           if (queue_desc.poisoned != tlp.poisoned) fail("poisoned flag");
           if (queue_desc.cut_through !=
@@ -870,9 +947,14 @@ module pza_ingress_bench
     end
     if (int'(queue_desc.cpl_info.byte_count) != byte_count % 4096 ||
         int'(queue_desc.cpl_info.lower_address) != lower) begin
-      fail($sformatf("TLP %0d answer byte count %0d lower %0d, expected %0d %0d", tlp.id,
-                     queue_desc.cpl_info.byte_count, queue_desc.cpl_info.lower_address,
-                     byte_count, lower));
+      fail($sformatf(
+           "TLP %0d answer byte count %0d lower %0d, expected %0d %0d",
+           tlp.id,
+           queue_desc.cpl_info.byte_count,
+           queue_desc.cpl_info.lower_address,
+           byte_count,
+           lower
+           ));
     end
   endtask
 
@@ -899,7 +981,7 @@ module pza_ingress_bench
       if (free_valid && free_ready) free_valid <= 1'b0;
       if ((!free_valid || free_ready) && free_list.size() != 0) begin
         free_valid <= 1'b1;
-        free_desc <= free_list.pop_front();
+        free_desc  <= free_list.pop_front();
       end
       if ((!xfer_valid || xfer_ready) && $urandom_range(0, 2) != 0) begin
         // Take the oldest transfer whose egress is not held, keeping each egress in order
@@ -907,7 +989,7 @@ module pza_ingress_bench
           if (transfer_list[entry].route == ROUTE_BROADCAST ||
               !hold_mask[transfer_list[entry].egress] || transfer_list[entry].synthesized) begin
             xfer_valid <= 1'b1;
-            xfer_desc <= transfer_list[entry];
+            xfer_desc  <= transfer_list[entry];
             expect_xfer.push_back(transfer_expect[entry]);
             transfer_list.delete(entry);
             transfer_expect.delete(entry);
@@ -921,11 +1003,11 @@ module pza_ingress_bench
   // Check crossbar packets against the sent TLPs
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      transfer_busy <= 1'b0;
+      transfer_busy  <= 1'b0;
       transfers_done <= 0;
     end else if (xbar_valid) begin
       tlp_t tlp;
-      int row;
+      int   row;
       if (xbar_first) begin
         if (transfer_busy) fail("first beat inside a packet");
         if (expect_xfer.size() == 0) begin
@@ -934,14 +1016,18 @@ module pza_ingress_bench
           tlp = expect_xfer.pop_front();
           if (tlp.id == -1) begin
             // Overrun phase: the packet is one of the writes sent, in order, or none was dropped
-            while (loose_sent.size() != 0 && header_of(loose_sent[0]) != xbar_side.hdr) begin
+            while (loose_sent.size() != 0 && header_of(
+                loose_sent[0]
+            ) != xbar_side.hdr) begin
               void'(loose_sent.pop_front());
             end
             if (loose_sent.size() == 0) fail("packet matches no write sent while overrunning");
             else tlp = loose_sent.pop_front();
           end else if (!tlp.good) begin
             // Find the nullified TLP by its header
-            while (nullified.size() != 0 && header_of(nullified[0]) != xbar_side.hdr) begin
+            while (nullified.size() != 0 && header_of(
+                nullified[0]
+            ) != xbar_side.hdr) begin
               void'(nullified.pop_front());
             end
             if (nullified.size() == 0) fail("nullified packet matches no nullified TLP");
@@ -966,8 +1052,13 @@ module pza_ingress_bench
         int index;
         index = row * 32 + k;
         if (tlp.good && index < tlp.payload_dws && xbar_data[32*k+:32] != tlp.dws[tlp.header_dws+index]) begin
-          fail($sformatf("TLP %0d payload DW %0d is %h, expected %h", tlp.id, index,
-                         xbar_data[32*k+:32], tlp.dws[tlp.header_dws+index]));
+          fail($sformatf(
+               "TLP %0d payload DW %0d is %h, expected %h",
+               tlp.id,
+               index,
+               xbar_data[32*k+:32],
+               tlp.dws[tlp.header_dws+index]
+               ));
           break;
         end
       end
@@ -978,7 +1069,7 @@ module pza_ingress_bench
       end else if (xbar_last != (row + 1 == transfer_rows)) begin
         fail($sformatf("TLP %0d last on row %0d of %0d", tlp.id, row, transfer_rows));
       end
-      transfer_row <= row + 1;
+      transfer_row  <= row + 1;
       transfer_busy <= !xbar_last;
       if (xbar_last) transfers_done <= transfers_done + 1;
     end
@@ -995,8 +1086,14 @@ module pza_ingress_bench
     // A nullified copy goes first now and then, and the partner replays it
     if ($urandom_range(0, 99) < BAD_PERCENT) begin
       tlp_t garbage;
-      garbage = memory_tlp(1'b1, UPSTREAM ? 64'h8000_0000 : 64'h1000_0000,
-                           ($urandom_range(0, 1) == 0) ? 3 : 127, 1'b0);
+      garbage = memory_tlp(
+          1'b1,
+          UPSTREAM ? 64'h8000_0000 : 64'h1000_0000,
+          ($urandom_range(
+              0, 1
+          ) == 0) ? 3 : 127,
+          1'b0
+      );
       garbage.good = 1'b0;
       nullified.push_back(garbage);
       send(garbage, 1'b0);
@@ -1007,7 +1104,7 @@ module pza_ingress_bench
     sent_count++;
   endtask
 
-  int fc_floor_hdr[NUM_CLASSES];
+  int fc_floor_hdr [NUM_CLASSES];
   int fc_floor_data[NUM_CLASSES];
 
   // Wait until every expected output has been seen
@@ -1020,10 +1117,13 @@ module pza_ingress_bench
             !free_valid);
       begin
         repeat (limit) @(posedge clk);
-        fail($sformatf("%s stalled: %0d outputs, %0d transfers, %0d errors still expected", phase,
-                       expect_out[OUT_QUEUE].size() + expect_out[OUT_CFG].size() +
-                       expect_out[OUT_MSG].size(), expect_xfer.size() + transfer_list.size(),
-                       expect_error.size()));
+        fail($sformatf(
+             "%s stalled: %0d outputs, %0d transfers, %0d errors still expected",
+             phase,
+             expect_out[OUT_QUEUE].size() + expect_out[OUT_CFG].size() + expect_out[OUT_MSG].size(),
+             expect_xfer.size() + transfer_list.size(),
+             expect_error.size()
+             ));
       end
     join_any
     disable fork;
@@ -1035,11 +1135,18 @@ module pza_ingress_bench
     for (int c = 0; c < int'(NUM_CLASSES); c++) begin
       int hdr_room;
       int data_room;
-      hdr_room = credit_room(int'(fc_allocated[c].hdr), consumed_hdr[c], 12);
+      hdr_room  = credit_room(int'(fc_allocated[c].hdr), consumed_hdr[c], 12);
       data_room = credit_room(int'(fc_allocated[c].data), consumed_data[c], 16);
       if (hdr_room < fc_floor_hdr[c] || data_room < fc_floor_data[c]) begin
-        fail($sformatf("%s: class %0d holds %0d header and %0d data credits, floors %0d and %0d",
-                       phase, c, hdr_room, data_room, fc_floor_hdr[c], fc_floor_data[c]));
+        fail($sformatf(
+             "%s: class %0d holds %0d header and %0d data credits, floors %0d and %0d",
+             phase,
+             c,
+             hdr_room,
+             data_room,
+             fc_floor_hdr[c],
+             fc_floor_data[c]
+             ));
       end
     end
   endtask
@@ -1049,15 +1156,15 @@ module pza_ingress_bench
     if (rst_n && link_dl_state == DL_ACTIVE && credits_live && !ignore_credits) begin
       int hdr_sum;
       int data_sum;
-      hdr_sum = 0;
+      hdr_sum  = 0;
       data_sum = 0;
       for (int c = 0; c < int'(NUM_CLASSES); c++) begin
         hdr_sum += credit_room(int'(fc_allocated[c].hdr), consumed_hdr[c], 12);
         data_sum += credit_room(int'(fc_allocated[c].data), consumed_data[c], 16);
       end
       if (hdr_sum > int'(QUADS) * 128 || data_sum > int'(QUADS) * 640) begin
-        fail($sformatf("advertised %0d headers and %0d data credits beyond the pool", hdr_sum,
-                       data_sum));
+        fail($sformatf(
+             "advertised %0d headers and %0d data credits beyond the pool", hdr_sum, data_sum));
       end
     end
   end
@@ -1149,10 +1256,11 @@ module pza_ingress_bench
       first[23] = desc.cpl_info.tag[9];
       first[19] = desc.cpl_info.tag[8];
       tlp.dws.push_back(first);
-      tlp.dws.push_back({route_table[0].secondary_bus, 5'(SLOT - 1), 3'd0, CPL_CA, 1'b0,
-                         desc.cpl_info.byte_count});
-      tlp.dws.push_back({desc.cpl_info.requester_id, desc.cpl_info.tag[7:0], 1'b0,
-                         desc.cpl_info.lower_address});
+      tlp.dws.push_back(
+          {route_table[0].secondary_bus, 5'(SLOT - 1), 3'd0, CPL_CA, 1'b0, desc.cpl_info.byte_count
+          });
+      tlp.dws.push_back(
+          {desc.cpl_info.requester_id, desc.cpl_info.tag[7:0], 1'b0, desc.cpl_info.lower_address});
       tlp.header_dws = 3;
       tlp.id = next_id++;
       transfer_list.push_back(desc);
@@ -1187,7 +1295,7 @@ module pza_ingress_bench
       repeat (20) @(posedge clk);
       drain("link down", 20000);
       for (int c = 0; c < int'(NUM_CLASSES); c++) begin
-        consumed_hdr[c] = 0;
+        consumed_hdr[c]  = 0;
         consumed_data[c] = 0;
       end
       link_dl_state = DL_ACTIVE;
@@ -1205,7 +1313,9 @@ module pza_ingress_bench
       tlp_t tlp;
       logic [63:0] address;
       address = UPSTREAM ? window_address(other_port()) : 64'h1000_0000;
-      case ($urandom_range(0, 4))
+      case ($urandom_range(
+          0, 4
+      ))
         0: tlp = memory_tlp(1'b1, address, 160, 1'b0);
         1: tlp = memory_tlp(1'b1, {address[63:12], 12'hF00}, 128, 1'b0);
         2: begin
@@ -1250,7 +1360,7 @@ module pza_ingress_bench
       end
       tlp.tlp_class = class_of(tlp);
       if (tlp.tlp_class == CLASS_NP) begin
-        tlp.out = OUT_QUEUE;
+        tlp.out  = OUT_QUEUE;
         tlp.kind = ROUTE_UNSUPPORTED;
       end
       queue_tlp(tlp);
@@ -1303,7 +1413,7 @@ module pza_ingress_bench
     link_dl_state = DL_INACTIVE;
     repeat (20) @(posedge clk);
     for (int c = 0; c < int'(NUM_CLASSES); c++) begin
-      consumed_hdr[c] = 0;
+      consumed_hdr[c]  = 0;
       consumed_data[c] = 0;
     end
     link_dl_state = DL_ACTIVE;
@@ -1324,8 +1434,9 @@ module pza_ingress_bench
     tlp.tlp_class = CLASS_P;
     queue_tlp(tlp);
     drain("latency", 2000);
-    $display("ingress slot %0d: idle 64-byte write, descriptor %0d cycles and crossbar %0d cycles after its first beat",
-             SLOT, desc_cycle - start_cycle, xbar_cycle - start_cycle);
+    $display(
+        "ingress slot %0d: idle 64-byte write, descriptor %0d cycles and crossbar %0d cycles after its first beat",
+        SLOT, desc_cycle - start_cycle, xbar_cycle - start_cycle);
   endtask
 
   initial begin
@@ -1348,7 +1459,7 @@ module pza_ingress_bench
     tlp_dws = 0;
     link_dl_state = DL_INACTIVE;
     for (int c = 0; c < int'(NUM_CLASSES); c++) begin
-      consumed_hdr[c] = 0;
+      consumed_hdr[c]  = 0;
       consumed_data[c] = 0;
     end
     seed = $urandom(SEED);
@@ -1358,7 +1469,7 @@ module pza_ingress_bench
     repeat (5) @(posedge clk);
     credits_live = 1'b1;
     for (int c = 0; c < int'(NUM_CLASSES); c++) begin
-      fc_floor_hdr[c] = int'(fc_init[c].hdr);
+      fc_floor_hdr[c]  = int'(fc_init[c].hdr);
       fc_floor_data[c] = int'(fc_init[c].data);
     end
     phase_latency();
@@ -1372,8 +1483,13 @@ module pza_ingress_bench
     phase_link_down(3);
     phase_overrun(int'(QUADS) * 200);
     if (counted_tlps != driven_tlps || counted_dws != driven_dws) begin
-      fail($sformatf("counted %0d TLPs and %0d DWs in, %0d and %0d were sent with a good end",
-                     counted_tlps, counted_dws, driven_tlps, driven_dws));
+      fail($sformatf(
+           "counted %0d TLPs and %0d DWs in, %0d and %0d were sent with a good end",
+           counted_tlps,
+           counted_dws,
+           driven_tlps,
+           driven_dws
+           ));
     end
     $display("ingress slot %0d: %0d TLPs, %0d outputs, %0d crossbar packets, %0d errors", SLOT,
              sent_count, outputs_seen, transfers_done, errors);

@@ -15,47 +15,47 @@ module pza_ingress_tb;
   always #5 clk = ~clk;
 
   pza_ingress_bench #(
-    .SLOT(0),
-    .MODE(LANE_MODE_X16),
-    .SEED(11)
+      .SLOT(0),
+      .MODE(LANE_MODE_X16),
+      .SEED(11)
   ) u_upstream (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .done       (bench_done[0]),
-    .error_count(bench_errors[0])
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .done       (bench_done[0]),
+      .error_count(bench_errors[0])
   );
 
   pza_ingress_bench #(
-    .SLOT(1),
-    .MODE(LANE_MODE_X16),
-    .SEED(12)
+      .SLOT(1),
+      .MODE(LANE_MODE_X16),
+      .SEED(12)
   ) u_downstream (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .done       (bench_done[1]),
-    .error_count(bench_errors[1])
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .done       (bench_done[1]),
+      .error_count(bench_errors[1])
   );
 
   pza_ingress_bench #(
-    .SLOT(3),
-    .MODE(LANE_MODE_X8),
-    .SEED(13)
+      .SLOT(3),
+      .MODE(LANE_MODE_X8),
+      .SEED(13)
   ) u_x8 (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .done       (bench_done[2]),
-    .error_count(bench_errors[2])
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .done       (bench_done[2]),
+      .error_count(bench_errors[2])
   );
 
   pza_ingress_bench #(
-    .SLOT(5),
-    .MODE(LANE_MODE_X4),
-    .SEED(14)
+      .SLOT(5),
+      .MODE(LANE_MODE_X4),
+      .SEED(14)
   ) u_x4 (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .done       (bench_done[3]),
-    .error_count(bench_errors[3])
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .done       (bench_done[3]),
+      .error_count(bench_errors[3])
   );
 
   // Reset, run the slots, report
