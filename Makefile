@@ -17,12 +17,14 @@ export BUILD SEED BUILD_JOBS KNOWN_ISSUES
 # Shipped builds, each a file list and its top
 LIB_TOPS := pza_ram_1p pza_ram_2p pza_sync_2ff pza_reset_sync pza_fifo pza_fifo_ram pza_rr_arb
 BUILDS := $(if $(wildcard rtl/lib.f),$(addprefix rtl/lib.f:,$(LIB_TOPS))) \
+          $(if $(wildcard rtl/link.f),rtl/link.f:pza_link) \
           $(if $(wildcard rtl/pza.f),rtl/pza.f:pza_top)
 CHECKERS.rtl/lib.f := rtl/lib/checkers.f
 CHECKERS.rtl/pza.f := $(wildcard rtl/checkers.f)
+CHECKERS.rtl/link.f := $(wildcard rtl/link/checkers.f)
 list_of = $(word 1,$(subst :, ,$1))
 top_of = $(word 2,$(subst :, ,$1))
-RTL_LISTS := $(wildcard rtl/*.f)
+RTL_LISTS := $(filter-out rtl/checkers.f,$(wildcard rtl/*.f))
 UNLISTED := $(filter-out $(foreach build,$(BUILDS),$(call list_of,$(build))),$(RTL_LISTS))
 
 # Macro-tiled RAM shapes, checked with the ASAP7 models and Liberty files
@@ -171,3 +173,107 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# ============================================================================
+# Synthesis and static timing on ASAP7
+#
+# make synth                    whole switch (pza_top from rtl/pza.f)
+# make synth DESIGN=pza_queue   one unit, from its own file list
+# Results go to $(BUILD)/syn/<design>/, and syn/report.py prints the summary.
+
+DESIGN ?= pza_top
+SYN_CORES ?= 3
+SYN_WORK = $(abspath $(BUILD)/syn/$(DESIGN))
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(DESIGN)/base
+SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN=$(DESIGN) WORK_HOME=$(SYN_WORK) \
+  NUM_CORES=$(SYN_CORES)
+
+# Time the synthesized netlist at every corner, one summary line per fact
+define SYN_STA_TCL
+source $$::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_2_yosys.sdc
+set reports $$::env(REPORTS_DIR)
+file delete $$reports/sta_summary.rpt
+
+# Name the clock and start point of a path end, in picoseconds
+proc clock_of {end} {
+  set clock [$$end target_clk]
+  if {$$clock == "NULL"} {
+    return none
+  }
+  return [get_name $$clock]
+}
+proc path_line {corner end} {
+  set start [lindex [[$$end path] pins] end]
+  return [format "path %s %s %.1f %s %s" $$corner [clock_of $$end] \
+    [expr {[$$end slack] * 1e12}] [get_full_name $$start] [get_full_name [$$end pin]]]
+}
+proc worst_by_clock {ends clock} {
+  foreach end $$ends {
+    if {[clock_of $$end] == $$clock} {
+      return [format %.1f [expr {[$$end slack] * 1e12}]]
+    }
+  }
+  return none
+}
+
+# Count cells and macros
+set instances [[ord::get_db_block] getInsts]
+set macros 0
+foreach instance $$instances {
+  if {[[$$instance getMaster] isBlock]} {
+    incr macros
+  }
+}
+set summary [open $$reports/sta_summary.rpt.part w]
+puts $$summary "design $$::env(DESIGN_NAME)"
+puts $$summary "cells [llength $$instances]"
+puts $$summary "macros $$macros"
+set clocks {}
+foreach clock [all_clocks] {
+  lappend clocks [get_name $$clock]
+}
+puts $$summary "clocks $$clocks"
+
+# List the worst setup paths per clock and corner. A search frees the path
+# ends of the one before it, so each list is used up before the next search.
+foreach corner $$::env(CORNERS) {
+  set ends [find_timing_paths -path_delay max -corner $$corner -sort_by_slack \
+    -group_path_count 20 -endpoint_path_count 1]
+  foreach clock $$clocks {
+    puts $$summary "slack $$corner $$clock [worst_by_clock $$ends $$clock]"
+  }
+  foreach end $$ends {
+    puts $$summary [path_line $$corner $$end]
+  }
+  set ends [find_timing_paths -path_delay max -corner $$corner -sort_by_slack \
+    -from [all_registers] -to [all_registers] -group_path_count 1]
+  foreach clock $$clocks {
+    puts $$summary "internal $$corner $$clock [worst_by_clock $$ends $$clock]"
+  }
+  report_checks -path_delay max -corner $$corner -group_path_count 10 \
+    -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 > $$reports/sta_paths_$$corner.rpt
+}
+report_checks -path_delay max -corner WC -from [all_registers] -to [all_registers] \
+  -group_path_count 10 -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 \
+  > $$reports/sta_reg2reg_WC.rpt
+check_setup -verbose > $$reports/sta_check.rpt
+puts $$summary "end"
+close $$summary
+file rename -force $$reports/sta_summary.rpt.part $$reports/sta_summary.rpt
+endef
+
+.PHONY: synth synth-report
+synth:
+	@$(call require,yosys)
+	@$(call require,openroad)
+	@echo "synth: $(DESIGN) in $(SYN_WORK)"
+	@: $(shell mkdir -p $(SYN_WORK))$(file >$(SYN_WORK)/sta.tcl,$(SYN_STA_TCL))
+	$(SYN_FLOW) synth
+	@echo "synth: timing $(DESIGN) at the WC and BC corners"
+	$(SYN_FLOW) run RUN_SCRIPT=$(SYN_WORK)/sta.tcl RUN_LOG_NAME_STEM=sta
+	@python3 syn/report.py $(SYN_REPORTS)
+
+synth-report:
+	@python3 syn/report.py $(SYN_REPORTS)

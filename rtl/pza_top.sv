@@ -481,6 +481,7 @@ module pza_top
     .hotplug_cfg_upstream_reset(hotplug_cfg_upstream_reset),
     .hotplug_cfg_slot_event(hotplug_cfg_slot_event),
     .hotplug_error(hotplug_error),
+    .cfg_error(cfg_error),
     .cfg_hotplug_secondary_reset(cfg_hotplug_secondary_reset),
     .cfg_hotplug_link_disable(cfg_hotplug_link_disable),
     .cfg_link_d3hot(cfg_link_d3hot),
@@ -489,9 +490,6 @@ module pza_top
     .cfg_slot_attention_led(cfg_slot_attention_led),
     .cfg_slot_power_led(cfg_slot_power_led)
   );
-
-  // The configuration unit reports no errors of its own yet
-  assign cfg_error = '0;
 
   // Hot-plug sideband is indexed from downstream port 1
   assign hp_presence_port = {hp_presence, 1'b0};

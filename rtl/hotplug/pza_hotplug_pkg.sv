@@ -12,7 +12,8 @@ package pza_hotplug_pkg;
   localparam int unsigned EPOCH_CYCLES_W = 8;
   localparam int unsigned EPOCH_W = 20;
 
-  // Cycles after port-down rises before the drain handshake is trusted
+  // Wait this many cycles after port-down rises before trusting the drain handshake. A header
+  // routed before the router saw port-down can still reach an ordering queue in that time.
   localparam int unsigned SETTLE_CYCLES = 16;
 
   // Payload of one tracker entry

@@ -105,8 +105,9 @@ module pza_mgmt_counters
       read_low   = traffic_low_q[read_word[TRAFFIC_W:1]];
       read_high  = traffic_high_q[read_word[TRAFFIC_W:1]];
       read_carry = traffic_carry_q[read_word[TRAFFIC_W:1]];
-    end else if (read_word < COUNT_WORD_W'(COUNT_ERROR_WORD + NUM_ERROR_KINDS)) begin
-      read_low = error_count_q[read_word-COUNT_WORD_W'(COUNT_ERROR_WORD)];
+    end
+    for (int kind = 0; kind < NUM_ERROR_KINDS; kind++) begin
+      if (read_word == COUNT_WORD_W'(COUNT_ERROR_WORD + kind)) read_low = error_count_q[kind];
     end
   end
 

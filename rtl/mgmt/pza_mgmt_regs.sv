@@ -58,6 +58,14 @@ module pza_mgmt_regs
   logic [31:0] reg_value;
   logic write_strobe;
 
+  // Fields of the addressed port
+  error_event_t mask_value;
+  contain_status_t status_value;
+  port_mask_t p2p_value;
+  logic [31:0] count_low_value;
+  logic [31:0] count_high_value;
+  logic count_carry_value;
+
   // Registers
   error_event_t [NUM_PORTS-1:0] contain_mask_q;
   port_mask_t trigger_q;
@@ -128,6 +136,28 @@ module pza_mgmt_regs
     count_traffic_high = count_hit && count_word < COUNT_WORD_W'(COUNT_ERROR_WORD) && count_word[0];
   end
 
+  // Select the addressed port's fields, reading zero beyond the last port
+  always_comb begin
+    mask_value = '0;
+    status_value = '0;
+    p2p_value = '0;
+    count_low_value = '0;
+    count_high_value = '0;
+    count_carry_value = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (reg_port == PortIndexW'(port)) begin
+        mask_value = contain_mask_q[port];
+        status_value = contain_status[port];
+        p2p_value = p2p_q[port];
+      end
+      if (count_port == PortIndexW'(port)) begin
+        count_low_value   = count_low[port];
+        count_high_value  = count_high[port];
+        count_carry_value = count_carry[port];
+      end
+    end
+  end
+
   // Assemble the register read
   always_comb begin
     decode_hit = 1'b1;
@@ -136,7 +166,7 @@ module pza_mgmt_regs
     irq_field[NUM_PORTS-1:1] = '1;
     irq_field[IRQ_AGE_OUT_SHIFT+1+:NUM_PORTS-1] = '1;
     if (count_hit) begin
-      reg_value = count_low[count_port];
+      reg_value = count_low_value;
     end else begin
       case (word_addr[11:6])
         6'h00: begin
@@ -152,20 +182,20 @@ module pza_mgmt_regs
         end
         6'h01: begin
           decode_hit = reg_port_valid;
-          reg_value  = reg_port == '0 ? '0 : 32'(contain_mask_q[reg_port]);
+          reg_value  = 32'(mask_value);
         end
         6'h02: begin
           decode_hit = reg_port_valid;
           reg_value = reg_port == '0 ? '0 : {
             28'd0,
-            contain_status[reg_port].quiet,
-            contain_status[reg_port].cause,
-            contain_status[reg_port].triggered
+            status_value.quiet,
+            status_value.cause,
+            status_value.triggered
           };
         end
         6'h03: begin
           decode_hit = reg_port_valid;
-          reg_value  = 32'(p2p_q[reg_port]);
+          reg_value  = 32'(p2p_value);
         end
         default: decode_hit = 1'b0;
       endcase
@@ -212,16 +242,23 @@ module pza_mgmt_regs
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        contain_mask_q[port] <= '0;
         p2p_q[port] <= '1;
-      end else if (write_strobe) begin
-        if (port != UPSTREAM_PORT && word_addr == REG_CONTAIN_MASK + 12'(4 * port)) begin
+      end else if (write_strobe && word_addr == REG_P2P_MASK + 12'(4 * port)) begin
+        p2p_q[port] <= (p2p_q[port] & ~byte_mask[NUM_PORTS-1:0])
+            | (request.wdata[NUM_PORTS-1:0] & byte_mask[NUM_PORTS-1:0]);
+      end
+    end
+
+    // Port 0 has no containment mask
+    if (port == UPSTREAM_PORT) begin : g_upstream
+      assign contain_mask_q[port] = '0;
+    end else begin : g_downstream
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          contain_mask_q[port] <= '0;
+        end else if (write_strobe && word_addr == REG_CONTAIN_MASK + 12'(4 * port)) begin
           contain_mask_q[port] <= (contain_mask_q[port] & ~byte_mask[NUM_ERROR_KINDS-1:0])
               | (request.wdata[NUM_ERROR_KINDS-1:0] & byte_mask[NUM_ERROR_KINDS-1:0]);
-        end
-        if (word_addr == REG_P2P_MASK + 12'(4 * port)) begin
-          p2p_q[port] <= (p2p_q[port] & ~byte_mask[NUM_PORTS-1:0])
-              | (request.wdata[NUM_PORTS-1:0] & byte_mask[NUM_PORTS-1:0]);
         end
       end
     end
@@ -286,8 +323,8 @@ module pza_mgmt_regs
         read_low_q1 <= !request.write && count_traffic_low;
         read_high_q1 <= !request.write && count_traffic_high;
         read_value_q1 <= request.write ? '0 : reg_value;
-        read_count_high_q1 <= count_high[count_port];
-        read_count_carry_q1 <= count_carry[count_port];
+        read_count_high_q1 <= count_high_value;
+        read_count_carry_q1 <= count_carry_value;
       end
     end
   end
@@ -295,7 +332,7 @@ module pza_mgmt_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snapshot_q <= '0;
-    end else if (access_q1) begin
+    end else if (access_q1 && read_low_q1) begin
       snapshot_q <= read_count_high_q1 + 32'(read_count_carry_q1);
     end
   end

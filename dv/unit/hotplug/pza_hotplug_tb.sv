@@ -523,9 +523,12 @@ module pza_hotplug_tb;
   // The sweep waits for the queues and the egress
   task automatic test_drain_handshake(int port, int ingress);
     int start_answers = answers[port];
-    progress($sformatf("sweep of port %0d waits for ingress %0d's queue and for the egress to stop",
-                       port, ingress));
-    for (int index = 0; index < 3; index++) alloc(port, make_request(ingress, 16'h0500, 10'(index)));
+    progress(
+        $sformatf(
+        "sweep of port %0d waits for ingress %0d's queue and for the egress to stop", port, ingress
+        ));
+    for (int index = 0; index < 3; index++)
+      alloc(port, make_request(ingress, 16'h0500, 10'(index)));
     hold_queue[ingress][port] = 1'b1;
     hold_egress[port] = 1'b1;
     force_link_down[port] = 1'b1;
@@ -555,7 +558,8 @@ module pza_hotplug_tb;
     complete(port, first.requester_id, first.tag, 1);
     wait_cycles(400);
     if (answers[port] - start_answers != 1)
-      fail($sformatf("%0d answers, expected 1 for the second request", answers[port] - start_answers));
+      fail($sformatf("%0d answers, expected 1 for the second request", answers[port] - start_answers
+           ));
     force_link_down[port] = 1'b0;
     wait_until_up(port, 4 * RelinkCycles);
     check_free_counts("after free against sweep");
@@ -694,8 +698,8 @@ module pza_hotplug_tb;
   // Port-down outlasts its cause until the link has been DL_Inactive
   task automatic test_cause_without_drop(int port);
     int waited;
-    progress($sformatf("Link Disable of port %0d set and cleared while the PHY keeps the link up",
-                       port));
+    progress($sformatf(
+             "Link Disable of port %0d set and cleared while the PHY keeps the link up", port));
     phy_ignore_requests[port] = 1'b1;
     alloc(port, make_request(0, 16'h0B00, 10'd1));
     wait_cycles(4);

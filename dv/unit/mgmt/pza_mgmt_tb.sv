@@ -431,8 +431,8 @@ module pza_mgmt_tb;
       read_reg(TrackerTimeout, high);
       read_reg(carried + 12'd4, high);
       if (64'(high) != model_traffic[1][2] >> 32) begin
-        fail($sformatf("high word %08x after other reads, model %08x", high,
-                       model_traffic[1][2] >> 32));
+        fail($sformatf(
+             "high word %08x after other reads, model %08x", high, model_traffic[1][2] >> 32));
       end
       read_reg(carried, low);
       read_reg(other, low);
