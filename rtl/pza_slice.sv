@@ -175,11 +175,19 @@ module pza_slice
     end
   end
 
-  assign phy_tx_data = MAX_BITS'(phy_tx_data_used);
-  assign phy_tx_tlp_start = MAX_DW'(phy_tx_tlp_start_used);
-  assign phy_tx_dllp_start = MAX_DW'(phy_tx_dllp_start_used);
-  assign phy_tx_end = MAX_DW'(phy_tx_end_used);
-  assign phy_tx_bad_end = MAX_DW'(phy_tx_bad_end_used);
+  // Widen the transmit stream to the x16 lanes
+  always_comb begin
+    phy_tx_data = '0;
+    phy_tx_tlp_start = '0;
+    phy_tx_dllp_start = '0;
+    phy_tx_end = '0;
+    phy_tx_bad_end = '0;
+    phy_tx_data[BITS-1:0] = phy_tx_data_used;
+    phy_tx_tlp_start[DW-1:0] = phy_tx_tlp_start_used;
+    phy_tx_dllp_start[DW-1:0] = phy_tx_dllp_start_used;
+    phy_tx_end[DW-1:0] = phy_tx_end_used;
+    phy_tx_bad_end[DW-1:0] = phy_tx_bad_end_used;
+  end
 
   // The wide slot buses carry zeros above this slot's width.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -37,6 +37,7 @@ module pza_cfg_checker
   logic [1:0] commit_pending_q;
   logic [1:0] completion_pending_q;
   logic write_any;
+  logic [1:0] route_cause_q;
 
   assign active = active_ports(strap_lane_mode);
   assign accept = ingress_cfg_valid && cfg_ingress_ready;
@@ -46,6 +47,17 @@ module pza_cfg_checker
       request_bridge_write[4].valid || request_bridge_write[5].valid ||
       request_bridge_write[6].valid || request_bridge_write[7].valid ||
       request_bridge_write[8].valid;
+
+  // Remember the causes of routing changes over two cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_cause_q <= '0;
+    end else begin
+      route_cause_q <= {
+        route_cause_q[0], write_any || upstream_reset_q || bridge_secondary_reset[UPSTREAM_PORT]
+      };
+    end
+  end
 
   // Count requests between accept, commit and completion
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,17 +122,7 @@ module pza_cfg_checker
   a_route_changes_by_write :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(
       cfg_route_table
-  ) |-> $past(
-      write_any
-  ) || $past(
-      write_any, 2
-  ) || $past(
-      hotplug_cfg_upstream_reset
-  ) || $past(
-      bridge_secondary_reset[UPSTREAM_PORT]
-  ) || $past(
-      bridge_secondary_reset[UPSTREAM_PORT], 2
-  ));
+  ) |-> route_cause_q != '0);
 
   // Keep the PME_TO_Ack gather set to active downstream ports, one answer per gather
   a_gather_set :

@@ -1,0 +1,3 @@
+# Unit test of the configuration unit
+
+TESTS += pza_cfg_tb:pza_cfg_tb:dv/unit/cfg/pza_cfg_tb.f
