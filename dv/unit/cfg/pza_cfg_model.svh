@@ -64,7 +64,7 @@ class pza_cfg_model;
       'h000: f.reset = {device_id, vendor_id};
       'h004: begin
         f.reset = 32'h0010_0000;
-        f.write = 32'h0000_0545;
+        f.write = 32'h0000_0547;
         f.clear = 32'hF900_0000;
       end
       'h008: f.reset = {24'h060400, revision_id};

@@ -1,0 +1,7 @@
+--timescale 1ps/1ps
+-f rtl/pza.f
++incdir+dv/tb
++incdir+dv/tests
+dv/tb/pza_apb_if.sv
+dv/tb/pza_dv_pkg.sv
+dv/tb/pza_tb.sv

@@ -1,0 +1,46 @@
+// APB master
+
+class pza_apb;
+  virtual pza_apb_if bus;
+  int errors;
+
+  function new(virtual pza_apb_if apb_bus);
+    bus = apb_bus;
+  endfunction
+
+  // Run one transfer, waiting out the wait states
+  task transfer(bit write, bit [11:0] address, bit [31:0] data, bit [3:0] strobe,
+                output bit [31:0] read_data, output bit slave_error);
+    int waited = 0;
+    @(posedge bus.pclk);
+    bus.psel <= 1;
+    bus.penable <= 0;
+    bus.pwrite <= write;
+    bus.paddr <= address;
+    bus.pwdata <= data;
+    bus.pstrb <= write ? strobe : 4'h0;
+    @(posedge bus.pclk);
+    bus.penable <= 1;
+    do begin
+      @(posedge bus.pclk);
+      waited++;
+    end while (!bus.pready && waited < 64);
+    read_data   = bus.prdata;
+    slave_error = bus.pslverr;
+    if (!bus.pready) begin
+      errors++;
+      $display("apb ERROR no PREADY within 64 pclk cycles at %03x", address);
+    end
+    bus.psel <= 0;
+    bus.penable <= 0;
+  endtask
+
+  task write(bit [11:0] address, bit [31:0] data, output bit slave_error);
+    bit [31:0] ignored;
+    transfer(1, address, data, 4'hF, ignored, slave_error);
+  endtask
+
+  task read(bit [11:0] address, output bit [31:0] data, output bit slave_error);
+    transfer(0, address, 0, 4'h0, data, slave_error);
+  endtask
+endclass

@@ -1,0 +1,363 @@
+// Testbench environment
+
+// Set_Slot_Power_Limit a downstream port sends when its link enters DL_Active (75 W, scale 0)
+function automatic pza_tlp slot_power_limit(pza_ref_model model, int p);
+  return pza_tlp::message(3'b100, 8'h50, model.bridge_id(p), '{32'h4B00_0000});
+endfunction
+
+// Behavioral switch built from the reference model, used to check the testbench without the RTL
+class pza_model_switch;
+  pza_ref_model model;
+  pza_link_partner links[9];
+  longint cycle;
+  bit [8:0] gather;
+  bit gathering;
+  bit [3:0] intx_source[9];
+  bit was_up[9];
+  bit was_active[9];
+
+  function bit [3:0] wires();
+    bit [3:0] state = 0;
+    for (int p = 1; p < 9; p++)
+    for (int pin = 0; pin < 4; pin++) if (intx_source[p][pin]) state[(pin+p-1)%4] = 1;
+    return state;
+  endfunction
+
+  // Send Assert_INTx or Deassert_INTx for every wire whose OR changed
+  function void send_wire_changes(bit [3:0] previous);
+    bit [3:0] after = wires();
+    for (int w = 0; w < 4; w++)
+    if (previous[w] != after[w])
+      links[0].send(pza_tlp::message(
+                    3'b100, 8'(after[w] ? 8'h20 + w : 8'h24 + w), model.bridge_id(0), '{}));
+  endfunction
+
+  function new(int lane_mode);
+    model = new(lane_mode);
+    for (int p = 0; p < 9; p++) begin
+      links[p] = new($sformatf("model-switch.%0d", p), p, 2 * model.port_width(p));
+      links[p].check_switch_rules = 0;
+      links[p].max_tlp_starts = 1;
+      links[p].max_dllp_starts = 2;
+      links[p].pass_blocked = 1;
+      links[p].offer_scaled_fc = 1;
+      links[p].adv_hdr = '{
+          2 * model.port_width(p),
+          2 * model.port_width(p),
+          2 * model.port_width(p)
+      };
+      links[p].adv_data = '{
+          8 * model.port_width(p),
+          2 * model.port_width(p),
+          8 * model.port_width(p)
+      };
+      links[p].ack_delay_min = 1;
+      links[p].ack_delay_max = 8;
+      // Return credits at once, because the behavioral switch advertises only the floors
+      links[p].release_delay_min = 1;
+      links[p].release_delay_max = 1;
+    end
+  endfunction
+
+  function void step(longint now);
+    cycle = now;
+    for (int p = 0; p < 9; p++) begin
+      links[p].tick(now);
+      while (links[p].received.size() > 0) begin
+        pza_tlp   tlp = links[p].received.pop_front();
+        pza_route route;
+        void'(links[p].received_cycle.pop_front());
+        route = model.route(p, tlp);
+        if (tlp.is_msg() && tlp.msg_code == 8'h19 && route.outcome == OUT_BROADCAST) begin
+          for (int e = 1; e < 9; e++) if (model.active(e) && links[e].link_up) gather[e] = 1;
+          gathering = 1;
+        end
+        if (tlp.is_msg() && tlp.msg_code == 8'h1B && p != 0) gather[p] = 0;
+        if (tlp.is_msg() && tlp.kind[2:0] == 3'b100 && tlp.msg_code >= 8'h20 && tlp.msg_code <= 8'h27 && p != 0) begin
+          bit [3:0] previous = wires();
+          intx_source[p][tlp.msg_code[1:0]] = tlp.msg_code[2] == 1'b0;
+          send_wire_changes(previous);
+        end
+        case (route.outcome)
+          OUT_PORT: links[route.egress].send(route.forwarded.copy());
+          OUT_BROADCAST:
+          for (int e = 1; e < 9; e++) if (model.active(e)) links[e].send(route.forwarded.copy());
+          OUT_ANSWER: links[p].send(route.answer);
+          default: ;
+        endcase
+      end
+      links[p].sent_log.delete();
+      if (!links[p].link_up) gather[p] = 0;
+      if (p != 0 && was_up[p] && !links[p].link_up) begin
+        bit [3:0] previous = wires();
+        intx_source[p] = 0;
+        send_wire_changes(previous);
+      end
+      if (p != 0 && links[p].active() && !was_active[p]) links[p].send(slot_power_limit(model, p));
+      was_active[p] = links[p].active();
+      was_up[p] = links[p].link_up;
+    end
+
+    // Answer the gather once every port that took PME_Turn_Off has acknowledged
+    if (gathering && gather == 0) begin
+      links[0].send(pza_tlp::message(3'b101, 8'h1B, model.bridge_id(0), '{}));
+      gathering = 0;
+    end
+  endfunction
+endclass
+
+class pza_env;
+  int lane_mode;
+  longint cycle;
+  pza_ref_model model;
+  pza_scoreboard scoreboard;
+  pza_link_partner partners[9];
+  pza_agent agents[9];
+  pza_model_switch model_switch;
+  pza_vectors vectors;
+  event cycle_done;
+  int errors;
+
+  // Reset and PHY requests the testbench top carries out
+  bit switch_unused;  // the test runs the testbench alone and ignores the switch's outputs
+  bit core_reset_request;
+  bit apb_reset_request;
+  bit hold_link_down[9];  // test keeps a link down
+  int relink_delay = 40;
+
+  bit partner_was_active[9];
+
+  // Hot-plug sideband, driven and sampled by the testbench top (index p - 1)
+  bit [7:0] hp_presence;
+  bit [7:0] hp_attention_button;
+  bit [7:0] hp_power_fault;
+  bit [7:0] hp_power_enable;
+  bit [7:0][1:0] hp_attention_led;
+  bit [7:0][1:0] hp_power_led;
+  bit mgmt_irq;
+
+  // Latency records of delivered TLPs
+  longint latency_first[$];
+  longint latency_ingress_last[$];
+  longint latency_egress_first[$];
+  pza_tlp latency_tlp[$];
+  bit record_latency;
+
+  function new(int mode, string vector_dir, bit use_model_switch);
+    lane_mode = mode > 2 ? 2 : mode;
+    model = new(lane_mode);
+    scoreboard = new(model);
+    vectors = new(vector_dir);
+    for (int p = 0; p < 9; p++) begin
+      partners[p] = new(p == 0 ? "root" : $sformatf("endpoint%0d", p), p, 2 * model.port_width(p));
+      partners[p].offer_scaled_fc = $test$plusargs("scaled_fc");
+      partners[p].trace = $test$plusargs("trace_links");
+      agents[p] =
+          new(p == 0 ? "root-agent" : $sformatf("endpoint%0d-agent", p), p, partners[p], p == 0);
+    end
+    if (use_model_switch) model_switch = new(lane_mode);
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    // Print the first errors only, so a broken stream cannot flood the log
+    if (errors <= 40) $display("[%0d] env ERROR %s", cycle, text);
+    else if (errors == 41)
+      $display("[%0d] further errors of this checker are counted, not printed", cycle);
+  endfunction
+
+  // Advance every model by one cycle
+  function void step(longint now);
+    cycle = now;
+    scoreboard.cycle = now;
+    for (int p = 0; p < 9; p++) begin
+      if (!model.active(p)) continue;
+      partners[p].tick(now);
+      agents[p].cycle = now;
+      // The port sends Set_Slot_Power_Limit on entering DL_Active, which may come before the partner's own
+      if (p != 0 && partners[p].link_up && partners[p].dl_state >= 2 && partners[p].dl_state != 4 &&
+          !partner_was_active[p])
+        scoreboard.expect_switch_message(p, slot_power_limit(model, p));
+      partner_was_active[p] = partners[p].link_up && partners[p].dl_state >= 2 && partners[p].dl_state != 4;
+      while (partners[p].sent_log.size() > 0)
+      void'(scoreboard.on_sent(p, partners[p].sent_log.pop_front()));
+      while (partners[p].received.size() > 0) begin
+        pza_tlp tlp = partners[p].received.pop_front();
+        longint start = partners[p].received_cycle.pop_front();
+        if (record_latency) begin
+          latency_first.push_back(0);
+          latency_ingress_last.push_back(0);
+          latency_egress_first.push_back(start);
+          latency_tlp.push_back(tlp);
+        end
+        scoreboard.on_received(p, tlp);
+        agents[p].handle(tlp);
+      end
+    end
+    if (model_switch != null) model_switch.step(now);
+  endfunction
+
+  // The PHY drops the link of port p: the scoreboard learns what may be lost and the device resets
+  function void link_dropped(int p);
+    pza_tlp unacked[$];
+    if (!partners[p].link_up) return;
+    partners[p].unacknowledged(unacked);
+    scoreboard.port_down(p, unacked);
+    partners[p].set_link(0);
+    partners[p].tx_queue.delete();
+    agents[p].outstanding.delete();
+    agents[p].remaining_bytes.delete();
+    agents[p].held_answers.delete();
+  endfunction
+
+  // Core reset: every link drops and the switch forgets everything, so the checkers start again
+  function void core_reset_begin();
+    for (int p = 0; p < 9; p++) begin
+      partners[p].set_link(0);
+      partners[p].tx_queue.delete();
+      agents[p].outstanding.delete();
+      agents[p].remaining_bytes.delete();
+      agents[p].held_answers.delete();
+      agents[p].completions.delete();
+    end
+    errors += scoreboard.errors;
+    model.reset();
+    scoreboard = new(model);
+    core_reset_request = 1;
+  endfunction
+
+  // Treat port p as certain again once it is back up and settled
+  function void port_settled(int p);
+    scoreboard.port_uncertain[p] = 0;
+    model.port_down[p] = 0;
+  endfunction
+
+  function bit quiet();
+    for (int p = 0; p < 9; p++) if (model.active(p) && !partners[p].idle()) return 0;
+    return scoreboard.outstanding() == 0;
+  endfunction
+
+  function int total_errors();
+    int sum = errors + scoreboard.errors + vectors.errors;
+    for (int p = 0; p < 9; p++) sum += partners[p].errors + agents[p].errors;
+    if (model_switch != null) for (int p = 0; p < 9; p++) sum += model_switch.links[p].errors;
+    return sum;
+  endfunction
+
+  task wait_cycles(int count);
+    repeat (count) @(cycle_done);
+  endtask
+
+  // Wait until every active link is DL_Active
+  task wait_link_active(int limit);
+    int waited = 0;
+    forever begin
+      bit all = 1;
+      for (int p = 0; p < 9; p++) if (model.active(p) && !partners[p].active()) all = 0;
+      if (all) break;
+      if (waited++ > limit) begin
+        fail("links did not reach DL_Active");
+        for (int p = 0; p < 9; p++)
+        if (model.active(p)) $display("  port %0d dl_state %0d", p, partners[p].dl_state);
+        break;
+      end
+      @(cycle_done);
+    end
+  endtask
+
+  // InitFC of the switch must advertise the floors of the port width, never infinite
+  function void check_initfc();
+    for (int p = 0; p < 9; p++) begin
+      int width;
+      int floor_hdr, floor_data[3];
+      if (!model.active(p) || !partners[p].active()) continue;
+      width = model.port_width(p);
+      floor_hdr = 2 * width;
+      floor_data = '{8 * width, 2 * width, 8 * width};
+      for (int c = 0; c < 3; c++)
+      if (partners[p].peer_init_hdr[c] != floor_hdr || partners[p].peer_init_data[c] != floor_data[c])
+        fail($sformatf(
+             "port %0d InitFC %s advertises %0d headers and %0d data credits, the floors are %0d and %0d",
+             p,
+             fc_name(
+                 fc_class_e'(c)
+             ),
+             partners[p].peer_init_hdr[c],
+             partners[p].peer_init_data[c],
+             floor_hdr,
+             floor_data[c]
+             ));
+    end
+  endfunction
+
+  // Wait until nothing is outstanding anywhere
+  task drain(int limit);
+    int waited = 0;
+    while (!quiet() && waited < limit) begin
+      waited++;
+      @(cycle_done);
+    end
+    if (!quiet()) begin
+      fail($sformatf(
+           "not quiet after %0d cycles of drain, %0d expectations outstanding",
+           limit,
+           scoreboard.outstanding()
+           ));
+      for (int p = 0; p < 9; p++)
+      if (model.active(p))
+        $display(
+            "  port %0d: %0d to send, %0d unacknowledged, %0d on the wire, dl_state %0d",
+            p,
+            partners[p].tx_queue.size(),
+            partners[p].replay_buffer.size(),
+            partners[p].wire_queue.size(),
+            partners[p].dl_state
+        );
+    end
+  endtask
+
+  // Wait for the completion of one request from an agent
+  task wait_completion(pza_agent agent, pza_tlp request, int limit, output pza_tlp completion);
+    int waited = 0;
+    completion = null;
+    while (waited < limit) begin
+      foreach (agent.completions[i])
+      if (agent.completions[i].tag == request.tag) begin
+        completion = agent.completions[i];
+        agent.completions.delete(i);
+        return;
+      end
+      waited++;
+      @(cycle_done);
+    end
+    fail($sformatf("no completion for %s within %0d cycles", request.describe(), limit));
+  endtask
+
+  // Finish a test with its closing line
+  function int finish(string test_name);
+    int sum;
+    scoreboard.final_check();
+    for (int p = 0; p < 9; p++)
+    if (model.active(p))
+      $display(
+          "[%0d] port %0d: sent %0d, received %0d TLPs, %0d DLLPs, %0d Naks sent, %0d received, %0d replays, %0d duplicates",
+          cycle,
+          p,
+          partners[p].tlps_sent,
+          partners[p].tlps_received,
+          partners[p].dllps_received,
+          partners[p].naks_sent,
+          partners[p].naks_received,
+          partners[p].replays,
+          partners[p].duplicates
+      );
+    for (int p = 0; p < 9; p++)
+    if (model.active(p) && agents[p].outstanding.num() > 0)
+      fail($sformatf(
+           "%s has %0d requests without completion", agents[p].name, agents[p].outstanding.num()));
+    sum = total_errors();
+    if (sum == 0) $display("PASS: %s", test_name);
+    else $display("FAIL: %s (%0d errors)", test_name, sum);
+    return sum;
+  endfunction
+endclass

@@ -1,0 +1,52 @@
+# Testbench tests of the switch
+
+TESTS += tb_dv_selftest:pza_tb:dv/pza_tb.f
+tb_dv_selftest_ARGS := +test=tb_dv_selftest
+
+TESTS += tb_env_model_x16:pza_tb:dv/pza_tb.f
+tb_env_model_x16_ARGS := +test=tb_main_x16 +dut=model +lane_mode=0 +tx_stall=5
+
+TESTS += tb_main_x16:pza_tb:dv/pza_tb.f
+tb_main_x16_ARGS := +test=tb_main_x16 +lane_mode=0 +tx_stall=5
+
+TESTS += tb_latency:pza_tb:dv/pza_tb.f
+tb_latency_ARGS := +test=tb_latency +lane_mode=0
+
+TESTS += tb_main_x8:pza_tb:dv/pza_tb.f
+tb_main_x8_ARGS := +test=tb_main_x8 +lane_mode=1 +tx_stall=5
+
+TESTS += tb_main_x4:pza_tb:dv/pza_tb.f
+tb_main_x4_ARGS := +test=tb_main_x4 +lane_mode=2 +tx_stall=5
+
+TESTS += tb_link_faults:pza_tb:dv/pza_tb.f
+tb_link_faults_ARGS := +test=tb_link_faults +lane_mode=0
+
+TESTS += tb_ordering:pza_tb:dv/pza_tb.f
+tb_ordering_ARGS := +test=tb_ordering +lane_mode=0
+
+TESTS += tb_broadcast:pza_tb:dv/pza_tb.f
+tb_broadcast_ARGS := +test=tb_broadcast +lane_mode=2
+
+TESTS += tb_containment:pza_tb:dv/pza_tb.f
+tb_containment_ARGS := +test=tb_containment +lane_mode=0
+
+TESTS += tb_resets:pza_tb:dv/pza_tb.f
+tb_resets_ARGS := +test=tb_resets +lane_mode=0
+
+TESTS += tb_window_move:pza_tb:dv/pza_tb.f
+tb_window_move_ARGS := +test=tb_window_move +lane_mode=0
+
+TESTS += tb_surprise_down:pza_tb:dv/pza_tb.f
+tb_surprise_down_ARGS := +test=tb_surprise_down +lane_mode=0
+
+TESTS += tb_intx:pza_tb:dv/pza_tb.f
+tb_intx_ARGS := +test=tb_intx +lane_mode=2
+
+TESTS += tb_main_x16_scaled:pza_tb:dv/pza_tb.f
+tb_main_x16_scaled_ARGS := +test=tb_main_x16 +lane_mode=0 +scaled_fc
+
+TESTS += tb_hotplug:pza_tb:dv/pza_tb.f
+tb_hotplug_ARGS := +test=tb_hotplug +lane_mode=1
+
+TESTS += tb_throughput:pza_tb:dv/pza_tb.f
+tb_throughput_ARGS := +test=tb_throughput +lane_mode=2 +max_cycles=1000000
