@@ -78,7 +78,7 @@ help:
 	@echo "make vectors-check compare a fresh run of the vector generator with them"
 	@echo "make mutants       run every assigned mutant of dv/mutants.tsv against its test"
 
-ci: vectors-check lint test elab
+ci: vectors-check lint test elab mutants
 
 check-lists:
 	@[[ -n "$(RTL_LISTS)" ]] || { echo "$@: no file list rtl/*.f" >&2; exit 1; }

@@ -2,6 +2,8 @@
 """Draw one-line RTL mutants, or apply one to a copy and run its test"""
 
 import argparse
+import concurrent.futures
+import fcntl
 import hashlib
 import os
 import re
@@ -11,11 +13,15 @@ import sys
 import tempfile
 
 HEADER = [
-    "# Deliberate test bugs: each row is one-line fault applied only to a copy of the RTL",
-    "# in build/mutants/<id>/, never to the design, to show that its test catches it.",
-    "# A row leaves only if it does not build or its line is gone; later draws only add rows.",
+    "# Deliberate test bugs: each row is a one-line fault applied only to a copy of the RTL",
+    "# in build/mutants/<id>/, never to the product, to show that its test catches it.",
+    "# A row leaves only if it does not build or its line is gone. Later draws only add rows.",
+    "# The result column is written by each run, and a waived survivor has its reason in waiver.",
 ]
-COLUMNS = ["id", "file", "line", "old", "new", "test"]
+COLUMNS = ["id", "file", "line", "old", "new", "test", "result", "waiver"]
+UNITS = ["rtl/link", "rtl/ingress", "rtl/queue", "rtl/sched", "rtl/xbar", "rtl/egress", "rtl/cfg",
+         "rtl/hotplug", "rtl/mgmt"]
+RESULTS = {"PASS": "survived", "FAIL": "killed", "NOBUILD": "no build", "TIMEOUT": "timeout"}
 CONTROL = re.compile(r"\bif\b|\bcase\b|state|valid|ready|enable")
 SKIP = re.compile(r"^\s*(//|/\*|\*|module|endmodule|import|input|output|inout|logic|wire|"
                   r"parameter|localparam|typedef|genvar|function|endfunction|`)")
@@ -67,7 +73,8 @@ def read_table(path):
         for line in open(path):
             if line.startswith("#") or line.startswith("id\t") or not line.strip():
                 continue
-            rows.append(dict(zip(COLUMNS, line.rstrip("\n").split("\t"))))
+            rows.append({"result": "not run", "waiver": "-",
+                         **dict(zip(COLUMNS, line.rstrip("\n").split("\t")))})
     return rows
 
 
@@ -78,13 +85,12 @@ def write_table(path, rows):
             handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
 
 
-def candidate_files(source):
-    for root, _, files in sorted(os.walk(source)):
+def candidate_files(sources):
+    for root, _, files in sorted(walk for source in sources for walk in os.walk(source)):
         for name in sorted(files):
             path = os.path.join(root, name)
             if (name.endswith(".sv") and not name.endswith(("_checker.sv", "_pkg.sv"))
-                    and "/tests/" not in path + "/" and "/asap7/" not in path + "/"
-                    and not (source.rstrip("/") == "rtl" and path.startswith("rtl/lib/"))):
+                    and "/tests/" not in path + "/" and "/asap7/" not in path + "/"):
                 yield path
 
 
@@ -123,7 +129,8 @@ def draw(arguments):
             if new is None:
                 continue
             rows.append({"id": next_id, "file": path, "line": number, "old": old.strip(),
-                         "new": new.strip(), "test": "unassigned"})
+                         "new": new.strip(), "test": "unassigned", "result": "not run",
+                         "waiver": "-"})
             print(f"mutants: drew {next_id} ({kind}) {path}:{number}")
             next_id += 1
             added += 1
@@ -148,23 +155,75 @@ def run(arguments):
         elif os.path.exists(item):
             shutil.copy(item, os.path.join(copy, item))
 
-    # Apply the row where its line still stands, or report it gone
+    # Apply the row at its line, or at the nearest copy of its text within 20 lines
+    # when edits above moved it, or report it gone. Spacing is ignored.
     target = os.path.join(copy, row["file"])
     lines = open(target).read().split("\n") if os.path.exists(target) else []
-    index = int(row["line"]) - 1
-    if not (index < len(lines) and lines[index].strip() == row["old"]):
-        print(f"mutants: {row['id']} GONE, its line is no longer in {row['file']}")
-        return "GONE"
+    drawn = int(row["line"]) - 1
+    nearby = [index for index in range(max(drawn - 20, 0), min(drawn + 21, len(lines)))
+              if lines[index].split() == row["old"].split()]
+    index = min(nearby, key=lambda index: abs(index - drawn), default=drawn)
+    if index != drawn and nearby:
+        print(f"mutants: {row['id']} line {row['line']} moved to {index + 1}")
+    if not nearby:
+        print(f"mutants: {row['id']} gone, its line is no longer in {row['file']}")
+        record(arguments.table, row["id"], "gone")
+        return "gone"
     lines[index] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + row["new"]
     open(target, "w").write("\n".join(lines))
 
     # A build error or time-out is no kill; a failing test, watchdog included, is
     subprocess.run(["make", "--no-print-directory", "-C", copy, "BUILD=build", f"test.{row['test']}"],
                    check=False)
-    result = open(os.path.join(copy, "build", "test", row["test"], "result")).read().strip()
-    verdict = {"PASS": "SURVIVED", "FAIL": "KILLED"}.get(result, result)
+    result_file = os.path.join(copy, "build", "test", row["test"], "result")
+    result = open(result_file).read().strip() if os.path.exists(result_file) else "NOBUILD"
+    verdict = RESULTS.get(result, result)
+    record(arguments.table, row["id"], verdict)
     print(f"mutants: {row['id']} {verdict}")
     return verdict
+
+
+# Write one verdict into the result column; parallel runs share the table, so it is locked
+def record(path, row_id, verdict):
+    folder = os.path.join(os.environ.get("BUILD", "build"), "mutants")
+    os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(folder, "table.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        rows = read_table(path)
+        for row in rows:
+            if row["id"] == row_id:
+                row["result"] = verdict
+        write_table(path, rows)
+
+
+# Run the listed rows, or every assigned one, and fail on a survivor without a waiver
+def run_all(arguments):
+    rows = [row for row in read_table(arguments.table) if row["test"] != "unassigned"]
+    if arguments.list:
+        listed = [word for line in open(arguments.list) if not line.startswith("#")
+                  for word in line.split()]
+        rows = [row for row in rows if row["id"] in listed]
+        if len(rows) != len(listed):
+            sys.exit(f"mutants: {arguments.list} names a row that is missing or unassigned")
+    print(f"mutants: {len(rows)} rows on {arguments.jobs} jobs")
+    with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
+        verdicts = list(pool.map(lambda row: run(argparse.Namespace(table=arguments.table,
+                                                                      id=row["id"])), rows))
+    known = set()
+    known_path = os.environ.get("KNOWN_ISSUES", "dv/known_issues.txt")
+    if os.path.exists(known_path):
+        known = {line.split()[0] for line in open(known_path)
+                 if line.strip() and not line.startswith("#")}
+    failed = 0
+    for row, verdict in zip(rows, verdicts):
+        waived = verdict == "survived" and row["waiver"] != "-"
+        listed = verdict != "killed" and not waived and f"mutant-{row['id']}" in known
+        failed += verdict != "killed" and not waived and not listed
+        note = " (waived)" if waived else " (known issue)" if listed else ""
+        print(f"  {verdict + note:18} {row['id']:>3} {row['test']:22} "
+              f"{row['file']}:{row['line']}")
+    print(f"{len(rows) - failed} passed, {failed} failed")
+    sys.exit(0 if rows and failed == 0 else 1)
 
 
 def main():
@@ -173,27 +232,22 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="add rows drawn from the RTL units")
     draw_parser.add_argument("--count", type=int, default=30)
-    draw_parser.add_argument("--source", default="rtl")
+    draw_parser.add_argument("--source", nargs="+", default=UNITS)
     draw_parser.add_argument("--seed", default="piacenza-mutants")
     run_parser = commands.add_parser("run", help="apply one row to a copy and run its test")
     run_parser.add_argument("id")
-    commands.add_parser("all", help="run every row with a test")
+    all_parser = commands.add_parser("all", help="run every row with a test, or those listed")
+    all_parser.add_argument("--list", default="dv/mutants_ci.txt",
+                            help="file of the row ids that CI runs, or '' for every row")
+    all_parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "2")))
     arguments = parser.parse_args()
 
     if arguments.command == "draw":
         draw(arguments)
     elif arguments.command == "run":
-        sys.exit(0 if run(arguments) == "KILLED" else 1)
+        sys.exit(0 if run(arguments) == "killed" else 1)
     else:
-        verdicts = []
-        for row in read_table(arguments.table):
-            if row["test"] != "unassigned":
-                arguments.id = row["id"]
-                verdicts.append(run(arguments))
-        killed = verdicts.count("KILLED")
-        print(f"mutants: {len(verdicts) - killed} not killed")
-        print(f"{killed} passed, {len(verdicts) - killed} failed")
-        sys.exit(0 if verdicts and killed == len(verdicts) else 1)
+        run_all(arguments)
 
 
 if __name__ == "__main__":

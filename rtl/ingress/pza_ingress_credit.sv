@@ -156,6 +156,7 @@ module pza_ingress_credit
   amount_t [KINDS-1:0] outstanding_sum_q;
   amount_t [KINDS-1:0] own_held_q;
   amount_t [KINDS-1:0] own_floor_q;
+  amount_t [KINDS-1:0] own_outstanding_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -165,6 +166,7 @@ module pza_ingress_credit
       outstanding_sum_q <= '0;
       own_held_q <= '0;
       own_floor_q <= '0;
+      own_outstanding_q <= '0;
     end else if (step_q == 2'd0) begin
       for (int unsigned kind = 0; kind < KINDS; kind++) begin
         amount_t held_sum;
@@ -194,6 +196,7 @@ module pza_ingress_credit
           if (turn_q == 2'(class_index)) begin
             own_held_q[kind]  <= held_q[kind][class_index];
             own_floor_q[kind] <= floor_credits[kind][class_index];
+            own_outstanding_q[kind] <= outstanding_q[kind][class_index];
           end
         end
       end
@@ -201,6 +204,10 @@ module pza_ingress_credit
   end
 
   logic turn_hungry;
+  amount_t [KINDS-1:0] protocol_limit;
+
+  assign protocol_limit[0] = amount_t'(127);
+  assign protocol_limit[1] = amount_t'(2047);
 
   always_comb begin
     turn_hungry = 1'b0;
@@ -218,6 +225,7 @@ module pza_ingress_credit
       amount_t physical_room;
       amount_t want;
       amount_t own_deficit;
+      amount_t protocol_room;
       available = (pool_free_q[kind] > others_deficit_q[kind]) ?
           pool_free_q[kind] - others_deficit_q[kind] : '0;
       cap_room = (cap_q[kind] > own_held_q[kind]) ? cap_q[kind] - own_held_q[kind] : '0;
@@ -225,8 +233,13 @@ module pza_ingress_credit
           bound_q[kind] - outstanding_sum_q[kind] - others_deficit_q[kind] : '0;
       own_deficit = (own_floor_q[kind] > own_held_q[kind]) ?
           own_floor_q[kind] - own_held_q[kind] : '0;
+      // Keep a class within the 127 headers and 2,047 data credits that an
+      // unscaled UpdateFC can carry
+      protocol_room = (protocol_limit[kind] > own_outstanding_q[kind]) ?
+          protocol_limit[kind] - own_outstanding_q[kind] : '0;
       want = turn_hungry ? cap_room : own_deficit;
       grant[kind] = want;
+      if (protocol_room < grant[kind]) grant[kind] = protocol_room;
       if (available < grant[kind]) grant[kind] = available;
       if (physical_room < grant[kind]) grant[kind] = physical_room;
       if (step_q != 2'd1 || !started_q || overrun_q) grant[kind] = '0;

@@ -204,6 +204,34 @@ module pza_link_fc
     end
   end
 
+  // Pick the InitFC fields of the class being sent
+  logic [1:0] control_hdr_scale;
+  logic [7:0] control_hdr_field;
+  logic [1:0] control_data_scale;
+  logic [11:0] control_data_field;
+  always_comb begin
+    case (control_class_q)
+      2'd1: begin
+        control_hdr_scale = hdr_scale[1];
+        control_hdr_field = hdr_field_init[1];
+        control_data_scale = data_scale[1];
+        control_data_field = data_field_init[1];
+      end
+      2'd2: begin
+        control_hdr_scale = hdr_scale[2];
+        control_hdr_field = hdr_field_init[2];
+        control_data_scale = data_scale[2];
+        control_data_field = data_field_init[2];
+      end
+      default: begin
+        control_hdr_scale = hdr_scale[0];
+        control_hdr_field = hdr_field_init[0];
+        control_data_scale = data_scale[0];
+        control_data_field = data_field_init[0];
+      end
+    endcase
+  end
+
   // Control DLLP of the current state
   logic control_request;
   logic [31:0] control_body;
@@ -219,10 +247,10 @@ module pza_link_fc
         control_request = (control_timer_q == '0);
         control_body = fc_body(
           (state_q == LINK_INIT1 ? DLLP_INITFC1_P : DLLP_INITFC2_P) + 4'(control_class_q),
-          hdr_scale[control_class_q],
-          hdr_field_init[control_class_q],
-          data_scale[control_class_q],
-          data_field_init[control_class_q]
+          control_hdr_scale,
+          control_hdr_field,
+          control_data_scale,
+          control_data_field
         );
       end
       LINK_ACTIVE: begin

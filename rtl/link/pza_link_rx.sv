@@ -426,7 +426,10 @@ module pza_link_rx
         open_pass_d4 = 1'b0;
       end
     end
-    next_rcv_seq_d4 = next_seq_plus[accepted];
+    next_rcv_seq_d4 = next_seq_plus[0];
+    for (int n = 1; n < EVENTS; n++) begin
+      if (accepted == COUNT_W'(n)) next_rcv_seq_d4 = next_seq_plus[n];
+    end
   end
 
   logic valid_q4;

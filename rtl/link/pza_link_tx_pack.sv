@@ -196,6 +196,21 @@ module pza_link_tx_pack
     end
   end
 
+  // Zero every DW outside a packet, as idle DWs must be on transmit
+  logic [DW-1:0] keep;
+  always_comb begin
+    logic in_packet;
+    logic dllp_second;
+    in_packet = (carry_pending_q | tlp_active_q) & dl_active;
+    dllp_second = 1'b0;
+    for (int x = 0; x < DW; x++) begin
+      if (wire_tlp_start[x]) in_packet = 1'b1;
+      keep[x] = in_packet | wire_dllp_start[x] | dllp_second;
+      dllp_second = wire_dllp_start[x];
+      if (wire_end[x]) in_packet = 1'b0;
+    end
+  end
+
   assign pack_take = out_advance & take & link_up;
   assign dllp_sent = (out_advance & link_up) ? sent : 2'b00;
   assign pack_underrun = out_advance & underrun & link_up;
@@ -241,7 +256,7 @@ module pza_link_tx_pack
 
   always_ff @(posedge clk) begin
     if (out_advance) begin
-      for (int x = 0; x < DW; x++) link_phy_tx_data[32*x+:32] <= wire_data[x];
+      for (int x = 0; x < DW; x++) link_phy_tx_data[32*x+:32] <= keep[x] ? wire_data[x] : '0;
       carry_q <= carry_d;
     end
   end
