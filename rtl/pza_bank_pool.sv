@@ -15,7 +15,7 @@ module pza_bank_pool
   output rx_mem_rsp_t [NUM_PORTS-1:0][MAX_DW/QUAD_DW-1:0] slot_rx_rsp
 );
 
-  localparam int unsigned NUM_MODES = 3;
+  localparam int unsigned NUM_MODES = 4;  // strap value 3 maps like x4
   localparam int unsigned SLOT_MAX_QUADS = MAX_DW / QUAD_DW;
 
   replay_mem_req_t [NUM_MODES-1:0][NUM_QUADS-1:0] mode_replay_req;

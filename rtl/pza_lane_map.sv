@@ -50,7 +50,7 @@ module pza_lane_map
   input  port_mask_t slot_hot_reset_req
 );
 
-  localparam int unsigned NUM_MODES = 3;
+  localparam int unsigned NUM_MODES = 4;  // strap value 3 maps like x4
   localparam int unsigned SLOT_MAX_QUADS = MAX_DW / QUAD_DW;
 
   // Per-quad marker bundle

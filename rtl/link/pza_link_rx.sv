@@ -428,7 +428,7 @@ module pza_link_rx
     end
     next_rcv_seq_d4 = next_seq_plus[0];
     for (int n = 1; n < EVENTS; n++) begin
-      if (accepted == COUNT_W'(n)) next_rcv_seq_d4 = next_seq_plus[n];
+      if (int'(accepted) == n) next_rcv_seq_d4 = next_seq_plus[n];
     end
   end
 
