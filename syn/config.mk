@@ -1,0 +1,63 @@
+# OpenROAD flow configuration for ASAP7
+
+PROJECT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Pick the block, the whole switch unless DESIGN names a unit top
+DESIGN ?= pza_top
+UNIT := $(patsubst pza_%,%,$(DESIGN))
+export DESIGN_NAME = $(DESIGN)
+export DESIGN_NICKNAME = $(DESIGN)
+export PLATFORM = asap7
+
+# Collect the sources from the file lists
+read_list = $(if $1,$(shell cat $(PROJECT_ROOT)/$1))
+unique = $(if $1,$(firstword $1) $(call unique,$(filter-out $(firstword $1),$1)))
+UNIT_LIST := $(firstword $(wildcard $(PROJECT_ROOT)/rtl/$(UNIT).f) \
+               $(filter-out %checkers.f,$(wildcard $(PROJECT_ROOT)/rtl/$(UNIT)/*.f)))
+
+# A unit without a list of its own is read from its folder, packages first.
+ifeq ($(DESIGN),pza_top)
+  SOURCES := $(call read_list,rtl/pza.f)
+else ifneq ($(UNIT_LIST),)
+  SOURCES := rtl/pza_pkg.sv $(call read_list,rtl/lib.f) \
+             $(call read_list,$(patsubst $(PROJECT_ROOT)/%,%,$(UNIT_LIST)))
+else
+  UNIT_SOURCES := $(filter-out %_checker.sv,$(wildcard $(PROJECT_ROOT)/rtl/$(UNIT)/*.sv))
+  SOURCES := rtl/pza_pkg.sv $(call read_list,rtl/lib.f) \
+             $(patsubst $(PROJECT_ROOT)/%,%,$(filter %_pkg.sv,$(UNIT_SOURCES)) \
+               $(filter-out %_pkg.sv,$(UNIT_SOURCES)))
+endif
+export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(call unique,$(SOURCES)))
+export VERILOG_INCLUDE_DIRS = $(PROJECT_ROOT)/rtl $(PROJECT_ROOT)/include
+export SDC_FILE = $(PROJECT_ROOT)/syn/pza.sdc
+
+# Select the widest slot for slot-parameterized units
+SLOT ?= 0
+ifneq ($(filter pza_ingress pza_queue pza_egress pza_link,$(DESIGN)),)
+  export VERILOG_TOP_PARAMS = SLOT $(SLOT)
+endif
+
+# Map RAMs over 4,096 bits to the platform macros
+export VERILOG_DEFINES += -DPZA_ASAP7
+MACROS := fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46 fakeregfile_64x64 \
+          fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Synthesize with slang, keep large modules, skip the generic ABC pass
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE :=
+
+# Map at the slow corner and time both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Keep later stages usable from the same configuration
+export MACRO_PLACE_HALO = 2 2
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
