@@ -269,6 +269,7 @@ synth:
 	@$(call require,yosys)
 	@$(call require,openroad)
 	@echo "synth: $(DESIGN) in $(SYN_WORK)"
+	@rm -f $(SYN_REPORTS)/sta_summary.rpt
 	@: $(shell mkdir -p $(SYN_WORK))$(file >$(SYN_WORK)/sta.tcl,$(SYN_STA_TCL))
 	$(SYN_FLOW) synth
 	@echo "synth: timing $(DESIGN) at the WC and BC corners"
