@@ -29,7 +29,7 @@ design as fixed.
      - Broadcast TLPs sit on one broadcast list with a mask of the ports
        served, ordered against each downstream posted queue by enqueue
        stamps in both directions. A header belongs to one list only.
-     - not written yet
+     - ``tb_broadcast`` (listed as a known issue, not yet passing)
    * - R2
      - In x4 mode ports 1 and 5 share an upstream INTx wire. Port 5's Assert
        is booked and takes a posted credit, but the wire does not change and
@@ -38,7 +38,7 @@ design as fixed.
      - serious, hang
      - The INTx aggregation decides at booking. A message that changes no
        wire is consumed without a credit and is not sent.
-     - not written yet
+     - ``egress_unit``; ``tb_intx`` (listed as a known issue)
    * - R3
      - A configuration write reaches route lookup while the configuration
        unit is busy and stalls a receive stream that cannot stall, so the
@@ -49,7 +49,7 @@ design as fixed.
      - Headers wait in a header store sized to the credits, so the check
        stage can stall. A configuration write commits after its good end,
        and later TLPs of the upstream port wait for the commit.
-     - not written yet
+     - ``ingress_unit``, ``pza_cfg_tb``, ``tb_main_x16``
    * - R4
      - The root returns posted data credits a few at a time. A 512-byte
        write of ingress 1 never fits while smaller writes of other ports
@@ -59,7 +59,7 @@ design as fixed.
      - The arbiter runs over requesters whose class has credit. If the
        winner does not fit, the egress holds the class for it until returned
        credits cover it.
-     - not written yet
+     - ``pza_sched_tb`` (a large write against small ones on trickling credits)
    * - R5
      - With four staging rows and booking only when a whole packet fits, the
        upstream egress idles about 3.5 cycles every two 256-byte packets,
@@ -69,7 +69,7 @@ design as fixed.
      - Output staging of 12, 6 and 4 rows by slot width in a two-port RAM,
        with booked rows counted. An ingress requests only when its current
        transfer ends within the booking lead.
-     - not written yet
+     - ``xbar_unit``, ``pza_queue_tb``; the throughput target is not measured yet
    * - R6
      - Port 6's tracker frees an entry when the completion's header is
        routed. The completion then fails its LCRC and the port goes down
@@ -79,7 +79,7 @@ design as fixed.
      - Completions free their entry only when they pass the data link
        checks. The completer-abort sweep starts after the egress has stopped
        and the accepted frees are done.
-     - not written yet
+     - ``hotplug_unit_x16``
    * - R7
      - The upstream port takes a hot reset while switch-made completions and
        downstream writes are queued for it. They are sent after retraining,
@@ -90,7 +90,7 @@ design as fixed.
        discarded, trackers free its entries without answering, and the
        discard lasts until every downstream port has finished its own down
        handling.
-     - not written yet
+     - ``hotplug_unit_x16``, ``egress_unit`` (upstream discard)
    * - R8
      - Secondary Bus Reset on port 6 sweeps the tracker, but a read booked
        behind a long write still starts after the sweep, takes an entry and
@@ -99,7 +99,7 @@ design as fixed.
      - One port-down signal, the OR of every cause, drives drain, booking
        stop and the sweep. The sweep starts only after the egress reports
        stopped, and entries taken before then are answered.
-     - not written yet
+     - ``hotplug_unit_x16``, ``egress_unit`` (port-down)
    * - R9
      - A device behind port 2 asserts INTA and port 2 goes down. Its
        Deassert never comes, so the upstream wire stays asserted and the
@@ -109,7 +109,7 @@ design as fixed.
        egress, clears its sources and sends Deassert_INTx for every wire
        whose OR falls. An upstream reset clears every source without
        messages.
-     - not written yet
+     - ``egress_unit`` (clear marker)
    * - R10
      - Slot 7 is empty when the root broadcasts PME_Turn_Off. Its copy is
        dropped and the switch waits for its PME_TO_Ack for ever.
@@ -117,7 +117,7 @@ design as fixed.
      - The gather set is the ports that took a copy. A port that goes down
        leaves it, and the switch answers when it is empty, at once if it
        started empty.
-     - not written yet
+     - ``pza_cfg_tb`` (PME_TO_Ack gathering)
    * - R11
      - With 128-byte buffer rows, 132-byte writes waste 48% of each row.
        Covering 600 ns at full rate then needs 64 KB against 48 KiB, so the
@@ -125,7 +125,7 @@ design as fixed.
      - serious, target missed
      - Payload in 16-byte granules over eight sub-banks with free lists per
        sub-bank and a group table. A TLP wastes at most 15 bytes.
-     - not written yet
+     - ``ingress_unit``
    * - R12
      - One cycle holding an exact credit compare, the debit, two arbiter
        trees and two slice crossings needs two carry chains in 1.876 ns.
@@ -135,7 +135,7 @@ design as fixed.
      - Eligibility is computed a cycle ahead from registered counts less the
        bookings not yet debited, the debit follows the accept, and each
        stage holds one carry chain.
-     - not written yet
+     - ``pza_sched_tb``; proof ``formal/sched/pza_sched_credit.sby``
    * - R13
      - An x16 beat on the wire can carry 7 minimum TLPs or 16 DLLPs, but the
        stream allowed one TLP start per beat on segment boundaries. A
@@ -145,7 +145,7 @@ design as fixed.
      - The stream is packed as on the wire. The link layer handles every
        fragment of a beat, payload is written at wire rate, and headers wait
        in the header store for the one-per-cycle check stage.
-     - not written yet
+     - ``link_x16_small`` and the link tests with 7 TLP starts and 16 DLLPs a beat, ``ingress_unit``
    * - R14
      - A contained port has 256 tracked reads while the upstream egress is
        oversubscribed two to one. Completer-abort completions through the
@@ -154,7 +154,7 @@ design as fixed.
      - The completer-abort completions enter the down port's own ordering
        queues toward each requester's port, so they use that port's leaf in
        every egress tree.
-     - not written yet
+     - ``hotplug_unit_x16``, ``pza_queue_tb``; the 4,000-cycle target is not measured yet (``tb_containment`` is a known issue)
    * - R15
      - An x16 port has 320 granules per sub-bank. The partner alternates a
        16-byte write to a stalled port with a 112-byte write to a draining
@@ -166,7 +166,7 @@ design as fixed.
      - The data credits advertised and not yet used never exceed eight times
        the free rows of the fullest sub-bank, and the header banks follow
        the same rule. Returns wait for rows to free.
-     - not written yet
+     - ``ingress_unit`` (alternating one-granule and seven-granule writes to a stopped and a draining port)
    * - R16
      - The partner has used all its credits and the receive buffer is full
        behind a stalled egress. The switch's last Ack is corrupted, the
@@ -178,7 +178,7 @@ design as fixed.
        takes no storage and never reaches the ingress. Any other TLP that
        finds no room has its writes suppressed and is dropped as a Receiver
        Overflow.
-     - not written yet
+     - ``link_x16_duplicate``
    * - R17
      - A read with tag 5 is outstanding at an endpoint when software
        contains the port. The link stays up, the endpoint's completion is
@@ -191,7 +191,7 @@ design as fixed.
      - Containment requests Link Disable and Secondary Bus Reset requests a
        hot reset from the PHY. Port-down is held until the link has been
        DL_Inactive and the down handling has finished.
-     - not written yet
+     - ``hotplug_unit_x16``; ``tb_containment`` (listed as a known issue)
    * - R18
      - Three reads to an x4 port wait in its output staging when the port
        goes down. They are no longer queued, so they get no Unsupported
@@ -205,7 +205,7 @@ design as fixed.
        and are discarded at the egress, which reports stopped when nothing
        is booked or staged. Every remaining entry is then answered with a
        completer abort.
-     - not written yet
+     - ``hotplug_unit_x16``, ``egress_unit``
    * - R19
      - An x16 port receives only posted writes and lends posted most of the
        pool. The writes stop, and the partner keeps those credits, which PCI
@@ -218,4 +218,4 @@ design as fixed.
        still limited to the pool less the stranded credits (128 data
        credits, 2 KiB, for completions at x16 after posted stopped at 2,400,
        about 5% of the x16 rate over a 600 ns loop). This remains open.
-     - not written yet
+     - none, open

@@ -38,10 +38,13 @@ What is built, and what the tests show of it:
 | Hot-plug and containment: port-down causes, drain, 256-entry trackers with completer-abort sweep and age-out | `rtl/hotplug/` | `hotplug_unit_x16`, `hotplug_unit_x4`, proofs in `formal/tracker` |
 | Management: APB with crossing into `clk`, containment controls, counters | `rtl/mgmt/` | `mgmt_unit_x16`, `mgmt_unit_x4`, `mgmt_unit_fast_pclk` |
 
-The whole switch runs end to end at the x16 strap: the root enumerates it
-through Type 0 and Type 1 configuration requests, and memory writes, reads and
-completions cross between the upstream port and both downstream ports. The
-top-level tests still fail on the known issues below.
+The whole switch runs end to end at the x16 strap. In `tb_main_x16` the root
+enumerates it through Type 0 and Type 1 configuration requests, then memory
+writes, reads and completions cross between the upstream port and both
+downstream ports, peer to peer, with unsupported, poisoned and malformed
+requests, small partner credits and random Ack delays, all checked by the
+scoreboard against the reference model. `tb_ordering`, `tb_link_faults` and
+`tb_window_move` pass as well. The other top-level tests are known issues.
 
 ## Using it
 
@@ -62,7 +65,7 @@ top-level tests still fail on the known issues below.
 
 | Figure | Value | Target | Make target |
 |---|---|---|---|
-| Idle latency, 64-byte write x16 to x16, first beat in to first beat out | 36 cycles | 40 cycles | `make test.tb_latency` (the test still fails on other checks) |
+| Idle latency, 64-byte write x16 to x16, first beat in to first beat out | 36 cycles | 40 cycles | `make test.tb_latency` |
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, two TLP ends per beat | 656,678 states, no error | | `make model` |
 | Scheduler tree, wait of a held request | at most 9 grants, proved unbounded (abc pdr) | 9 grants | `sby` in `formal/sched` |
@@ -74,10 +77,15 @@ register-to-register figure is the one that counts.
 
 | Unit | Cells | Worst slack, all paths | Worst slack, register to register |
 |---|---|---|---|
+| `pza_ingress` (slot 0) | 794,600 | -23,740 ps | -1,737 ps |
 | `pza_queue` (slot 0) | 41,714 | -851 ps | -134 ps |
 | `pza_sched` | 67,459 | -576 ps | +242 ps |
 | `pza_egress` (slot 0) | 19,905 | -463 ps | +215 ps |
 | `pza_cfg` | 40,223 | -191 ps | +935 ps |
+| `pza_mgmt` | 49,382 | +648 ps | +1,134 ps |
+
+The crossbar, link layer and hot-plug units and the whole switch have no
+timing figure yet.
 
 ## Known issues
 
@@ -98,10 +106,12 @@ in CI and their failures do not fail it. Beyond those:
 - The crossbar output staging is built from flops, not a two-port RAM, because
   several packets can land rows in one output in the same cycle. Synthesis of
   the crossbar infers memories over 4,096 bits and stops.
-- Timing: `pza_queue` misses by 134 ps register to register at the slow corner
-  before placement; the link layer, ingress, crossbar, hot-plug and management
-  units have no timing figure yet, and the whole switch has not been
-  synthesized.
+- Timing at 533 MHz is missed. The ingress misses by 1,737 ps register to
+  register (header allocation over the eight banks in one cycle) and is far
+  larger than planned (794,600 cells for one x16 slot); a reset net reaches
+  data pins because a parse register is only partly reset. `pza_queue` misses
+  by 134 ps. The crossbar, link layer, hot-plug unit and whole switch have not
+  been synthesized.
 - Compiling the whole-switch simulation model takes 10 to 20 minutes, so CI
   takes far longer than ten minutes.
 - Coverage, formal proofs in CI and `make pnr` are not built yet.
