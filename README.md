@@ -43,8 +43,9 @@ enumerates it through Type 0 and Type 1 configuration requests, then memory
 writes, reads and completions cross between the upstream port and both
 downstream ports, peer to peer, with unsupported, poisoned and malformed
 requests, small partner credits and random Ack delays, all checked by the
-scoreboard against the reference model. `tb_ordering`, `tb_link_faults` and
-`tb_window_move` pass as well. The other top-level tests are known issues.
+scoreboard against the reference model. `tb_ordering`, `tb_link_faults`,
+`tb_window_move` and `tb_surprise_down` pass as well. The other top-level tests
+are known issues.
 
 ## Using it
 
