@@ -44,7 +44,7 @@ writes, reads and completions cross between the upstream port and both
 downstream ports, peer to peer, with unsupported, poisoned and malformed
 requests, small partner credits and random Ack delays, all checked by the
 scoreboard against the reference model. `tb_ordering`, `tb_link_faults`,
-`tb_window_move` and `tb_surprise_down` pass as well. The other top-level tests
+`tb_window_move`, `tb_surprise_down` and `tb_main_x16_scaled` pass as well. The other top-level tests
 are known issues.
 
 ## Using it
@@ -99,9 +99,10 @@ in CI and their failures do not fail it. Beyond those:
   takes 3 beats where the wire needs 2.19. The throughput target is at risk.
 - The idle latency split into cut-through, queuing and fabric delay is not
   visible at the ports and is not reported.
-- Credits: without Scaled Flow Control a class is held to 127 headers and 2,047
-  data credits outstanding, below the 600 ns round trip at x16. The ingress
-  applies the same bound with Scaled Flow Control, which it cannot see yet.
+- Credits: a class is held to 127 headers and 2,047 data credits outstanding,
+  below the 600 ns round trip at x16. That is the limit without Scaled Flow
+  Control, and the ingress applies it with Scaled Flow Control too, because it
+  cannot see the outcome of the Data Link Feature exchange yet.
   A class that stops while holding its largest share strands those credits
   (design review R19).
 - The crossbar output staging is built from flops, not a two-port RAM, because
