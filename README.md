@@ -44,7 +44,8 @@ writes, reads and completions cross between the upstream port and both
 downstream ports, peer to peer, with unsupported, poisoned and malformed
 requests, small partner credits and random Ack delays, all checked by the
 scoreboard against the reference model. `tb_ordering`, `tb_link_faults`,
-`tb_window_move`, `tb_surprise_down` and `tb_main_x16_scaled` pass as well. The other top-level tests
+`tb_window_move`, `tb_surprise_down`, `tb_hotplug` and `tb_main_x16_scaled`
+pass as well. The other top-level tests
 are known issues.
 
 ## Using it
