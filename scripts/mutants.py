@@ -155,12 +155,12 @@ def run(arguments):
         elif os.path.exists(item):
             shutil.copy(item, os.path.join(copy, item))
 
-    # Apply the row at its line, or at the nearest copy of its text within 20 lines
+    # Apply the row at its line, or at the nearest copy of its text within 60 lines
     # when edits above moved it, or report it gone. Spacing is ignored.
     target = os.path.join(copy, row["file"])
     lines = open(target).read().split("\n") if os.path.exists(target) else []
     drawn = int(row["line"]) - 1
-    nearby = [index for index in range(max(drawn - 20, 0), min(drawn + 21, len(lines)))
+    nearby = [index for index in range(max(drawn - 60, 0), min(drawn + 61, len(lines)))
               if lines[index].split() == row["old"].split()]
     index = min(nearby, key=lambda index: abs(index - drawn), default=drawn)
     if index != drawn and nearby:
