@@ -77,6 +77,8 @@ help:
 	@echo "make vectors       regenerate the reference vectors in dv/tests/cases"
 	@echo "make vectors-check compare a fresh run of the vector generator with them"
 	@echo "make mutants       run every assigned mutant of dv/mutants.tsv against its test"
+	@echo "make synth         synthesis and timing of DESIGN=$(DESIGN) on ASAP7 (outside CI)"
+	@echo "make synth-all     synthesis and timing of every unit in turn (outside CI)"
 
 ci: vectors-check lint test elab mutants
 
@@ -236,6 +238,42 @@ foreach clock [all_clocks] {
 }
 puts $$summary "clocks $$clocks"
 
+# Count cells and find the worst register setup slack, in ps, under each submodule
+proc submodule_of {name} {
+  set name [string map {\\ {}} $$name]
+  set parts [split $$name /]
+  if {[llength $$parts] < 2} {
+    return (top)
+  }
+  return [lindex $$parts 0]
+}
+array set submodule_cells {}
+foreach instance $$instances {
+  set submodule [submodule_of [$$instance getName]]
+  if {![info exists submodule_cells($$submodule)]} {
+    set submodule_cells($$submodule) 0
+  }
+  incr submodule_cells($$submodule)
+}
+array set submodule_slack {}
+foreach pin [all_registers -edge_triggered -data_pins] {
+  set slack [get_property $$pin slack_max]
+  if {$$slack == "INF" || $$slack == ""} {
+    continue
+  }
+  set submodule [submodule_of [file dirname [get_full_name $$pin]]]
+  if {![info exists submodule_slack($$submodule)] || $$slack < $$submodule_slack($$submodule)} {
+    set submodule_slack($$submodule) $$slack
+  }
+}
+foreach submodule [lsort [array names submodule_cells]] {
+  set slack none
+  if {[info exists submodule_slack($$submodule)]} {
+    set slack [format %.1f $$submodule_slack($$submodule)]
+  }
+  puts $$summary "submodule $$submodule $$submodule_cells($$submodule) $$slack"
+}
+
 # List the worst setup paths per clock and corner. A search frees the path
 # ends of the one before it, so each list is used up before the next search.
 foreach corner $$::env(CORNERS) {
@@ -264,7 +302,30 @@ close $$summary
 file rename -force $$reports/sta_summary.rpt.part $$reports/sta_summary.rpt
 endef
 
-.PHONY: synth synth-report
+# Every unit at its widest slot, one after another. The whole switch does not
+# fit the build machine's memory, so this set stands in for it. The lane map
+# has no clock and is timed only inside the whole switch.
+SYNTH_UNITS ?= pza_link pza_hotplug pza_egress pza_queue pza_sched pza_cfg pza_mgmt pza_xbar \
+               pza_bank_pool pza_rx_align pza_ingress
+
+.PHONY: synth synth-report synth-all
+synth-all:
+	@mkdir -p $(BUILD)/syn
+	@failed=(); \
+	for unit in $(SYNTH_UNITS); do \
+	  echo "synth-all: $$unit, log in $(BUILD)/syn/$$unit.log"; \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory synth DESIGN=$$unit >$(BUILD)/syn/$$unit.log 2>&1; then \
+	    echo "synth-all: $$unit done in $$(($$(date +%s) - start)) s"; \
+	    grep -E '^design |^  clk ' $(BUILD)/syn/$$unit.log | sed 's/^/  /'; \
+	  else \
+	    echo "synth-all: $$unit FAIL after $$(($$(date +%s) - start)) s"; \
+	    tail -n 5 $(BUILD)/syn/$$unit.log | sed 's/^/  /'; \
+	    failed+=($$unit); \
+	  fi; \
+	done; \
+	[[ $${#failed[@]} -eq 0 ]] || { echo "synth-all: failed: $${failed[*]}" >&2; exit 1; }
+
 synth:
 	@$(call require,yosys)
 	@$(call require,openroad)

@@ -15,12 +15,15 @@ unique = $(if $1,$(firstword $1) $(call unique,$(filter-out $(firstword $1),$1))
 UNIT_LIST := $(firstword $(wildcard $(PROJECT_ROOT)/rtl/$(UNIT).f) \
                $(filter-out %checkers.f,$(wildcard $(PROJECT_ROOT)/rtl/$(UNIT)/*.f)))
 
-# A unit without a list of its own is read from its folder, packages first.
+# A unit without a list of its own is read from its folder, packages first, and
+# a top-level block from its own file.
 ifeq ($(DESIGN),pza_top)
   SOURCES := $(call read_list,rtl/pza.f)
 else ifneq ($(UNIT_LIST),)
   SOURCES := rtl/pza_pkg.sv $(call read_list,rtl/lib.f) \
              $(call read_list,$(patsubst $(PROJECT_ROOT)/%,%,$(UNIT_LIST)))
+else ifneq ($(wildcard $(PROJECT_ROOT)/rtl/$(DESIGN).sv),)
+  SOURCES := rtl/pza_pkg.sv $(call read_list,rtl/lib.f) rtl/$(DESIGN).sv
 else
   UNIT_SOURCES := $(filter-out %_checker.sv,$(wildcard $(PROJECT_ROOT)/rtl/$(UNIT)/*.sv))
   SOURCES := rtl/pza_pkg.sv $(call read_list,rtl/lib.f) \

@@ -25,6 +25,7 @@ def main():
     slacks = {}
     internal = {}
     paths = []
+    submodules = []
     for line in summary_path.read_text().splitlines():
         words = line.split()
         if not words:
@@ -40,6 +41,8 @@ def main():
             internal[(words[1], words[2])] = words[3]
         elif kind == "path":
             paths.append((words[1], words[2], float(words[3]), words[4], words[5]))
+        elif kind == "submodule":
+            submodules.append((words[1], int(words[2]), words[3]))
         elif kind == "end":
             facts[kind] = True
 
@@ -60,6 +63,10 @@ def main():
                 fail(f"no register to register slack for {clock} at {corner}")
         if not any(path[0] == corner for path in paths):
             fail(f"no paths listed at {corner}")
+    if not submodules:
+        fail(f"{summary_path} has no cell count per submodule")
+    if sum(cells for _, cells, _ in submodules) != int(facts["cells"]):
+        fail(f"the submodule cell counts in {summary_path} do not add up to {facts['cells']}")
 
     # Print the summary
     print(f"design {facts['design']}: {facts['cells']} cells, {facts['macros']} macros")
@@ -68,6 +75,9 @@ def main():
         for corner in CORNERS:
             print(f"  {clock:5s} {corner}  {float(slacks[(corner, clock)]):8.1f}"
                   f"  {internal[(corner, clock)]:>8s}")
+    print("cells and worst register setup slack in ps per submodule:")
+    for name, cells, slack in sorted(submodules, key=lambda submodule: -submodule[1]):
+        print(f"  {cells:9,d}  {slack:>8s}  {name}")
     print(f"{WORST_PATHS} worst setup paths at WC:")
     worst = sorted((path for path in paths if path[0] == "WC"), key=lambda path: path[2])
     for _, clock, slack, start, end in worst[:WORST_PATHS]:
