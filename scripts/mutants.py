@@ -12,6 +12,8 @@ import subprocess
 import sys
 import tempfile
 
+from known_issues import KnownIssuesError, read_known_issues
+
 HEADER = [
     "# Deliberate test bugs: each row is a one-line fault applied only to a copy of the RTL",
     "# in build/mutants/<id>/, never to the product, to show that its test catches it.",
@@ -209,11 +211,10 @@ def run_all(arguments):
     with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
         verdicts = list(pool.map(lambda row: run(argparse.Namespace(table=arguments.table,
                                                                       id=row["id"])), rows))
-    known = set()
-    known_path = os.environ.get("KNOWN_ISSUES", "dv/known_issues.txt")
-    if os.path.exists(known_path):
-        known = {line.split()[0] for line in open(known_path)
-                 if line.strip() and not line.startswith("#")}
+    try:
+        known = read_known_issues(os.environ.get("KNOWN_ISSUES", "dv/known_issues.txt"))
+    except KnownIssuesError as error:
+        sys.exit(f"mutants: {error}")
     failed = 0
     for row, verdict in zip(rows, verdicts):
         waived = verdict == "survived" and row["waiver"] != "-"

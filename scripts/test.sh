@@ -66,14 +66,22 @@ case $mode in
   summary)
     # One line per test, then the closing count
     [[ $# -gt 0 ]] || { echo "test: no test is registered"; echo "0 passed, 1 failed"; exit 1; }
+    declare -A reasons
+    entries=$(python3 "$(dirname "$0")/known_issues.py" "$known_issues" "$@") || {
+      echo "test: $known_issues cannot be parsed"
+      echo "0 passed, $# failed"
+      exit 1
+    }
+    while IFS=$'\t' read -r name reason; do
+      [[ -n $name ]] && reasons[$name]=$reason
+    done <<<"$entries"
     passed=0
     failed=0
     known=0
     for name in "$@"; do
       result=$(cat "$build/test/$name/result" 2>/dev/null || echo MISSING)
-      listed=$(awk -v name="$name" '$1 == name { print "yes"; exit }' "$known_issues" 2>/dev/null || true)
-      reason=$(awk -v name="$name" '$1 == name { $1 = ""; sub(/^ /, ""); print; exit }' \
-        "$known_issues" 2>/dev/null || true)
+      listed=${reasons[$name]+yes}
+      reason=${reasons[$name]:-}
       if [[ $result == PASS && -n $listed ]]; then
         echo "  PASS         $name (listed as a known issue but passes: remove it from $known_issues)"
         passed=$((passed + 1))
