@@ -37,13 +37,19 @@ shape_field = $(word $2,$(subst :, ,$1))
 
 # Test registry: each tests.mk adds TESTS += name:top:file_list, and optionally
 # name_ARGS := +plusargs. Tests with the same top and file list share one model.
+# A test too long for CI keeps a shorter form in TESTS and registers its full
+# run in TESTS_FULL, which make test-full runs.
 TESTS :=
+TESTS_FULL :=
 include $(wildcard rtl/*/tests.mk dv/tests.mk dv/*/tests.mk)
-TEST_NAMES := $(foreach test,$(TESTS),$(word 1,$(subst :, ,$(test))))
-test_field = $(word $2,$(subst :, ,$(filter $1:%,$(TESTS))))
+test_names_of = $(foreach test,$1,$(word 1,$(subst :, ,$(test))))
+TEST_NAMES := $(call test_names_of,$(TESTS))
+FULL_TEST_NAMES := $(call test_names_of,$(TESTS_FULL))
+ALL_TEST_NAMES := $(TEST_NAMES) $(FULL_TEST_NAMES)
+test_field = $(word $2,$(subst :, ,$(filter $1:%,$(TESTS) $(TESTS_FULL))))
 model_key = $(call test_field,$1,2)-$(subst /,_,$(call test_field,$1,3))
-MODEL_KEYS := $(sort $(foreach name,$(TEST_NAMES),$(call model_key,$(name))))
-first_test_of = $(firstword $(foreach name,$(TEST_NAMES),$(if $(filter $1,$(call model_key,$(name))),$(name))))
+MODEL_KEYS := $(sort $(foreach name,$(ALL_TEST_NAMES),$(call model_key,$(name))))
+first_test_of = $(firstword $(foreach name,$(ALL_TEST_NAMES),$(if $(filter $1,$(call model_key,$(name))),$(name))))
 
 define model_rule
 .PHONY: sim.$1
@@ -58,11 +64,11 @@ test.$1: sim.$(call model_key,$1)
 endef
 
 $(foreach key,$(MODEL_KEYS),$(eval $(call model_rule,$(key),$(call first_test_of,$(key)))))
-$(foreach name,$(TEST_NAMES),$(eval $(call test_rule,$(name))))
+$(foreach name,$(ALL_TEST_NAMES),$(eval $(call test_rule,$(name))))
 
 require = command -v $1 >/dev/null || { echo "$@: $1 is not installed" >&2; exit 1; }
 
-.PHONY: help ci lint elab test model format format-check venv vectors vectors-check mutants \
+.PHONY: help ci lint elab test test-full model format format-check venv vectors vectors-check mutants \
         clean check-lists
 
 help:
@@ -70,6 +76,7 @@ help:
 	@echo "make lint          Verilator -Wall and slang on every shipped build"
 	@echo "make elab          Yosys elaboration without latches, loops or bad drivers"
 	@echo "make test          every registered test (SEED=$(SEED), JOBS=$(JOBS))"
+	@echo "make test-full     the full runs of tests that CI runs in a shorter form"
 	@echo "make model         rumur on every model/*.m"
 	@echo "make format        verible-verilog-format in place over rtl/ and dv/"
 	@echo "make format-check  report files that need formatting"
@@ -106,14 +113,23 @@ elab: check-lists
 	  $(ASAP7_LIBERTY) &&) true
 	@echo "elab: clean"
 
-test:
+# Run a set of tests and summarize them against the known issues
+define run_tests
 	@$(call require,verilator)
-	@[[ $(words $(TEST_NAMES)) == $(words $(sort $(TEST_NAMES))) ]] || \
+	@[[ $(words $(ALL_TEST_NAMES)) == $(words $(sort $(ALL_TEST_NAMES))) ]] || \
 	  { echo "$@: a test name is registered twice" >&2; exit 1; }
-	@echo "test: $(words $(TEST_NAMES)) tests on $(words $(MODEL_KEYS)) models, seed $(SEED)"
-	@rm -rf $(addprefix $(BUILD)/test/,$(TEST_NAMES))
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test.,$(TEST_NAMES))
-	@scripts/test.sh summary $(TEST_NAMES)
+	@[[ -n "$1" ]] || { echo "$@: no test is registered" >&2; exit 1; }
+	@echo "$@: $(words $1) tests, seed $(SEED)"
+	@rm -rf $(addprefix $(BUILD)/test/,$1)
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test.,$1)
+	@scripts/test.sh summary $1
+endef
+
+test:
+	$(call run_tests,$(TEST_NAMES))
+
+test-full:
+	$(call run_tests,$(FULL_TEST_NAMES))
 
 # Each model must finish within five minutes on $(JOBS) threads.
 model:
