@@ -68,7 +68,7 @@ $(foreach name,$(ALL_TEST_NAMES),$(eval $(call test_rule,$(name))))
 
 require = command -v $1 >/dev/null || { echo "$@: $1 is not installed" >&2; exit 1; }
 
-.PHONY: help ci lint elab test test-full model format format-check venv vectors vectors-check mutants \
+.PHONY: help ci lint elab test test-full model format format-check venv vectors vectors-check mutants equiv \
         clean check-lists
 
 help:
@@ -84,6 +84,7 @@ help:
 	@echo "make vectors       regenerate the reference vectors in dv/tests/cases"
 	@echo "make vectors-check compare a fresh run of the vector generator with them"
 	@echo "make mutants       run every assigned mutant of dv/mutants.tsv against its test"
+	@echo "make equiv         prove the mutants of formal/mutants.txt equivalent (outside CI)"
 	@echo "make synth         synthesis and timing of DESIGN=$(DESIGN) on ASAP7 (outside CI)"
 	@echo "make synth-all     synthesis and timing of every unit in turn (outside CI)"
 
@@ -188,6 +189,20 @@ vectors-check:
 mutants:
 	@[[ -f dv/mutants.tsv ]] || { echo "$@: dv/mutants.tsv is missing" >&2; exit 1; }
 	python3 scripts/mutants.py all
+
+# Prove the surviving mutants of formal/mutants.txt equivalent from reset
+equiv:
+	@$(call require,yosys)
+	@$(call require,sby)
+	@rows=0; failed=0; \
+	while read -r row top arguments; do \
+	  [[ -z $$row || $$row == \#* ]] && continue; \
+	  rows=$$((rows + 1)); \
+	  scripts/equiv.py $$row $$top $$arguments </dev/null || failed=$$((failed + 1)); \
+	done < formal/mutants.txt; \
+	[[ $$rows -gt 0 ]] || { echo "$@: formal/mutants.txt lists no row" >&2; exit 1; }; \
+	[[ $$failed -eq 0 ]] || { echo "$@: $$failed of $$rows rows not proved" >&2; exit 1; }; \
+	echo "$@: $$rows rows proved"
 
 clean:
 	rm -rf $(BUILD)

@@ -142,6 +142,35 @@ def draw(arguments):
     print(f"mutants: {len(rows)} rows in {arguments.table}")
 
 
+# Write the row's file with the row applied at its line, or at the nearest copy of
+# its text within 60 lines when edits above moved it. Spacing is ignored.
+def apply_row(row, source, target):
+    lines = open(source).read().split("\n") if os.path.exists(source) else []
+    drawn = int(row["line"]) - 1
+    nearby = [index for index in range(max(drawn - 60, 0), min(drawn + 61, len(lines)))
+              if lines[index].split() == row["old"].split()]
+    if not nearby:
+        print(f"mutants: {row['id']} gone, its line is no longer in {row['file']}")
+        return False
+    index = min(nearby, key=lambda index: abs(index - drawn))
+    if index != drawn:
+        print(f"mutants: {row['id']} line {row['line']} moved to {index + 1}")
+    lines[index] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + row["new"]
+    os.makedirs(os.path.dirname(target) or ".", exist_ok=True)
+    open(target, "w").write("\n".join(lines))
+    return True
+
+
+# Write only the mutated file, for an equivalence proof against the original
+def apply(arguments):
+    row = next((row for row in read_table(arguments.table) if row["id"] == arguments.id), None)
+    if row is None:
+        sys.exit(f"mutants: row {arguments.id} is missing")
+    if not apply_row(row, row["file"], arguments.output):
+        sys.exit(1)
+    print(f"mutants: {row['id']} applied to {arguments.output}")
+
+
 def run(arguments):
     row = next((row for row in read_table(arguments.table) if row["id"] == arguments.id), None)
     if row is None or row["test"] == "unassigned":
@@ -157,22 +186,9 @@ def run(arguments):
         elif os.path.exists(item):
             shutil.copy(item, os.path.join(copy, item))
 
-    # Apply the row at its line, or at the nearest copy of its text within 60 lines
-    # when edits above moved it, or report it gone. Spacing is ignored.
-    target = os.path.join(copy, row["file"])
-    lines = open(target).read().split("\n") if os.path.exists(target) else []
-    drawn = int(row["line"]) - 1
-    nearby = [index for index in range(max(drawn - 60, 0), min(drawn + 61, len(lines)))
-              if lines[index].split() == row["old"].split()]
-    index = min(nearby, key=lambda index: abs(index - drawn), default=drawn)
-    if index != drawn and nearby:
-        print(f"mutants: {row['id']} line {row['line']} moved to {index + 1}")
-    if not nearby:
-        print(f"mutants: {row['id']} gone, its line is no longer in {row['file']}")
+    if not apply_row(row, row["file"], os.path.join(copy, row["file"])):
         record(arguments.table, row["id"], "gone")
         return "gone"
-    lines[index] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + row["new"]
-    open(target, "w").write("\n".join(lines))
 
     # A build error or time-out is no kill; a failing test, watchdog included, is
     subprocess.run(["make", "--no-print-directory", "-C", copy, "BUILD=build", f"test.{row['test']}"],
@@ -237,6 +253,9 @@ def main():
     draw_parser.add_argument("--seed", default="piacenza-mutants")
     run_parser = commands.add_parser("run", help="apply one row to a copy and run its test")
     run_parser.add_argument("id")
+    apply_parser = commands.add_parser("apply", help="write the row's file with the row applied")
+    apply_parser.add_argument("id")
+    apply_parser.add_argument("output")
     all_parser = commands.add_parser("all", help="run every row with a test, or those listed")
     all_parser.add_argument("--list", default="dv/mutants_ci.txt",
                             help="file of the row ids that CI runs, or '' for every row")
@@ -245,6 +264,8 @@ def main():
 
     if arguments.command == "draw":
         draw(arguments)
+    elif arguments.command == "apply":
+        apply(arguments)
     elif arguments.command == "run":
         sys.exit(0 if run(arguments) == "killed" else 1)
     else:
