@@ -113,6 +113,10 @@ module pza_slice
 );
 
   localparam int unsigned DW_INDEX_W = $clog2(DW);
+  localparam int unsigned LANE_DW_W = $clog2(DW + 1);
+
+  // DWs of each beat that the strapped lanes fill
+  logic [LANE_DW_W-1:0] strap_lane_dw;
 
   // Link layer to ingress, before and after marker alignment
   logic link_align_valid;
@@ -252,11 +256,14 @@ module pza_slice
     .link_error(link_error)
   );
 
+  assign strap_lane_dw = LANE_DW_W'(port_quads(strap_lane_mode, SLOT) * QUAD_DW);
+
   pza_rx_align #(
     .DW(DW)
   ) u_rx_align (
     .clk(clk),
     .rst_n(rst_n),
+    .strap_lane_dw(strap_lane_dw),
     .link_align_flush(link_dl_state != DL_ACTIVE),
     .link_align_valid(link_align_valid),
     .link_align_data(link_align_data),
