@@ -26,3 +26,4 @@ rtl/xbar/pza_xbar_output_checker.sv
 rtl/lib/pza_fifo_checker.sv
 rtl/lib/pza_rr_arb_checker.sv
 rtl/lib/pza_ram_1p_checker.sv
+rtl/pza_rx_align_checker.sv
