@@ -554,16 +554,18 @@ secondary to primary (toward port 0) or bridge e from primary to secondary
 Windows and enables
 -------------------
 
-A bridge claims a memory address when the address lies in its memory window,
-its prefetchable window, or, with VGA Enable set, in 0xA0000 to 0xBFFFF. The
-memory window covers Memory Base to Memory Limit + 0xFFFFF of 32-bit addresses
-only. The prefetchable window covers the 64-bit Prefetchable Base to
-Prefetchable Limit + 0xFFFFF. A bridge claims an I/O address when it lies in
-I/O Base to I/O Limit + 0xFFF, unless ISA Enable is set and the address is below
-0x10000 with bits 9:8 not both zero. With VGA Enable set it also claims I/O
-addresses below 0x10000 whose bits 9:0 are 0x3B0 to 0x3BB or 0x3C0 to 0x3DF,
-with bits 15:10 zero when VGA 16-bit Decode is set and of any value otherwise.
-A window whose base is above its limit is empty. A bridge claims a bus number
+A bridge claims a memory address when the address lies in its memory window or
+its prefetchable window. The memory window covers Memory Base to Memory Limit +
+0xFFFFF of 32-bit addresses only. The prefetchable window covers the 64-bit
+Prefetchable Base to Prefetchable Limit + 0xFFFFF. A bridge claims an I/O
+address when it lies in I/O Base to I/O Limit + 0xFFF. A window whose base is
+above its limit is empty.
+
+The legacy ranges are not decoded. ISA Enable, VGA Enable and VGA 16-bit Decode
+in Bridge Control are hardwired to zero, so a bridge never claims the VGA
+memory range (0xA0000 to 0xBFFFF) or the VGA I/O ranges by those bits, and
+never excludes the ISA aliases from its I/O window. Software that needs a VGA
+device behind a downstream port must cover it with that port's windows. A bridge claims a bus number
 from its Secondary to its Subordinate Bus Number.
 
 Memory and I/O requests that go downstream through a bridge need its Memory
@@ -988,9 +990,8 @@ These fields drive routing and port state:
 * Command: I/O Space Enable and Memory Space Enable (requests that go
   downstream through the bridge), Bus Master Enable (requests that go upstream
   through the bridge, and MSI), SERR# Enable (error messages).
-* Bridge Control: SERR# Enable (error messages from the secondary side), ISA
-  Enable, VGA Enable, VGA 16-bit Decode (address routing), Secondary Bus Reset
-  (reset and port-down).
+* Bridge Control: SERR# Enable (error messages from the secondary side),
+  Secondary Bus Reset (reset and port-down).
 * Device Control: Max_Payload_Size (Malformed check of the port's ingress).
 * Device Control 2: ARI Forwarding Enable (device number rule).
 * Link Control: Link Disable (port-down).
@@ -1383,21 +1384,21 @@ Type 1 header
    * - 0x3E
      - 2
      - Bridge Control: ISA Enable
-     - RW
+     - RO
      - 0
-     - Routing.
+     - Hardwired, not decoded.
    * - 0x3E
      - 3
      - Bridge Control: VGA Enable
-     - RW
+     - RO
      - 0
-     - Routing.
+     - Hardwired, not decoded.
    * - 0x3E
      - 4
      - Bridge Control: VGA 16-bit Decode
-     - RW
+     - RO
      - 0
-     - Routing.
+     - Hardwired, not decoded.
    * - 0x3E
      - 6
      - Bridge Control: Secondary Bus Reset

@@ -41,7 +41,9 @@ module pza_cfg_header
   localparam logic [31:0] WindowWriteMask = 32'hFFF0_FFF0;
   localparam logic [31:0] PrefetchValue = 32'h0001_0001;
   localparam logic [31:0] InterruptValue = UPSTREAM ? 32'h0000_0000 : 32'h0000_0100;
-  localparam logic [31:0] InterruptWriteMask = 32'h005F_00FF;
+  // ISA Enable, VGA Enable and VGA 16-bit Decode are hardwired to zero, so no
+  // bridge claims the legacy ISA and VGA ranges.
+  localparam logic [31:0] InterruptWriteMask = 32'h0043_00FF;
 
   logic [31:0] command_value;
   logic [31:0] header_type_value;
@@ -248,9 +250,6 @@ module pza_cfg_header
     header_bridge_route.bus_master_enable = command_value[2];
     header_bridge_route.serr_enable = command_value[8];
     header_bridge_route.bridge_serr_enable = interrupt_value[17];
-    header_bridge_route.isa_enable = interrupt_value[18];
-    header_bridge_route.vga_enable = interrupt_value[19];
-    header_bridge_route.vga_16bit_decode = interrupt_value[20];
   end
 
   assign header_bridge_parity_response = command_value[6];

@@ -87,7 +87,7 @@ class pza_cfg_model;
       'h034: f.reset = 32'h0000_0040;
       'h03C: begin
         f.reset = up ? 32'h0 : 32'h0000_0100;
-        f.write = 32'h005F_00FF;
+        f.write = 32'h0043_00FF;
       end
       'h040: f.reset = 32'h0003_4801;
       'h044: f.reset = 32'h0000_0008;
@@ -256,9 +256,6 @@ class pza_cfg_model;
     entry.bus_master_enable = command[2] && !d3hot(port);
     entry.serr_enable = command[8];
     entry.bridge_serr_enable = control[17];
-    entry.isa_enable = control[18];
-    entry.vga_enable = control[19];
-    entry.vga_16bit_decode = control[20];
     entry.ari_forwarding = stored(port, 'h070) [5];
     entry.max_payload_size = stored(port, 'h050) [7:5];
     return entry;
