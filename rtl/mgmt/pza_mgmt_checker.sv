@@ -16,7 +16,9 @@ module pza_mgmt_checker
     input mgmt_request_t request,
     input logic response_valid,
     input mgmt_response_t response,
-    input logic response_seen
+    input logic response_seen,
+    input logic request_seen,
+    input logic access_start
 );
 
   // APB side: one-cycle ready inside an access phase, errors while the core sleeps
@@ -30,6 +32,14 @@ module pza_mgmt_checker
   assert property (@(posedge pclk) disable iff (!apb_rst_n) apb_pready && !$past(
       core_ready
   ) |-> apb_pslverr);
+
+  // Raise no request toward a core in reset, so such an access changes nothing
+  a_request_needs_core :
+  assert property (@(posedge pclk) disable iff (!apb_rst_n) $rose(
+      request_valid
+  ) |-> $past(
+      core_ready
+  ));
 
   // Four-phase handshake: the request holds its fields and waits for the acknowledge to fall
   a_request_held :
@@ -55,7 +65,33 @@ module pza_mgmt_checker
       core_ready
   ));
 
-  // Core side: the answer holds while acknowledged
+  // Core side: one access per request, answered until the request falls
+  logic served_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      served_q <= 1'b0;
+    end else if (access_start) begin
+      served_q <= 1'b1;
+    end else if (!request_seen) begin
+      served_q <= 1'b0;
+    end
+  end
+
+  a_access_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) access_start |-> request_seen);
+
+  a_one_access_per_request :
+  assert property (@(posedge clk) disable iff (!rst_n) access_start |-> !served_q);
+
+  a_response_until_request_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      response_valid
+  ) |-> !$past(
+      request_seen
+  ));
+
+  // The answer holds while acknowledged
   a_response_held :
   assert property (@(posedge clk) disable iff (!rst_n) response_valid && $past(
       response_valid
@@ -79,5 +115,7 @@ bind pza_mgmt pza_mgmt_checker u_checker (
     .request(request),
     .response_valid(response_valid),
     .response(response),
-    .response_seen(u_apb.response_seen)
+    .response_seen(u_apb.response_seen),
+    .request_seen(u_regs.request_seen),
+    .access_start(u_regs.access_start)
 );
