@@ -28,7 +28,11 @@ module pza_hotplug_tracker_checker
     input logic sweep,
     input logic answer_valid,
     input logic answer_ready,
-    input cpl_gen_t answer
+    input cpl_gen_t answer,
+    input logic scan_answer,
+    input logic sweep_done,
+    input logic upstream_discard,
+    input logic [ENTRIES-1:0] entry_upstream_q
 );
 
   int unsigned valid_entries;
@@ -88,6 +92,18 @@ module pza_hotplug_tracker_checker
   a_answer_abort :
   assert property (@(posedge clk) disable iff (!rst_n) answer_valid |-> answer.status == CPL_CA);
 
+  // Answers are made only by the sweep, and never for a requester behind a down upstream port
+  a_answer_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_answer |-> sweep);
+
+  a_no_answer_upstream_discard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_answer |-> !(upstream_discard && entry_upstream_q[scan_index_q3]));
+
+  // A finished sweep leaves no entry behind
+  a_sweep_done_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_done |-> entry_valid_q == '0);
+
   a_no_alloc_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) $past(sweep, 4) && sweep |-> !alloc_take);
 
@@ -119,5 +135,9 @@ bind pza_hotplug_tracker pza_hotplug_tracker_checker #(
     .sweep(sweep),
     .answer_valid(answer_valid),
     .answer_ready(answer_ready),
-    .answer(answer)
+    .answer(answer),
+    .scan_answer(scan_answer),
+    .sweep_done(sweep_done),
+    .upstream_discard(upstream_discard),
+    .entry_upstream_q(entry_upstream_q)
 );
