@@ -129,6 +129,7 @@ module pza_slice
   logic [DW-1:0] link_ingress_end_good;
   fc_credit_set_t ingress_link_fc_init;
   fc_credit_set_t ingress_link_fc_allocated;
+  logic link_ingress_fc_scaled;
 
   // Egress to link layer
   logic egress_link_valid;
@@ -237,6 +238,7 @@ module pza_slice
     .link_ingress_end_good(link_align_end_good),
     .ingress_link_fc_init(ingress_link_fc_init),
     .ingress_link_fc_allocated(ingress_link_fc_allocated),
+    .link_ingress_fc_scaled(link_ingress_fc_scaled),
     .link_egress_fc_limit(link_egress_fc_limit),
     .link_egress_fc_valid(link_egress_fc_valid),
     .egress_link_valid(egress_link_valid),

@@ -51,6 +51,7 @@ module pza_link
     // Credits this port advertises
     input fc_credit_set_t ingress_link_fc_init,
     input fc_credit_set_t ingress_link_fc_allocated,
+    output logic link_ingress_fc_scaled,
 
     // Partner credit limits
     output fc_credit_set_t link_egress_fc_limit,
@@ -149,10 +150,12 @@ module pza_link
   logic tx_beat_last;
   logic [DW_INDEX_W-1:0] tx_beat_end;
   logic tx_beat_bad;
-  logic pack_take;
+  logic pack_ready;
+  logic pack_empty;
   // Read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic pack_underrun;
+  logic pack_boundary;
   /* verilator lint_on UNUSEDSIGNAL */
   logic tx_all_acked;
   logic tx_replay_timeout;
@@ -190,7 +193,8 @@ module pza_link
       .tx_beat_last(tx_beat_last),
       .tx_beat_end(tx_beat_end),
       .tx_beat_bad(tx_beat_bad),
-      .pack_take(pack_take),
+      .pack_ready(pack_ready),
+      .pack_empty(pack_empty),
       .replay_timer_limit(replay_timer_limit),
       .tx_all_acked(tx_all_acked),
       .link_phy_retrain_req(link_phy_retrain_req),
@@ -213,7 +217,8 @@ module pza_link
       .tx_beat_last(tx_beat_last),
       .tx_beat_end(tx_beat_end),
       .tx_beat_bad(tx_beat_bad),
-      .pack_take(pack_take),
+      .pack_ready(pack_ready),
+      .pack_empty(pack_empty),
       .dllp_valid(dllp_valid),
       .dllp_body(dllp_body),
       .dllp_sent(dllp_sent),
@@ -224,7 +229,8 @@ module pza_link
       .link_phy_tx_end(link_phy_tx_end),
       .link_phy_tx_bad_end(link_phy_tx_bad_end),
       .phy_link_tx_ready(phy_link_tx_ready),
-      .pack_underrun(pack_underrun)
+      .pack_underrun(pack_underrun),
+      .pack_boundary(pack_boundary)
   );
 
   // Flow control, link states and DLLP choice
@@ -252,6 +258,7 @@ module pza_link
       .ingress_link_fc_allocated(ingress_link_fc_allocated),
       .link_egress_fc_limit(link_egress_fc_limit),
       .link_egress_fc_valid(link_egress_fc_valid),
+      .link_ingress_fc_scaled(link_ingress_fc_scaled),
       .dllp_valid(dllp_valid),
       .dllp_body(dllp_body),
       .dllp_sent(dllp_sent),

@@ -19,6 +19,7 @@ module pza_link_checker
     input logic [DW-1:0] link_phy_tx_bad_end,
     input logic phy_link_tx_ready,
     input logic pack_underrun,
+    input logic pack_boundary,
 
     // Egress handshake
     input logic egress_link_valid,
@@ -137,6 +138,8 @@ module pza_link_checker
   // Covers
   c_replay :
   cover property (@(posedge clk) disable iff (!rst_n) read_now);
+  c_pack_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) pack_boundary);
   c_two_dllps :
   cover property (@(posedge clk) disable iff (!rst_n) dllp_sent == 2'b11);
   c_egress_accept :
@@ -159,6 +162,7 @@ bind pza_link pza_link_checker #(
     .link_phy_tx_bad_end(link_phy_tx_bad_end),
     .phy_link_tx_ready(phy_link_tx_ready),
     .pack_underrun(pack_underrun),
+    .pack_boundary(pack_boundary),
     .egress_link_valid(egress_link_valid),
     .link_egress_ready(link_egress_ready),
     .write_new(u_tx.write_new),

@@ -35,6 +35,7 @@ module pza_link_fc
     input fc_credit_set_t ingress_link_fc_allocated,
     output fc_credit_set_t link_egress_fc_limit,
     output logic link_egress_fc_valid,
+    output logic link_ingress_fc_scaled,
 
     // DLLPs toward the packer
     output logic [1:0] dllp_valid,
@@ -205,27 +206,27 @@ module pza_link_fc
   end
 
   // Pick the InitFC fields of the class being sent
-  logic [1:0] control_hdr_scale;
-  logic [7:0] control_hdr_field;
-  logic [1:0] control_data_scale;
+  logic [ 1:0] control_hdr_scale;
+  logic [ 7:0] control_hdr_field;
+  logic [ 1:0] control_data_scale;
   logic [11:0] control_data_field;
   always_comb begin
     case (control_class_q)
       2'd1: begin
-        control_hdr_scale = hdr_scale[1];
-        control_hdr_field = hdr_field_init[1];
+        control_hdr_scale  = hdr_scale[1];
+        control_hdr_field  = hdr_field_init[1];
         control_data_scale = data_scale[1];
         control_data_field = data_field_init[1];
       end
       2'd2: begin
-        control_hdr_scale = hdr_scale[2];
-        control_hdr_field = hdr_field_init[2];
+        control_hdr_scale  = hdr_scale[2];
+        control_hdr_field  = hdr_field_init[2];
         control_data_scale = data_scale[2];
         control_data_field = data_field_init[2];
       end
       default: begin
-        control_hdr_scale = hdr_scale[0];
-        control_hdr_field = hdr_field_init[0];
+        control_hdr_scale  = hdr_scale[0];
+        control_hdr_field  = hdr_field_init[0];
         control_data_scale = data_scale[0];
         control_data_field = data_field_init[0];
       end
@@ -346,6 +347,11 @@ module pza_link_fc
           state_q <= LINK_FEATURE;
         end
         LINK_FEATURE: begin
+          // Hold InitFC1 back for a control period, so the ingress has its credits for the
+          // negotiated scale before they are advertised.
+          if ((rx_dllp_feature_valid & rx_dllp_feature[23]) | (|fc_is_init1)) begin
+            control_timer_q <= 7'(CONTROL_PERIOD - 1);
+          end
           if (rx_dllp_feature_valid) begin
             remote_feature_seen_q <= 1'b1;
             scaled_q <= rx_dllp_feature[0] & LOCAL_FEATURES[0];
@@ -485,5 +491,6 @@ module pza_link_fc
                        : (state_q == LINK_ACTIVE) ? DL_ACTIVE : DL_INIT;
   assign link_egress_fc_limit = limit_q;
   assign link_egress_fc_valid = dl_active;
+  assign link_ingress_fc_scaled = scaled_q;
 
 endmodule

@@ -40,7 +40,8 @@ module pza_link_tx
     output logic tx_beat_last,
     output logic [DW_INDEX_W-1:0] tx_beat_end,
     output logic tx_beat_bad,
-    input logic pack_take,
+    input logic pack_ready,
+    input logic pack_empty,
 
     // Replay timer and status
     input logic [15:0] replay_timer_limit,
@@ -92,13 +93,9 @@ module pza_link_tx
   localparam crc_matrix_t BACK_8 = matrix_back(256);
   localparam crc_matrix_t BACK_16 = matrix_back(512);
 
-  // Pipeline moves when the packer takes the last beat or it is empty
-  logic  advance;
-  // The sequence and reservation fields are not needed past the write stage.
-  /* verilator lint_off UNUSEDSIGNAL */
-  beat_t beat_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign advance = !beat_q.valid | pack_take;
+  // Pipeline moves while the packer queue has room
+  logic advance;
+  assign advance = pack_ready;
 
   // Replay control state
   typedef enum logic [1:0] {
@@ -352,32 +349,29 @@ module pza_link_tx
     end
   end
 
-  // Beat register toward the packer
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_q <= '0;
-    end else if (!dl_active) begin
-      beat_q <= '0;
-    end else if (advance) begin
-      if (read_q.valid) begin
-        beat_q.valid <= 1'b1;
-        for (int q = 0; q < QUADS; q++) beat_q.data[q*QUAD_DW+:QUAD_DW] <= replay_link_mem_rdata[q];
-        beat_q.first <= read_q.first;
-        beat_q.last <= read_q.last;
-        beat_q.lcrc_pos <= read_q.lcrc_pos;
-        beat_q.bad <= 1'b0;
-      end else begin
-        beat_q <= write_d;
-      end
+  // Beat toward the packer queue, from the replay read or the write stage
+  // The sequence and reservation fields are not needed past the write stage.
+  /* verilator lint_off UNUSEDSIGNAL */
+  beat_t beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  always_comb begin
+    beat = write_d;
+    if (read_q.valid) begin
+      beat = '0;
+      beat.valid = 1'b1;
+      for (int q = 0; q < QUADS; q++) beat.data[q*QUAD_DW+:QUAD_DW] = replay_link_mem_rdata[q];
+      beat.first = read_q.first;
+      beat.last = read_q.last;
+      beat.lcrc_pos = read_q.lcrc_pos;
     end
   end
 
-  assign tx_beat_valid = beat_q.valid;
-  assign tx_beat_data  = beat_q.data;
-  assign tx_beat_first = beat_q.first;
-  assign tx_beat_last  = beat_q.last;
-  assign tx_beat_end   = beat_q.lcrc_pos;
-  assign tx_beat_bad   = beat_q.bad;
+  assign tx_beat_valid = advance & beat.valid & dl_active;
+  assign tx_beat_data  = beat.data;
+  assign tx_beat_first = beat.first;
+  assign tx_beat_last  = beat.last;
+  assign tx_beat_end   = beat.lcrc_pos;
+  assign tx_beat_bad   = beat.bad;
 
   // Ack and Nak: window check and purge through the end-row table
   seq_t ack_seq;
@@ -554,7 +548,7 @@ module pza_link_tx
     end
   end
 
-  assign tx_all_acked = (outstanding == '0) & pipeline_empty & !beat_q.valid
+  assign tx_all_acked = (outstanding == '0) & pipeline_empty & pack_empty
                       & (replay_state_q == REPLAY_IDLE);
 
 endmodule
