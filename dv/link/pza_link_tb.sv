@@ -52,6 +52,7 @@ module pza_link_tb
   logic [DW-1:0] link_ingress_end_good;
   fc_credit_set_t ingress_link_fc_init;
   fc_credit_set_t ingress_link_fc_allocated;
+  logic link_ingress_fc_scaled;
   fc_credit_set_t link_egress_fc_limit;
   logic link_egress_fc_valid;
   logic egress_link_valid;
@@ -99,6 +100,7 @@ module pza_link_tb
       .link_ingress_end_good(link_ingress_end_good),
       .ingress_link_fc_init(ingress_link_fc_init),
       .ingress_link_fc_allocated(ingress_link_fc_allocated),
+      .link_ingress_fc_scaled(link_ingress_fc_scaled),
       .link_egress_fc_limit(link_egress_fc_limit),
       .link_egress_fc_valid(link_egress_fc_valid),
       .egress_link_valid(egress_link_valid),
@@ -438,9 +440,9 @@ module pza_link_tb
     tx_sample.dllp_start <= 32'(link_phy_tx_dllp_start);
     tx_sample.end_flag <= 32'(link_phy_tx_end);
     tx_sample.bad_end <= 32'(link_phy_tx_bad_end);
-    if (trace && dut.u_tx.pack_take)
+    if (trace && dut.u_tx.tx_beat_valid)
       $display(
-          "[%0d] trace: packer takes beat first %0d last %0d end %0d bad %0d DW0 %08x",
+          "[%0d] trace: packer queues beat first %0d last %0d end %0d bad %0d DW0 %08x",
           cycle,
           dut.u_tx.tx_beat_first,
           dut.u_tx.tx_beat_last,
@@ -477,7 +479,15 @@ module pza_link_tb
       if (phy_link_up) partner.switch_link_low_cycles = 0;
       else partner.switch_link_low_cycles++;
       beat = tx_sample;
-      if (tx_sample_valid && tx_sample_ready) corrupt_tx(beat);
+      if (tx_sample_valid && tx_sample_ready) begin
+        corrupt_tx(beat);
+        drop_acks(beat);
+        check_packed_beat(beat);
+      end
+      measure_packing(tx_sample_valid, tx_sample_ready, beat);
+      if (dut.u_tx.tx_beat_valid && dut.u_tx.read_q.valid && dut.u_tx.read_q.first
+          && !dut.u_tx.read_q.last)
+        multi_row_replays++;
       if (trace && tx_sample_valid)
         $display(
             "[%0d] trace: tx beat ready %0d tlp_start %08x dllp_start %08x end %08x",
@@ -614,6 +624,12 @@ module pza_link_tb
     ingress_link_fc_init[CLASS_CPL].data = 16'd1024;
     test_setup();
     ingress_link_fc_allocated = ingress_link_fc_init;
+    if (link_up_at_reset) begin
+      partner.set_link(1);
+      phy_link_up = 1'b1;
+      $display(
+          "[0] PHY model raises the link before reset ends, and no Data Link Feature DLLP follows");
+    end
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);

@@ -31,6 +31,25 @@ bit pm_l1_seen;
 bit pm_queued;
 int pm_egress_before;
 longint pm_exit_cycle;
+bit packing_test;
+bit replay_rows_test;
+bit lone_duplicate_test;
+bit link_up_at_reset;
+bit lone_duplicate_acked;
+int multi_row_replays;
+int drop_tx_acks;
+int dropped_acks;
+
+// Packing batches: back-to-back writes of one size each
+localparam int PACK_COUNT = 120;
+localparam int PACK_PAYLOAD_DW[3] = '{16, 33, 64};
+int pack_index;
+bit pack_armed;
+bit pack_window;
+int pack_slots;
+int pack_ends;
+int pack_dllp_dws;
+int packed_boundaries;
 
 function automatic void set_phase(int next);
   phase = next;
@@ -127,6 +146,21 @@ function automatic void test_setup();
       ingress_link_fc_init[CLASS_CPL].hdr = 12'd0;
       ingress_link_fc_init[CLASS_CPL].data = 16'd0;
     end
+    "packing": begin
+      packing_test = 1;
+      tx_stall_percent = 0;
+      partner.adv_hdr = '{0, 0, 0};
+      partner.adv_data = '{0, 0, 0};
+    end
+    "replay_rows": begin
+      replay_rows_test = 1;
+      corrupt_tx_every = 6;
+    end
+    "lone_duplicate": lone_duplicate_test = 1;
+    "reset_link_up": begin
+      link_up_at_reset = 1;
+      traffic_count = 100;
+    end
     default: fail($sformatf("unknown test %s", test_name));
   endcase
   set_phase(0);
@@ -149,8 +183,20 @@ function automatic void test_step();
         check_init();
         if (expect_replay_rollover) partner.hold_acks = 1;
 
-        queue_traffic(traffic_count);
-        set_phase(1);
+        if (packing_test) begin
+          set_phase(10);
+        end else if (replay_rows_test) begin
+          queue_large_writes(60, 64);
+          set_phase(1);
+        end else if (lone_duplicate_test) begin
+          note("partner sends one TLP, and the channel drops the switch's Ack of it");
+          partner.send(random_tlp(8));
+          drop_tx_acks = 1;
+          set_phase(20);
+        end else begin
+          queue_traffic(traffic_count);
+          set_phase(1);
+        end
       end else if (cycle > 3000) begin
         fail("link never reached DL_Active");
         finished = 1;
@@ -271,8 +317,60 @@ function automatic void test_step();
     3: begin
       if (cycle - phase_cycle > 40000) finished = 1;
     end
+
+    // Packing: one batch of back-to-back writes of one size
+    10: begin
+      note($sformatf(
+           "batch of %0d back-to-back writes with %0d payload DWs",
+           PACK_COUNT,
+           PACK_PAYLOAD_DW[pack_index]
+           ));
+      queue_large_writes(PACK_COUNT, PACK_PAYLOAD_DW[pack_index]);
+      pack_armed = 1;
+      pack_window = 0;
+      pack_slots = 0;
+      pack_ends = 0;
+      pack_dllp_dws = 0;
+      set_phase(11);
+    end
+    11: begin
+      if (!pack_armed && egress_queue.size() == 0 && !egress_busy
+          && partner.received.size() == egress_sent.size()) begin
+        check_packing();
+        pack_index++;
+        set_phase(pack_index < 3 ? 10 : 1);
+      end else if (cycle - phase_cycle > 20000) begin
+        fail("packing batch did not finish");
+        finished = 1;
+      end
+    end
+
+    // Lone duplicate: the partner replays a TLP the switch took, with nothing else in flight
+    20: begin
+      if (delivered == 1 && dropped_acks == 1 && cycle - phase_cycle > 100
+          && partner.replay_buffer.size() == 1 && partner.replay_index < 0) begin
+        note("partner replays its TLP, which the switch must take as a duplicate and Ack");
+        partner.start_replay();
+        set_phase(21);
+      end else if (cycle - phase_cycle > 5000) begin
+        fail("the switch's Ack of the partner's TLP never came");
+        finished = 1;
+      end
+    end
+    21: begin
+      if (partner.replay_buffer.size() == 0) begin
+        note($sformatf("switch Acks the duplicate after %0d cycles", cycle - phase_cycle));
+        lone_duplicate_acked = 1;
+        set_phase(1);
+      end else if (cycle - phase_cycle > 2000) begin
+        fail("the lone duplicate TLP was not Acked within 2000 cycles");
+        finished = 1;
+      end
+    end
     default: ;
   endcase
+  if (link_ingress_fc_scaled === 1'b1 && !partner.offer_scaled_fc)
+    fail("link_ingress_fc_scaled is set though the partner never offered Scaled Flow Control");
   check_egress_delivery();
 endfunction
 
@@ -373,6 +471,12 @@ function automatic void check_init();
            ));
   end
   if (check_scaled && !partner.scaled) fail("Scaled Flow Control was not negotiated");
+  if (link_ingress_fc_scaled !== partner.scaled)
+    fail($sformatf(
+         "link_ingress_fc_scaled is %b, the partner negotiated %0d",
+         link_ingress_fc_scaled,
+         partner.scaled
+         ));
 endfunction
 
 function automatic void test_finish();
@@ -448,6 +552,112 @@ function automatic void test_finish();
     fail($sformatf(
          "partner found %0d errors, %0d of them expected", partner.errors, expected_partner_errors
          ));
+  if (packing_test && pack_index != 3) fail("not every packing batch was measured");
+  if (packing_test && packed_boundaries == 0)
+    fail("no TLP started in the beat where the one before it ended");
+  if (replay_rows_test && (multi_row_replays == 0 || corrupted_tx == 0))
+    fail("no TLP of more than one replay row was replayed");
+  if (replay_rows_test && (dut.u_tx.rows_free_q != (REPLAY_ADDR_W + 1)'(REPLAY_ROWS)
+      || dut.u_tx.head_q != dut.u_tx.tail_q))
+    fail($sformatf(
+         "replay buffer not drained after the last Ack: %0d rows free, head %0d, tail %0d",
+         dut.u_tx.rows_free_q,
+         dut.u_tx.head_q,
+         dut.u_tx.tail_q
+         ));
+  if (lone_duplicate_test && (!lone_duplicate_acked || partner.replays != 1 || delivered != 1))
+    fail("the lone duplicate was not Acked once and kept from the ingress");
+  if (link_up_at_reset && (partner.scaled || delivered == 0 || partner.received.size() == 0))
+    fail("traffic did not run unscaled after a reset with the link up");
   if (errors == 0) $display("PASS %s", test_name);
   else $display("FAIL %s with %0d errors", test_name, errors);
+endfunction
+
+// Writes of one payload size with 4-DW headers, queued back to back at the egress
+function automatic void queue_large_writes(int count, int payload_dw);
+  for (int i = 0; i < count; i++) begin
+    bit [31:0] data[$];
+    for (int k = 0; k < payload_dw; k++) data.push_back($urandom);
+    egress_queue.push_back(pza_tlp::mem_write(
+                           64'h1_0000_0000 + 64'($urandom_range(1023)) * 64, data, 16'h0200));
+    egress_nullify.push_back(0);
+  end
+endfunction
+
+
+// Count the PHY's ready slots from the batch's first TLP start to its last TLP end
+function automatic void measure_packing(bit valid, bit ready, beat_t beat);
+  bit end_seen = 0;
+  if (!pack_armed) return;
+  if (valid && ready && !pack_window && beat.tlp_start != 0) pack_window = 1;
+  if (!pack_window) return;
+  if (ready) pack_slots++;
+  if (!(valid && ready)) return;
+  for (int k = 0; k < lanes; k++) begin
+    if (beat.dllp_start[k]) pack_dllp_dws += 2;
+    if (beat.end_flag[k]) pack_ends++;
+  end
+  for (int k = 0; k < lanes; k++) begin
+    if (beat.end_flag[k]) end_seen = 1;
+    if (beat.tlp_start[k] && end_seen) packed_boundaries++;
+  end
+  if (pack_ends >= PACK_COUNT) pack_armed = 0;
+endfunction
+
+// Compare with the wire: sequence DW, 4 header DWs, payload and LCRC per TLP, one TLP start a beat
+function automatic void check_packing();
+  int  wire_dw = 1 + 4 + PACK_PAYLOAD_DW[pack_index] + 1;
+  real expected = (real'(wire_dw) / real'(lanes) > 1.0) ? real'(wire_dw) / real'(lanes) : 1.0;
+  real measured = real'(pack_slots) / real'(PACK_COUNT);
+  real allowed = expected * PACK_COUNT + real'(pack_dllp_dws) / real'(lanes) + 1.0;
+  note($sformatf(
+       "packing x%0d, %0d-byte writes: %.3f beats per TLP, the wire needs %.3f (%0d slots, %0d DLLP DWs)",
+       lanes / 2,
+       PACK_PAYLOAD_DW[pack_index] * 4,
+       measured,
+       expected,
+       pack_slots,
+       pack_dllp_dws
+       ));
+  if (real'(pack_slots) > allowed)
+    fail($sformatf(
+         "%0d-byte writes take %.3f beats per TLP at x%0d, the wire needs %.3f",
+         PACK_PAYLOAD_DW[pack_index] * 4,
+         measured,
+         lanes / 2,
+         expected
+         ));
+endfunction
+
+// Check the packed stream: a TLP start follows DW 0 or a DW inside a packet, never an idle DW
+bit pack_rule_in_tlp;
+int pack_rule_dllp_rest;
+
+function automatic void check_packed_beat(beat_t beat);
+  bit previous_busy = 1;
+  for (int k = 0; k < lanes; k++) begin
+    bit busy;
+    if (beat.tlp_start[k] && k > 0 && !previous_busy)
+      fail($sformatf("idle DW ahead of a TLP start at DW %0d", k));
+    if (beat.tlp_start[k]) pack_rule_in_tlp = 1;
+    busy = pack_rule_in_tlp || pack_rule_dllp_rest > 0 || beat.dllp_start[k];
+    if (beat.dllp_start[k]) pack_rule_dllp_rest = 2;
+    if (pack_rule_dllp_rest > 0) pack_rule_dllp_rest--;
+    if (beat.end_flag[k]) pack_rule_in_tlp = 0;
+    previous_busy = busy;
+  end
+endfunction
+
+// Channel fault: the partner never sees the switch's next Acks
+function automatic void drop_acks(ref beat_t beat);
+  for (int k = 0; k + 1 < lanes; k++) begin
+    if (drop_tx_acks > 0 && beat.dllp_start[k] && beat.data[k][31:24] == 8'h00) begin
+      note($sformatf("channel drops the switch's Ack %03x", beat.data[k][11:0]));
+      beat.dllp_start[k] = 1'b0;
+      beat.data[k] = 32'd0;
+      beat.data[k+1] = 32'd0;
+      drop_tx_acks--;
+      dropped_acks++;
+    end
+  end
 endfunction

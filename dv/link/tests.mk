@@ -146,3 +146,21 @@ link_slot0_pm_upstream_ARGS := +test=pm_upstream +lane_mode=0
 
 TESTS += link_slot0_basic:pza_link_tb_slot0:dv/link/pza_link_tb.f
 link_slot0_basic_ARGS := +test=basic +lane_mode=2
+
+TESTS += link_x16_packing:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_x16_packing_ARGS := +test=packing +lane_mode=0
+
+TESTS += link_slot3_x8_packing:pza_link_tb_slot3:dv/link/pza_link_tb.f
+link_slot3_x8_packing_ARGS := +test=packing +lane_mode=1
+
+TESTS += link_slot5_x4_packing:pza_link_tb_slot5:dv/link/pza_link_tb.f
+link_slot5_x4_packing_ARGS := +test=packing +lane_mode=2
+
+TESTS += link_x16_replay_rows:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_x16_replay_rows_ARGS := +test=replay_rows +lane_mode=0
+
+TESTS += link_x16_lone_duplicate:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_x16_lone_duplicate_ARGS := +test=lone_duplicate +lane_mode=0
+
+TESTS += link_x16_reset_link_up:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_x16_reset_link_up_ARGS := +test=reset_link_up +lane_mode=0
