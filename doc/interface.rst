@@ -339,6 +339,60 @@ and at most two DLLP starts. ``phy_tx_valid`` is low while ``phy_link_up`` is
 low. When the link leaves DL_Active in the middle of a TLP, the rest of the TLP
 is not sent.
 
+TLPs are packed. A TLP that is waiting when the one before it ends starts in
+the same beat, right after that end or after the DLLPs placed in the DWs
+between them. A TLP start therefore follows DW 0 of the beat or a DW of a
+packet, never an idle DW. A DLLP never continues into the next beat.
+
+The egress hands each TLP to the link layer in beats that start at DW 0, one
+beat per cycle, so a port sends at most one TLP per ceil(n / w) cycles for a
+TLP of n DWs and a beat of w DWs. For back-to-back writes with a 4-DW header,
+the table gives the PHY beat slots per TLP that the wire needs (sequence DW,
+header, payload and LCRC divided by w, and at least one because a beat has one
+TLP start) and the figures measured with the PHY taking 12 beats of 13.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Payload
+     - x16 wire
+     - x16 measured
+     - x8 wire
+     - x8 measured
+     - x4 wire
+     - x4 measured
+   * - 64 bytes
+     - 1.000
+     - 1.000
+     - 1.375
+     - 1.850
+     - 2.750
+     - 2.775
+   * - 132 bytes
+     - 1.219
+     - 1.850
+     - 2.438
+     - 2.775
+     - 4.875
+     - 4.875
+   * - 256 bytes
+     - 2.188
+     - 2.775
+     - 4.375
+     - 4.617
+     - 8.750
+     - 8.758
+
+The measured figures come from ``make test.link_x16_packing``,
+``make test.link_slot3_x8_packing`` and ``make test.link_slot5_x4_packing``
+(120 writes of each size, seed 1). A test fails when a batch takes more slots
+than the wire needs plus one beat at the edge of the window and the DWs of the
+DLLPs sent in it, so all three fail today. Each failing figure is the limit of
+the egress handover at 12 slots in 13 (for 256 bytes at x16, 3 x 12/13 =
+2.77). The x4 figures for 132 and 256 bytes, where that limit is below the
+wire's, reach the wire.
+
 Requests to the PHY
 -------------------
 
@@ -828,7 +882,11 @@ Scaled Flow Control
 The switch offers Scaled Flow Control in the Data Link Feature exchange (PCI
 Express Base Specification, Revision 5.0, Section 3.4.2). When both sides
 support it, every class uses HdrScale and DataScale of 4 (encoding 10b), and
-an advertised limit is rounded down to a multiple of 4. Without it a class
+an advertised limit is rounded down to a multiple of 4. That covers up to 508
+headers and 8,188 data credits per class, above the 320 headers and 2,368 data
+credits of an x16 port. The outcome is settled when the exchange ends, and the
+port waits a further 8 cycles before its first InitFC1, so that the credits it
+advertises already follow the outcome. Without it a class
 never has more than 127 header credits or 2,047 data credits outstanding, so
 the holdings above are cut to those figures. Partner credits are accepted with
 any scale and as infinite.
