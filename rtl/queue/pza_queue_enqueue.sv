@@ -50,43 +50,25 @@ module pza_queue_enqueue
   logic intx_clear_q;
   logic intx_pending_q;
   logic synth_turn_q;
-  logic synth_pending_q;
+  logic synth_pending;
   logic synth_is_intx;
   logic [SYNTH_ENTRIES-1:0] synth_free_q;
-  logic [SYNTH_ENTRIES-1:0] synth_free_next;
-  logic [SYNTH_W-1:0] synth_alloc_q;
-  logic [SYNTH_W-1:0] synth_alloc_next;
-  logic tracker_hold_valid_next;
-  logic intx_pending_next;
+  logic synth_available;
+  logic [SYNTH_W-1:0] synth_alloc;
   logic enqueue_to_port;
   logic [PortIndexW-1:0] enqueue_egress;
   desc_t synth_desc;
 
   // Hold one tracker answer and the INTx clear event
-  always_comb begin
-    tracker_hold_valid_next = tracker_hold_valid_q;
-    if (tracker_queue_valid && queue_tracker_ready) begin
-      tracker_hold_valid_next = 1'b1;
-    end else if (synth_select && !synth_is_intx) begin
-      tracker_hold_valid_next = 1'b0;
-    end
-    intx_pending_next = intx_pending_q;
-    if (hotplug_queue_intx_clear && !intx_clear_q) begin
-      intx_pending_next = 1'b1;
-    end else if (synth_select && synth_is_intx) begin
-      intx_pending_next = 1'b0;
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tracker_hold_valid_q <= 1'b0;
       tracker_hold_q <= '0;
-    end else begin
-      tracker_hold_valid_q <= tracker_hold_valid_next;
-      if (tracker_queue_valid && queue_tracker_ready) begin
-        tracker_hold_q <= tracker_queue_cpl;
-      end
+    end else if (tracker_queue_valid && queue_tracker_ready) begin
+      tracker_hold_valid_q <= 1'b1;
+      tracker_hold_q <= tracker_queue_cpl;
+    end else if (synth_select && !synth_is_intx) begin
+      tracker_hold_valid_q <= 1'b0;
     end
   end
 
@@ -97,60 +79,58 @@ module pza_queue_enqueue
       intx_clear_q   <= 1'b0;
       intx_pending_q <= 1'b0;
     end else begin
-      intx_clear_q   <= hotplug_queue_intx_clear;
-      intx_pending_q <= intx_pending_next;
+      intx_clear_q <= hotplug_queue_intx_clear;
+      if (hotplug_queue_intx_clear && !intx_clear_q) begin
+        intx_pending_q <= 1'b1;
+      end else if (synth_select && synth_is_intx) begin
+        intx_pending_q <= 1'b0;
+      end
     end
   end
 
-  // Allocate indices for switch-built entries. The pending flag and the
-  // allocated index are registered from their next state, so the ingress
-  // handshake does not wait on the free flags.
+  // Allocate indices for switch-built entries
   always_comb begin
-    for (int entry = 0; entry < SYNTH_ENTRIES; entry++) begin
-      if (synth_release[entry]) begin
-        synth_free_next[entry] = 1'b1;
-      end else if (synth_enqueue && synth_alloc_q == SYNTH_W'(entry)) begin
-        synth_free_next[entry] = 1'b0;
-      end else begin
-        synth_free_next[entry] = synth_free_q[entry];
-      end
-    end
-    synth_alloc_next = '0;
+    synth_alloc = '0;
     for (int entry = SYNTH_ENTRIES - 1; entry >= 0; entry--) begin
-      if (synth_free_next[entry]) synth_alloc_next = SYNTH_W'(entry);
+      if (synth_free_q[entry]) synth_alloc = SYNTH_W'(entry);
     end
   end
+
+  assign synth_available = |synth_free_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       synth_free_q <= '1;
-      synth_alloc_q <= '0;
-      synth_pending_q <= 1'b0;
-    end else begin
-      synth_free_q <= synth_free_next;
-      synth_alloc_q <= synth_alloc_next;
-      synth_pending_q <= (tracker_hold_valid_next || intx_pending_next) && (synth_free_next != '0);
+    end else if (synth_enqueue || synth_release != '0) begin
+      for (int entry = 0; entry < SYNTH_ENTRIES; entry++) begin
+        if (synth_release[entry]) begin
+          synth_free_q[entry] <= 1'b1;
+        end else if (synth_enqueue && synth_alloc == SYNTH_W'(entry)) begin
+          synth_free_q[entry] <= 1'b0;
+        end
+      end
     end
   end
 
   // Alternate between switch-built entries and the ingress
-  assign queue_ingress_ready = !(synth_pending_q && synth_turn_q) && local_push_ready;
+  assign synth_pending = (tracker_hold_valid_q || intx_pending_q) && synth_available;
+  assign queue_ingress_ready = !(synth_pending && synth_turn_q) && local_push_ready;
   assign ingress_take = ingress_queue_valid && queue_ingress_ready;
-  assign synth_select = synth_pending_q && !ingress_take;
+  assign synth_select = synth_pending && !ingress_take;
   assign synth_is_intx = intx_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       synth_turn_q <= 1'b0;
     end else if (ingress_take || synth_select) begin
-      synth_turn_q <= ingress_take && synth_pending_q;
+      synth_turn_q <= ingress_take && synth_pending;
     end
   end
 
   // Build the switch-built descriptor
   always_comb begin
     synth_desc = '0;
-    synth_desc.hdr_index = hdr_index_t'(HDR_ENTRIES) + hdr_index_t'(synth_alloc_q);
+    synth_desc.hdr_index = hdr_index_t'(HDR_ENTRIES) + hdr_index_t'(synth_alloc);
     synth_desc.route = ROUTE_PORT;
     synth_desc.rows = 6'd1;
     synth_desc.synthesized = 1'b1;

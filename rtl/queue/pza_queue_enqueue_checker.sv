@@ -83,9 +83,9 @@ bind pza_queue_enqueue pza_queue_enqueue_checker #(
     .local_push_ready (local_push_ready),
     .synth_select     (synth_select),
     .synth_enqueue    (synth_enqueue),
-    .synth_alloc      (synth_alloc_q),
+    .synth_alloc      (synth_alloc),
     .synth_free_q     (synth_free_q),
     .synth_release    (synth_release),
-    .synth_pending    (synth_pending_q),
+    .synth_pending    (synth_pending),
     .synth_turn_q     (synth_turn_q)
 );
