@@ -54,6 +54,8 @@ module pza_link_tx
 
   localparam int unsigned ROW_W = REPLAY_ADDR_W + 1;
   localparam int unsigned TABLE_W = REPLAY_ADDR_W;
+  // Sequence DW, 4-DW header, 512-byte payload, digest and LCRC
+  localparam int unsigned LARGEST_TLP_DW = 1 + 4 + 128 + 1 + 1;
 
   typedef logic [ROW_W-1:0] row_t;
 
@@ -150,9 +152,20 @@ module pza_link_tx
   beat_t frame_d;
   beat_t frame_q;
 
+  // A TLP starts only when the largest one fits, so ready never waits on the presented header.
+  // The reservation itself still takes the rows the header asks for.
+  row_t largest_rows;
+  always_comb begin
+    case (lane_dw)
+      6'd8: largest_rows = row_t'((LARGEST_TLP_DW + 7) / 8);
+      6'd16: largest_rows = row_t'((LARGEST_TLP_DW + 15) / 16);
+      default: largest_rows = row_t'((LARGEST_TLP_DW + 31) / 32);
+    endcase
+  end
+
   assign need_rows = rows_needed(egress_link_data[31:0], lane_dw);
   assign start_allowed = dl_active & !block_new & (replay_state_q == REPLAY_IDLE)
-                       & (rows_free_q >= need_rows);
+                       & (rows_free_q >= largest_rows);
   assign link_egress_ready = advance & !extra_q & dl_active & (in_tlp_q | start_allowed);
   assign accept = egress_link_valid & link_egress_ready;
 

@@ -281,7 +281,6 @@ module pza_link_tx_pack
   assign push = tx_beat_valid & dl_active;
 
   always_comb begin
-    int source;
     int remaining;
     push_entry.data = tx_beat_data;
     push_entry.first = tx_beat_first;
@@ -291,12 +290,13 @@ module pza_link_tx_pack
     remaining = int'(queue_count_q) - int'(pops_taken);
     queue_count_d = queue_count_t'(remaining + int'(push));
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      source = i + int'(pops_taken);
       queue_d[i] = push_entry;
       queue_load[i] = push && i == remaining;
-      if (source < QUEUE_DEPTH && source < int'(queue_count_q)) begin
-        queue_d[i] = queue_q[source];
-        queue_load[i] = (pops_taken != '0);
+      for (int k = 1; i + k < QUEUE_DEPTH; k++) begin
+        if (int'(pops_taken) == k && i + k < int'(queue_count_q)) begin
+          queue_d[i] = queue_q[i+k];
+          queue_load[i] = 1'b1;
+        end
       end
     end
   end
