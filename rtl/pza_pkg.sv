@@ -305,7 +305,7 @@ package pza_pkg;
   localparam int unsigned GRANULE_BYTES = 16;
   localparam int unsigned SUB_BANKS = 8;
   localparam int unsigned HDR_INDEX_W = 10;
-  localparam int unsigned GROUP_INDEX_W = 9;
+  localparam int unsigned GROUP_INDEX_W = 10;
   typedef logic [HDR_INDEX_W-1:0] hdr_index_t;
   typedef logic [GROUP_INDEX_W-1:0] group_index_t;
 
@@ -475,14 +475,14 @@ package pza_pkg;
   localparam int unsigned REPLAY_ROWS = 256;
   localparam int unsigned REPLAY_ADDR_W = 8;
   localparam int unsigned RX_GRANULE_BITS = 128;
-  localparam int unsigned RX_SUB_ROWS = 80;  // per sub-bank and quad
-  localparam int unsigned RX_SUB_ADDR_W = 7;
-  localparam int unsigned RX_GROUP_ROWS = 128;  // per quad
-  localparam int unsigned RX_GROUP_ADDR_W = 7;
+  localparam int unsigned RX_SUB_ROWS = 160;  // per sub-bank and quad
+  localparam int unsigned RX_SUB_ADDR_W = 8;
+  localparam int unsigned RX_GROUP_ROWS = 256;  // per quad
+  localparam int unsigned RX_GROUP_ADDR_W = 8;
   localparam int unsigned RX_GROUP_BITS = 80;
   localparam int unsigned RX_HDR_BANKS = 8;
-  localparam int unsigned RX_HDR_ROWS = 16;  // per header bank and quad
-  localparam int unsigned RX_HDR_ADDR_W = 4;
+  localparam int unsigned RX_HDR_ROWS = 28;  // per header bank and quad
+  localparam int unsigned RX_HDR_ADDR_W = 5;
   localparam int unsigned RX_HDR_BITS = 128;
 
   typedef struct packed {

@@ -129,6 +129,7 @@ module pza_slice
   logic [DW-1:0] link_ingress_end_good;
   fc_credit_set_t ingress_link_fc_init;
   fc_credit_set_t ingress_link_fc_allocated;
+  logic link_ingress_fc_scaled;
 
   // Egress to link layer
   logic egress_link_valid;
@@ -285,6 +286,7 @@ module pza_slice
     .link_ingress_end(link_ingress_end),
     .link_ingress_end_good(link_ingress_end_good),
     .link_dl_state(link_dl_state),
+    .link_ingress_fc_scaled(link_ingress_fc_scaled),
     .ingress_link_fc_init(ingress_link_fc_init),
     .ingress_link_fc_allocated(ingress_link_fc_allocated),
     .ingress_rx_mem_req(ingress_rx_mem_req_used),

@@ -21,6 +21,7 @@ module pza_ingress
     input logic [DW-1:0] link_ingress_end,
     input logic [DW-1:0] link_ingress_end_good,
     input dl_state_e link_dl_state,
+    input logic link_ingress_fc_scaled,
 
     // Credits advertised to the partner
     output fc_credit_set_t ingress_link_fc_init,
@@ -377,6 +378,7 @@ module pza_ingress
       .rst_n                    (rst_n),
       .active_quads             (active_quads),
       .link_down                (link_down),
+      .link_ingress_fc_scaled   (link_ingress_fc_scaled),
       .store_overflow           (store_overflow),
       .store_consumed_hdr       (consumed_hdr),
       .store_consumed_data      (consumed_data),

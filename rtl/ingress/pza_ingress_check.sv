@@ -99,7 +99,7 @@ module pza_ingress_check
     );
   end
 
-  // Stage 0: take the next record in arrival order
+  // Stage 0: take the next record in arrival order, the queues read in turn
   logic [HDR_BANK_W-1:0] next_bank_q;
   logic [2:0] reserved_q;
   logic cfg_block_q;
@@ -110,7 +110,7 @@ module pza_ingress_check
 
   assign head_record = record[next_bank_q];
   assign take = record_valid[next_bank_q] && !cfg_block_q &&
-      (!head_record.stored || (reserved_q < 3'(PIPE_DEPTH) && !reader_hdr_read[next_bank_q]));
+      (!head_record.stored || (reserved_q < 3'(PIPE_DEPTH) && !reader_hdr_read[head_record.bank]));
   assign issue = take && head_record.stored;
 
   // Read by the bound checker only
@@ -122,7 +122,7 @@ module pza_ingress_check
     record_pop = '0;
     record_pop[next_bank_q] = take;
     issue_bank = '0;
-    issue_bank[next_bank_q] = issue;
+    issue_bank[head_record.bank] = issue;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,7 +142,7 @@ module pza_ingress_check
       check_hdr_read_q <= '0;
     end else begin
       check_hdr_read_q <= '0;
-      check_hdr_read_q[next_bank_q] <= issue;
+      check_hdr_read_q[head_record.bank] <= issue;
     end
   end
 
@@ -170,7 +170,7 @@ module pza_ingress_check
   end
 
   always_ff @(posedge clk) begin
-    pipe_q[0] <= '{index: make_hdr_index(head_record.row, next_bank_q), record: head_record};
+    pipe_q[0] <= '{index: make_hdr_index(head_record.row, head_record.bank), record: head_record};
     pipe_q[1] <= pipe_q[0];
   end
 
@@ -392,6 +392,16 @@ module pza_ingress_check
 
   assign to_queue = (result.kind == ROUTE_PORT) || (result.kind == ROUTE_BROADCAST) ||
       (result.kind == ROUTE_UNSUPPORTED);
+
+  // A broadcast PME_Turn_Off also goes to the configuration unit, which starts
+  // the PME_TO_Ack gather from it
+  logic turn_off_head;
+
+  assign turn_off_head = UPSTREAM && (result.kind == ROUTE_BROADCAST) && (hdr_type(
+      hdr
+  ) [4:3] == 2'b10) && (hdr_message_code(
+      hdr
+  ) == MSG_PME_TURN_OFF);
   assign needs_data = (result.kind == ROUTE_CONFIG) || (result.kind == ROUTE_MESSAGE);
   assign cfg_write_head = routed.pipe.record.cfg_write;
 
@@ -426,13 +436,16 @@ module pza_ingress_check
           if (needs_data) begin
             check_first_read[head_bank] = 1'b1;
           end else if (to_queue && !sent_q) begin
-            queue_load = queue_free && (free_free || result.kind != ROUTE_UNSUPPORTED);
+            queue_load = queue_free && (free_free || result.kind != ROUTE_UNSUPPORTED) &&
+                (msg_free || !turn_off_head);
             free_load = queue_load && (result.kind == ROUTE_UNSUPPORTED);
+            msg_load = queue_load && turn_off_head;
             pop_done = queue_load;
             report = queue_load;
           end else if (to_queue) begin
-            pop_done = 1'b1;
-            report   = 1'b1;
+            msg_load = turn_off_head && msg_free;
+            pop_done = msg_free || !turn_off_head;
+            report   = pop_done;
           end else begin
             free_load = free_free;
             pop_done = free_free;

@@ -1,4 +1,4 @@
-// Receive credit pool
+// Receive credits per class
 
 module pza_ingress_credit
   import pza_pkg::*;
@@ -13,6 +13,7 @@ module pza_ingress_credit
     input logic rst_n,
     input logic [2:0] active_quads,
     input logic link_down,
+    input logic link_ingress_fc_scaled,
     input logic store_overflow,
 
     // Credits consumed at the good end and returned
@@ -39,42 +40,61 @@ module pza_ingress_credit
 
   typedef logic [W-1:0] amount_t;
 
-  // Pool size and class floors scale with the port's quads
-  amount_t [KINDS-1:0] total;
-  amount_t [KINDS-1:0][NUM_CLASSES-1:0] floor_credits;
+  // Class allocations per quad, and the caps of an unscaled link
+  localparam int unsigned HDR_POSTED_PER_QUAD = 80;
+  localparam int unsigned HDR_REQUEST_PER_QUAD = 32;
+  localparam int unsigned DATA_POSTED_PER_QUAD = 592;
+  localparam int unsigned DATA_REQUEST_PER_QUAD = 16;
+  localparam int unsigned HDR_UNSCALED_CAP = 127;
+  localparam int unsigned DATA_UNSCALED_CAP = 2047;
+
+  amount_t [KINDS-1:0][NUM_CLASSES-1:0] share;
 
   always_comb begin
     amount_t quads;
     quads = amount_t'(active_quads);
-    total[0] = (quads << 7) - amount_t'(8);
-    total[1] = (quads << 9) + (quads << 7) - amount_t'(16);
-    floor_credits[0][CLASS_P] = quads << 3;
-    floor_credits[0][CLASS_NP] = quads << 3;
-    floor_credits[0][CLASS_CPL] = quads << 3;
-    floor_credits[1][CLASS_P] = quads << 5;
-    floor_credits[1][CLASS_NP] = quads << 3;
-    floor_credits[1][CLASS_CPL] = quads << 5;
+    share[0][CLASS_P] = quads * amount_t'(HDR_POSTED_PER_QUAD);
+    share[0][CLASS_NP] = quads * amount_t'(HDR_REQUEST_PER_QUAD);
+    share[0][CLASS_CPL] = quads * amount_t'(HDR_POSTED_PER_QUAD);
+    share[1][CLASS_P] = quads * amount_t'(DATA_POSTED_PER_QUAD);
+    share[1][CLASS_NP] = quads * amount_t'(DATA_REQUEST_PER_QUAD);
+    share[1][CLASS_CPL] = quads * amount_t'(DATA_POSTED_PER_QUAD);
+    if (!link_ingress_fc_scaled) begin
+      for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (share[0][class_index] > amount_t'(HDR_UNSCALED_CAP)) begin
+          share[0][class_index] = amount_t'(HDR_UNSCALED_CAP);
+        end
+        if (share[1][class_index] > amount_t'(DATA_UNSCALED_CAP)) begin
+          share[1][class_index] = amount_t'(DATA_UNSCALED_CAP);
+        end
+      end
+    end
   end
 
   always_comb begin
     for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       ingress_link_fc_init[class_index].hdr_infinite = 1'b0;
       ingress_link_fc_init[class_index].data_infinite = 1'b0;
-      ingress_link_fc_init[class_index].hdr = HDR_CREDIT_W'(floor_credits[0][class_index]);
-      ingress_link_fc_init[class_index].data = DATA_CREDIT_W'(floor_credits[1][class_index]);
+      ingress_link_fc_init[class_index].hdr = HDR_CREDIT_W'(share[0][class_index]);
+      ingress_link_fc_init[class_index].data = DATA_CREDIT_W'(share[1][class_index]);
     end
   end
 
-  // Outstanding advertisement allowed by the fullest bank of each kind
+  // Outstanding advertisement allowed by the fullest bank of each kind, the
+  // least free count registered before the bound to keep one compare tree a cycle
+  amount_t hdr_least_q;
+  amount_t granule_least_q;
+  amount_t group_free_q;
   amount_t [KINDS-1:0] bound_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bound_q <= '0;
+      hdr_least_q <= '0;
+      granule_least_q <= '0;
+      group_free_q <= '0;
     end else begin
       amount_t hdr_least;
       amount_t granule_least;
-      amount_t group_bound;
       hdr_least = amount_t'(store_hdr_free_count[0]);
       for (int unsigned bank = 1; bank < RX_HDR_BANKS; bank++) begin
         if (amount_t'(store_hdr_free_count[bank]) < hdr_least) begin
@@ -87,22 +107,30 @@ module pza_ingress_credit
           granule_least = amount_t'(store_granule_free_count[bank]);
         end
       end
-      // A few rows stay back for the skid, the open row and rows pinned by partial frees
-      bound_q[0] <= (hdr_least > amount_t'(1)) ? ((hdr_least - amount_t'(1)) << 3) : '0;
-      granule_least = (granule_least > amount_t'(2)) ? ((granule_least - amount_t'(2)) << 3) : '0;
-      group_bound = (amount_t'(store_group_free_count) > amount_t'(3)) ?
-          ((amount_t'(store_group_free_count) - amount_t'(3)) << 3) : '0;
-      bound_q[1] <= (granule_least < group_bound) ? granule_least : group_bound;
+      hdr_least_q <= hdr_least;
+      granule_least_q <= granule_least;
+      group_free_q <= amount_t'(store_group_free_count);
     end
   end
 
-  // Running counts: allocated, consumed at the good end, returned
-  amount_t [KINDS-1:0][NUM_CLASSES-1:0] allocated_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_q <= '0;
+    end else begin
+      amount_t granule_bound;
+      amount_t group_bound;
+      // A few rows stay back for the skid, the open row and rows pinned by partial frees
+      bound_q[0] <= (hdr_least_q > amount_t'(1)) ? ((hdr_least_q - amount_t'(1)) << 3) : '0;
+      granule_bound = (granule_least_q > amount_t'(2)) ? ((granule_least_q - amount_t'(2)) << 3) :
+          '0;
+      group_bound = (group_free_q > amount_t'(3)) ? ((group_free_q - amount_t'(3)) << 3) : '0;
+      bound_q[1] <= (granule_bound < group_bound) ? granule_bound : group_bound;
+    end
+  end
+
+  // Running counts: consumed at the good end and returned
   amount_t [KINDS-1:0][NUM_CLASSES-1:0] consumed_q;
   amount_t [KINDS-1:0][NUM_CLASSES-1:0] released_q;
-  logic [NUM_CLASSES-1:0] hungry_q;
-  logic started_q;
-  logic overrun_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,169 +153,123 @@ module pza_ingress_credit
     end
   end
 
-  // Held is allocated less returned, outstanding is allocated less consumed
-  amount_t [KINDS-1:0][NUM_CLASSES-1:0] held_q;
+  // Outstanding is allocated less consumed, wanted is what the class share
+  // allows beyond its allocation after returns
+  amount_t [KINDS-1:0][NUM_CLASSES-1:0] allocated_q;
+  amount_t [KINDS-1:0][NUM_CLASSES-1:0] share_q;
   amount_t [KINDS-1:0][NUM_CLASSES-1:0] outstanding_q;
+  amount_t [KINDS-1:0][NUM_CLASSES-1:0] wanted_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q <= '0;
       outstanding_q <= '0;
+      wanted_q <= '0;
     end else begin
       for (int unsigned kind = 0; kind < KINDS; kind++) begin
         for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-          held_q[kind][class_index] <= allocated_q[kind][class_index] -
-              released_q[kind][class_index];
+          amount_t gap;
+          gap = released_q[kind][class_index] + share_q[kind][class_index] -
+              allocated_q[kind][class_index];
           outstanding_q[kind][class_index] <= allocated_q[kind][class_index] -
               consumed_q[kind][class_index];
+          // Storage still held from an earlier session makes the gap negative
+          wanted_q[kind][class_index] <= gap[W-1] ? '0 : gap;
         end
       end
     end
   end
 
-  // Grant to one class every third cycle, so counts are never stale: sums in the
-  // first cycle, the grant in the second, the new held count settles in the third
+  // Grant to one class every fourth cycle, so counts are never stale: sums in the
+  // first cycle, the room in the second, the grant in the third, and the new
+  // outstanding count settles in the fourth
   logic [1:0] turn_q;
   logic [1:0] step_q;
+  logic started_q;
+  logic overrun_q;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic scaled_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   amount_t [KINDS-1:0] grant;
-  amount_t [KINDS-1:0] pool_free_q;
-  amount_t [KINDS-1:0] others_deficit_q;
-  amount_t [KINDS-1:0] cap_q;
   amount_t [KINDS-1:0] outstanding_sum_q;
-  amount_t [KINDS-1:0] own_held_q;
-  amount_t [KINDS-1:0] own_floor_q;
-  amount_t [KINDS-1:0] own_outstanding_q;
+  amount_t [KINDS-1:0] own_wanted_q;
+  amount_t [KINDS-1:0] room_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pool_free_q <= '0;
-      others_deficit_q <= '0;
-      cap_q <= '0;
       outstanding_sum_q <= '0;
-      own_held_q <= '0;
-      own_floor_q <= '0;
-      own_outstanding_q <= '0;
+      own_wanted_q <= '0;
     end else if (step_q == 2'd0) begin
       for (int unsigned kind = 0; kind < KINDS; kind++) begin
-        amount_t held_sum;
         amount_t outstanding_sum;
-        amount_t others_deficit;
-        amount_t others_floor;
-        held_sum = '0;
         outstanding_sum = '0;
-        others_deficit = '0;
-        others_floor = '0;
         for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-          held_sum = held_sum + held_q[kind][class_index];
           outstanding_sum = outstanding_sum + outstanding_q[kind][class_index];
-          if (class_index != int'(turn_q)) begin
-            others_floor = others_floor + floor_credits[kind][class_index];
-            if (held_q[kind][class_index] < floor_credits[kind][class_index]) begin
-              others_deficit = others_deficit + floor_credits[kind][class_index] -
-                  held_q[kind][class_index];
-            end
-          end
-        end
-        pool_free_q[kind] <= (total[kind] > held_sum) ? total[kind] - held_sum : '0;
-        others_deficit_q[kind] <= others_deficit;
-        cap_q[kind] <= total[kind] - others_floor;
-        outstanding_sum_q[kind] <= outstanding_sum;
-        for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
           if (turn_q == 2'(class_index)) begin
-            own_held_q[kind]  <= held_q[kind][class_index];
-            own_floor_q[kind] <= floor_credits[kind][class_index];
-            own_outstanding_q[kind] <= outstanding_q[kind][class_index];
+            own_wanted_q[kind] <= wanted_q[kind][class_index];
           end
         end
+        outstanding_sum_q[kind] <= outstanding_sum;
       end
     end
   end
 
-  logic turn_hungry;
-  amount_t [KINDS-1:0] protocol_limit;
-
-  assign protocol_limit[0] = amount_t'(127);
-  assign protocol_limit[1] = amount_t'(2047);
-
-  always_comb begin
-    turn_hungry = 1'b0;
-    for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      if (turn_q == 2'(class_index)) begin
-        turn_hungry = hungry_q[class_index];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q <= '0;
+    end else if (step_q == 2'd1) begin
+      for (int unsigned kind = 0; kind < KINDS; kind++) begin
+        room_q[kind] <= (bound_q[kind] > outstanding_sum_q[kind]) ?
+            bound_q[kind] - outstanding_sum_q[kind] : '0;
       end
     end
   end
 
   always_comb begin
     for (int unsigned kind = 0; kind < KINDS; kind++) begin
-      amount_t available;
-      amount_t cap_room;
-      amount_t physical_room;
-      amount_t want;
-      amount_t own_deficit;
-      amount_t protocol_room;
-      available = (pool_free_q[kind] > others_deficit_q[kind]) ?
-          pool_free_q[kind] - others_deficit_q[kind] : '0;
-      cap_room = (cap_q[kind] > own_held_q[kind]) ? cap_q[kind] - own_held_q[kind] : '0;
-      physical_room = (bound_q[kind] > outstanding_sum_q[kind] + others_deficit_q[kind]) ?
-          bound_q[kind] - outstanding_sum_q[kind] - others_deficit_q[kind] : '0;
-      own_deficit = (own_floor_q[kind] > own_held_q[kind]) ?
-          own_floor_q[kind] - own_held_q[kind] : '0;
-      // Keep a class within the 127 headers and 2,047 data credits that an
-      // unscaled UpdateFC can carry
-      protocol_room = (protocol_limit[kind] > own_outstanding_q[kind]) ?
-          protocol_limit[kind] - own_outstanding_q[kind] : '0;
-      want = turn_hungry ? cap_room : own_deficit;
-      grant[kind] = want;
-      if (protocol_room < grant[kind]) grant[kind] = protocol_room;
-      if (available < grant[kind]) grant[kind] = available;
-      if (physical_room < grant[kind]) grant[kind] = physical_room;
-      if (step_q != 2'd1 || !started_q || overrun_q) grant[kind] = '0;
+      grant[kind] = (own_wanted_q[kind] < room_q[kind]) ? own_wanted_q[kind] : room_q[kind];
+      if (step_q != 2'd2 || !started_q || overrun_q) grant[kind] = '0;
     end
   end
 
-  // The floors are advertised by InitFC and allocated when the link comes up
+  // The share is advertised by InitFC and allocated when the link comes up
   amount_t [KINDS-1:0][NUM_CLASSES-1:0] base_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allocated_q <= '0;
       base_q <= '0;
-      hungry_q <= '0;
+      share_q <= '0;
+      scaled_q <= 1'b0;
       started_q <= 1'b0;
       step_q <= '0;
       turn_q <= '0;
     end else if (link_down) begin
-      hungry_q <= '0;
       started_q <= 1'b0;
       step_q <= '0;
     end else if (!started_q) begin
       for (int unsigned kind = 0; kind < KINDS; kind++) begin
         for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
           allocated_q[kind][class_index] <= consumed_q[kind][class_index] +
-              floor_credits[kind][class_index];
+              share[kind][class_index];
           base_q[kind][class_index] <= consumed_q[kind][class_index];
         end
       end
+      share_q   <= share;
+      scaled_q  <= link_ingress_fc_scaled;
       started_q <= 1'b1;
+      // Start on the settling step, so the first sums see the new allocation
+      step_q    <= 2'd3;
     end else begin
-      step_q <= (step_q == 2'd2) ? 2'd0 : step_q + 1'b1;
-      if (step_q == 2'd1) begin
+      step_q <= step_q + 1'b1;
+      if (step_q == 2'd2) begin
         for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
           if (turn_q == 2'(class_index)) begin
             allocated_q[0][class_index] <= allocated_q[0][class_index] + grant[0];
             allocated_q[1][class_index] <= allocated_q[1][class_index] + grant[1];
-            if (grant[0] != '0 || grant[1] != '0) begin
-              hungry_q[class_index] <= 1'b0;
-            end
           end
         end
         turn_q <= (turn_q == 2'd2) ? 2'd0 : turn_q + 1'b1;
-      end
-      for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        if (store_consumed_hdr[class_index] != '0 || store_consumed_data[class_index] != '0) begin
-          hungry_q[class_index] <= 1'b1;
-        end
       end
     end
   end
@@ -314,8 +296,8 @@ module pza_ingress_credit
         ingress_link_fc_allocated[class_index].data =
             DATA_CREDIT_W'(allocated_q[1][class_index] - base_q[1][class_index]);
       end else begin
-        ingress_link_fc_allocated[class_index].hdr = HDR_CREDIT_W'(floor_credits[0][class_index]);
-        ingress_link_fc_allocated[class_index].data = DATA_CREDIT_W'(floor_credits[1][class_index]);
+        ingress_link_fc_allocated[class_index].hdr  = HDR_CREDIT_W'(share[0][class_index]);
+        ingress_link_fc_allocated[class_index].data = DATA_CREDIT_W'(share[1][class_index]);
       end
     end
   end

@@ -1,4 +1,4 @@
-// Receive credit pool checker
+// Receive credit checker
 
 module pza_ingress_credit_checker
   import pza_pkg::*;
@@ -7,49 +7,72 @@ module pza_ingress_credit_checker
     input logic rst_n,
     input logic started,
     input logic overrun,
-    input logic [1:0][15:0] total,
-    input logic [1:0][NUM_CLASSES-1:0][15:0] floor_credits,
-    input logic [1:0][NUM_CLASSES-1:0][15:0] held,
+    input logic scaled,
+    input logic [1:0][NUM_CLASSES-1:0][15:0] share,
+    input logic [1:0][NUM_CLASSES-1:0][15:0] allocated,
+    input logic [1:0][NUM_CLASSES-1:0][15:0] consumed,
+    input logic [1:0][NUM_CLASSES-1:0][15:0] released,
+    input logic [1:0][15:0] bound,
+    input logic [1:0][15:0] outstanding_sum,
+    input logic [1:0] turn,
     input logic [1:0][15:0] grant
 );
 
-  // Held counts follow the allocation one cycle later
-  logic settled_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settled_q <= 1'b0;
-    end else begin
-      settled_q <= started && !overrun;
-    end
-  end
-
-  // The pool is never promised beyond its size and its floors
   for (genvar kind = 0; kind < 2; kind++) begin : g_kind
-    logic [17:0] held_sum;
-    logic [17:0] floor_sum;
-    assign held_sum = 18'(held[kind][0]) + 18'(held[kind][1]) + 18'(held[kind][2]);
-    assign floor_sum = 18'(floor_credits[kind][0]) + 18'(floor_credits[kind][1]) +
-        18'(floor_credits[kind][2]);
-
-    a_pool_bound :
+    // A grant keeps the advertisement within the fullest bank, as registered
+    // when the room was taken a cycle earlier
+    a_grant_within_bound :
     assert property (@(posedge clk) disable iff (!rst_n || overrun)
-        started && settled_q |-> held_sum <= 18'(total[kind]) + floor_sum);
+        grant[kind] != '0 |->
+        17'(outstanding_sum[kind]) + 17'(grant[kind]) <= 17'($past(
+        bound[kind]
+    )));
 
-    a_grant_fits :
-    assert property (@(posedge clk) disable iff (!rst_n || overrun)
-        settled_q && grant[kind] != '0 |-> held_sum + 18'(grant[kind]) <= 18'(total[kind]) + floor_sum);
+    for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
+      logic [15:0] outstanding;
+      logic [15:0] granted_beyond_returns;
+
+      assign outstanding = allocated[kind][class_index] - consumed[kind][class_index];
+      assign granted_beyond_returns = allocated[kind][class_index] - released[kind][class_index];
+
+      // No class is ever advertised beyond its own share; a partner that
+      // overruns its credits makes the difference negative
+      a_outstanding_within_share :
+      assert property (@(posedge clk) disable iff (!rst_n || overrun)
+          started |-> outstanding <= share[kind][class_index] || outstanding >= 16'h8000);
+
+      // Returns never run ahead of consumption
+      a_returns_follow_consumption :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          consumed[kind][class_index] - released[kind][class_index] < 16'h8000);
+
+      // A grant never takes a class past its share of what has come back
+      a_grant_within_share :
+      assert property (@(posedge clk) disable iff (!rst_n || overrun)
+          grant[kind] != '0 && turn == 2'(class_index) |->
+          granted_beyond_returns + grant[kind] <= share[kind][class_index]);
+
+      // Without Scaled Flow Control the unscaled fields must carry the share
+      a_unscaled_cap :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          started && !scaled |-> share[kind][class_index] <= ((kind == 0) ? 16'd127 : 16'd2047));
+    end
   end
 
 endmodule
 
 bind pza_ingress_credit pza_ingress_credit_checker u_credit_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .started      (started_q),
-    .overrun      (overrun_q),
-    .total        (total),
-    .floor_credits(floor_credits),
-    .held         (held_q),
-    .grant        (grant)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .started        (started_q),
+    .overrun        (overrun_q),
+    .scaled         (scaled_q),
+    .share          (share_q),
+    .allocated      (allocated_q),
+    .consumed       (consumed_q),
+    .released       (released_q),
+    .bound          (bound_q),
+    .outstanding_sum(outstanding_sum_q),
+    .turn           (turn_q),
+    .grant          (grant)
 );

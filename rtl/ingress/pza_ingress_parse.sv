@@ -339,23 +339,45 @@ module pza_ingress_parse
 
   logic valid_q2;
   logic force_end_q2;
+  logic [DW-1:0] hdr_done_q2;
+  logic [DW-1:0] granule_done_q2;
+  logic [DW-1:0] tlp_done_q2;
+  candidate_t [DW-1:0] candidate_data_q2;
   candidate_t [DW-1:0] candidate_q2;
 
+  // Reset the stage's valid and done flags, never its data
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q2 <= 1'b0;
       force_end_q2 <= 1'b0;
-      for (int unsigned k = 0; k < DW; k++) begin
-        candidate_q2[k].hdr_done <= 1'b0;
-        candidate_q2[k].granule_done <= 1'b0;
-        candidate_q2[k].tlp_done <= 1'b0;
-      end
+      hdr_done_q2 <= '0;
+      granule_done_q2 <= '0;
+      tlp_done_q2 <= '0;
     end else begin
       valid_q2 <= valid_q1;
       force_end_q2 <= force_end_q1;
       if (valid_q1) begin
-        candidate_q2 <= candidate;
+        for (int unsigned k = 0; k < DW; k++) begin
+          hdr_done_q2[k] <= candidate[k].hdr_done;
+          granule_done_q2[k] <= candidate[k].granule_done;
+          tlp_done_q2[k] <= candidate[k].tlp_done;
+        end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q1) begin
+      candidate_data_q2 <= candidate;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < DW; k++) begin
+      candidate_q2[k] = candidate_data_q2[k];
+      candidate_q2[k].hdr_done = hdr_done_q2[k];
+      candidate_q2[k].granule_done = granule_done_q2[k];
+      candidate_q2[k].tlp_done = tlp_done_q2[k];
     end
   end
 

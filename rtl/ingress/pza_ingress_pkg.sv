@@ -23,9 +23,17 @@ package pza_ingress_pkg;
   // Each accessor reads only its own field
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Header index: {quad, row, bank}
+  // Header index: row counted across the quads, then bank, so it stays dense
+  localparam int unsigned HDR_DENSE_ROW_W = HDR_INDEX_W - HDR_BANK_W;
+
+  // Row within a bank's tables, counted across the quads
+  function automatic logic [HDR_DENSE_ROW_W-1:0] hdr_row_dense(hdr_row_t row);
+    return HDR_DENSE_ROW_W'(row[HDR_ROW_W-1-:QUAD_SEL_W]) * HDR_DENSE_ROW_W'(RX_HDR_ROWS) +
+        HDR_DENSE_ROW_W'(row[RX_HDR_ADDR_W-1:0]);
+  endfunction
+
   function automatic hdr_index_t make_hdr_index(hdr_row_t row, logic [HDR_BANK_W-1:0] bank);
-    return hdr_index_t'({row, bank});
+    return hdr_index_t'({hdr_row_dense(row), bank});
   endfunction
 
   function automatic logic [HDR_BANK_W-1:0] hdr_index_bank(hdr_index_t index);
@@ -33,7 +41,16 @@ package pza_ingress_pkg;
   endfunction
 
   function automatic hdr_row_t hdr_index_row(hdr_index_t index);
-    return index[HDR_BANK_W+:HDR_ROW_W];
+    logic [HDR_DENSE_ROW_W-1:0] dense_row;
+    logic [QUAD_SEL_W-1:0] quad;
+    dense_row = index[HDR_BANK_W+:HDR_DENSE_ROW_W];
+    quad = '0;
+    for (int unsigned step = 1; step < 4; step++) begin
+      if (dense_row >= HDR_DENSE_ROW_W'(step * RX_HDR_ROWS)) quad = QUAD_SEL_W'(step);
+    end
+    return {
+      quad, RX_HDR_ADDR_W'(dense_row - HDR_DENSE_ROW_W'(quad) * HDR_DENSE_ROW_W'(RX_HDR_ROWS))
+    };
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -175,6 +192,7 @@ package pza_ingress_pkg;
   typedef struct packed {
     logic stored;
     logic cfg_write;
+    logic [HDR_BANK_W-1:0] bank;
     hdr_row_t row;
     group_index_t group_row;
   } order_record_t;

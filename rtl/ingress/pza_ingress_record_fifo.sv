@@ -63,11 +63,12 @@ module pza_ingress_record_fifo #(
       stored_count_q  <= '0;
       read_issue_q1   <= 1'b0;
     end else begin
+      // The depth need not be a power of two
       if (ram_push) begin
-        write_pointer_q <= write_pointer_q + 1'b1;
+        write_pointer_q <= (write_pointer_q == POINTER_W'(DEPTH - 1)) ? '0 : write_pointer_q + 1'b1;
       end
       if (read_issue) begin
-        read_pointer_q <= read_pointer_q + 1'b1;
+        read_pointer_q <= (read_pointer_q == POINTER_W'(DEPTH - 1)) ? '0 : read_pointer_q + 1'b1;
       end
       if (ram_push != read_issue) begin
         stored_count_q <= ram_push ? stored_count_q + 1'b1 : stored_count_q - 1'b1;

@@ -9,8 +9,7 @@ module pza_ingress_store
     localparam int unsigned HDR_BANK_ROWS = QUADS * RX_HDR_ROWS,
     localparam int unsigned GROUP_ROWS = QUADS * RX_GROUP_ROWS,
     localparam int unsigned SUB_ROWS = QUADS * RX_SUB_ROWS,
-    localparam int unsigned WRITE_QUEUE = 4,
-    localparam int unsigned HEADER_INDEX_W = $clog2(HEADERS)
+    localparam int unsigned WRITE_QUEUE = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -156,7 +155,6 @@ module pza_ingress_store
   );
 
   // Stream state
-  logic [HDR_BANK_W-1:0] hdr_next_bank_q;
   logic [SUB_BANK_W-1:0] position_q;
   logic active_valid_q;
   group_index_t active_row_q;
@@ -170,23 +168,51 @@ module pza_ingress_store
   logic beat;
   assign beat = parse_store_valid_q3;
 
-  // Allocate headers, each slot to the next bank in turn
+  // Rank the header banks by their free entries, a cycle ahead
+  logic [MAX_BEAT_HEADERS-1:0][HDR_BANK_W-1:0] hdr_order_q;
+
+  pza_ingress_hdr_rank #(
+      .QUADS(QUADS)
+  ) u_hdr_rank (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .store_hdr_free_count(store_hdr_free_count),
+      .hdr_order_q         (hdr_order_q)
+  );
+
+  // Place each header of the beat in the next bank of the order, passing over
+  // the bank of the TLP carried in from the last beat. The TLPs that end in one
+  // beat then sit in different banks, so their counts and first DWs never meet
+  // on one table write port.
+  logic open_live;
+  logic [HDR_BANK_W-1:0] open_bank;
+  logic [MAX_BEAT_HEADERS-1:0] open_passed;
   logic [MAX_BEAT_HEADERS-1:0] hdr_stored;
   hdr_index_t [MAX_BEAT_HEADERS-1:0] hdr_index;
   logic [MAX_BEAT_HEADERS-1:0][HDR_BANK_W-1:0] hdr_bank;
-  logic [3:0] hdr_total;
+
+  assign open_live = open_valid_q && open_stored_q;
+  assign open_bank = hdr_index_bank(open_index_q);
 
   always_comb begin
-    hdr_pop   = '0;
-    hdr_total = '0;
+    logic passed;
+    passed = 1'b0;
     for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
-      hdr_bank[slot]   = hdr_next_bank_q + HDR_BANK_W'(slot);
+      passed = passed || (open_live && hdr_order_q[slot] == open_bank);
+      open_passed[slot] = passed;
+    end
+  end
+
+  always_comb begin
+    hdr_pop = '0;
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      hdr_bank[slot] = open_passed[slot] ? hdr_order_q[(slot+1)%MAX_BEAT_HEADERS] :
+          hdr_order_q[slot];
       hdr_stored[slot] = parse_store_hdr_valid_q3[slot] && hdr_head_valid[hdr_bank[slot]][0];
-      hdr_index[slot]  = make_hdr_index(hdr_head_row[hdr_bank[slot]][0], hdr_bank[slot]);
+      hdr_index[slot] = make_hdr_index(hdr_head_row[hdr_bank[slot]][0], hdr_bank[slot]);
       if (hdr_stored[slot]) begin
         hdr_pop[hdr_bank[slot]] = 1'b1;
       end
-      hdr_total = hdr_total + 4'(parse_store_hdr_valid_q3[slot]);
     end
   end
 
@@ -223,24 +249,36 @@ module pza_ingress_store
   logic [MAX_BEAT_GRANULES-1:0][3:0] granule_position;
   logic [4:0] end_position;
 
+  // Kept granules take consecutive stream positions, so the first position whose
+  // sub-bank list is empty limits the beat without waiting for the keep chain
+  logic [MAX_BEAT_GRANULES-1:0] position_open;
+  logic [3:0] first_closed;
+
+  always_comb begin
+    for (int unsigned position = 0; position < MAX_BEAT_GRANULES; position++) begin
+      logic [SUB_BANK_W-1:0] bank;
+      bank = position_q + SUB_BANK_W'(position);
+      position_open[position] = granule_head_valid[bank][position>=SUB_BANKS];
+    end
+    first_closed = 4'(MAX_BEAT_GRANULES);
+    for (int position = MAX_BEAT_GRANULES - 1; position >= 0; position--) begin
+      if (!position_open[position]) first_closed = 4'(position);
+    end
+  end
+
   always_comb begin
     logic [1:0] rows_free;
     rows_free   = 2'(group_head_valid[0]) + 2'(group_head_valid[1]);
     row_limit   = 5'd7 - 5'(position_q) + (5'(rows_free) << 3);
     place_limit = (row_limit > 5'd9) ? 4'd9 : row_limit[3:0];
+    if (first_closed < place_limit) begin
+      place_limit = first_closed;
+    end
     if (!active_valid_q) begin
       place_limit = '0;
     end
     for (int unsigned slot = 0; slot < MAX_BEAT_GRANULES; slot++) begin
-      logic [3:0] position;
-      logic [SUB_BANK_W-1:0] bank;
-      position = kept_ahead[slot];
-      bank = position_q + SUB_BANK_W'(position);
-      granule_position[slot] = position;
-      if (granule_keep[slot] && position < place_limit &&
-          !granule_head_valid[bank][position[3]]) begin
-        place_limit = position;
-      end
+      granule_position[slot] = kept_ahead[slot];
     end
     placed = (kept_ahead[MAX_BEAT_GRANULES] < place_limit) ? kept_ahead[MAX_BEAT_GRANULES] :
         place_limit;
@@ -350,13 +388,11 @@ module pza_ingress_store
   // Advance the stream
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hdr_next_bank_q <= '0;
       position_q <= '0;
       active_valid_q <= 1'b0;
       active_row_q <= '0;
     end else begin
       if (beat) begin
-        hdr_next_bank_q <= hdr_next_bank_q + HDR_BANK_W'(hdr_total);
         position_q <= end_position[2:0];
       end
       if (!active_valid_q && group_head_valid[0]) begin
@@ -421,7 +457,10 @@ module pza_ingress_store
     end
   end
 
-  // Write headers, start details and records
+  // Write headers, start details and records. Records go to the order queues in
+  // turn, apart from the header banks, so the check stage reads them in arrival order.
+  logic [HDR_BANK_W-1:0] record_lane_q;
+  logic [3:0] hdr_total;
   logic [RX_HDR_BANKS-1:0] start_write;
   hdr_row_t [RX_HDR_BANKS-1:0] start_row;
   start_info_t [RX_HDR_BANKS-1:0] start_data;
@@ -432,13 +471,19 @@ module pza_ingress_store
     start_write = '0;
     start_row = '0;
     start_data = '0;
+    hdr_total = '0;
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      hdr_total = hdr_total + 4'(parse_store_hdr_valid_q3[slot]);
+    end
     for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
       for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
-        if (parse_store_hdr_valid_q3[slot] && hdr_bank[slot] == HDR_BANK_W'(bank)) begin
+        if (parse_store_hdr_valid_q3[slot] &&
+            record_lane_q + HDR_BANK_W'(slot) == HDR_BANK_W'(bank)) begin
           store_record_push[bank] = 1'b1;
           store_record[bank] = '{
               stored: hdr_stored[slot],
               cfg_write: parse_store_hdr_q3[slot].cfg_write,
+              bank: hdr_bank[slot],
               row: hdr_index_row(hdr_index[slot]),
               group_row:
               (
@@ -448,6 +493,8 @@ module pza_ingress_store
               :
               group_head_index[(first_position[slot]<5'd16)?0 : 1]
           };
+        end
+        if (parse_store_hdr_valid_q3[slot] && hdr_bank[slot] == HDR_BANK_W'(bank)) begin
           start_write[bank] = hdr_stored[slot];
           start_row[bank] = hdr_index_row(hdr_index[slot]);
           start_data[bank] = '{
@@ -457,6 +504,14 @@ module pza_ingress_store
           };
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_lane_q <= '0;
+    end else if (beat) begin
+      record_lane_q <= record_lane_q + HDR_BANK_W'(hdr_total);
     end
   end
 
@@ -486,10 +541,10 @@ module pza_ingress_store
     ) u_start (
         .clk          (clk),
         .read_enable  (reader_start_read[bank]),
-        .read_address (reader_start_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
+        .read_address ($clog2(HDR_BANK_ROWS)'(hdr_row_dense(reader_start_row[bank]))),
         .read_data    (store_reader_start_info[bank]),
         .write_enable (start_write[bank]),
-        .write_address(start_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
+        .write_address($clog2(HDR_BANK_ROWS)'(hdr_row_dense(start_row[bank]))),
         .write_data   (start_data[bank])
     );
   end
@@ -628,158 +683,47 @@ module pza_ingress_store
     end
   end
 
-  // Finish the TLPs that end in this beat
-  logic [MAX_BEAT_HEADERS-1:0] end_known;
-  hdr_index_t [MAX_BEAT_HEADERS-1:0] end_index;
-  end_status_t [MAX_BEAT_HEADERS-1:0] end_state;
-  granule_count_t [MAX_BEAT_HEADERS-1:0] end_count;
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
-      end_state[slot] = '0;
-      if (parse_store_end_q3[slot].continuing) begin
-        end_known[slot] = parse_store_end_valid_q3[slot] && open_valid_q && open_stored_q;
-        end_index[slot] = open_index_q;
-        end_count[slot] = open_placed_q + granule_count_t'(continuing_placed);
-        end_state[slot].overflow = open_suppressed_q || continuing_refused;
-      end else begin
-        end_known[slot] = parse_store_end_valid_q3[slot] && parse_store_end_q3[slot].has_header &&
-            hdr_stored[parse_store_end_q3[slot].header];
-        end_index[slot] = hdr_index[parse_store_end_q3[slot].header];
-        end_count[slot] = granule_count_t'(tag_placed[parse_store_end_q3[slot].header]);
-        end_state[slot].overflow = tag_refused[parse_store_end_q3[slot].header];
-      end
-      end_state[slot].done = 1'b1;
-      end_state[slot].link_good = parse_store_end_q3[slot].link_good;
-      end_state[slot].length_ok = parse_store_end_q3[slot].length_ok;
-    end
-  end
-
-  // Force the open TLP bad when the link drops
-  logic force_known;
-  assign force_known = parse_store_force_end_q3 && open_valid_q && open_stored_q;
-
-  // Delay end status two cycles so the granules are in their banks first
-  logic [1:0][MAX_BEAT_HEADERS:0] end_delay_valid_q;
-  hdr_index_t [1:0][MAX_BEAT_HEADERS:0] end_delay_index_q;
-  end_status_t [1:0][MAX_BEAT_HEADERS:0] end_delay_state_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_delay_valid_q <= '0;
-    end else begin
-      end_delay_valid_q[0] <= {force_known, end_known};
-      end_delay_valid_q[1] <= end_delay_valid_q[0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    end_delay_index_q[0] <= {open_index_q, end_index};
-    end_delay_state_q[0] <= {
-      end_status_t'{done: 1'b1, link_good: 1'b0, length_ok: 1'b0, overflow: open_suppressed_q},
-      end_state
-    };
-    end_delay_index_q[1] <= end_delay_index_q[0];
-    end_delay_state_q[1] <= end_delay_state_q[0];
-  end
-
-  // End status per header, cleared when the header is stored again
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      store_end_status <= '0;
-    end else begin
-      for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
-        if (hdr_stored[slot]) begin
-          store_end_status[HEADER_INDEX_W'(hdr_index[slot])] <= '0;
-        end
-      end
-      for (int unsigned slot = 0; slot <= MAX_BEAT_HEADERS; slot++) begin
-        if (end_delay_valid_q[1][slot]) begin
-          store_end_status[HEADER_INDEX_W'(end_delay_index_q[1][slot])] <= end_delay_state_q[1][slot];
-        end
-      end
-    end
-  end
-
-  // Final granule count per header, read by the reader
-  logic [RX_HDR_BANKS-1:0] count_write;
-  hdr_row_t [RX_HDR_BANKS-1:0] count_row;
-  granule_count_t [RX_HDR_BANKS-1:0] count_data;
-
-  always_comb begin
-    count_write = '0;
-    count_row   = '0;
-    count_data  = '0;
-    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
-      if (end_known[slot]) begin
-        count_write[hdr_index_bank(end_index[slot])] = 1'b1;
-        count_row[hdr_index_bank(end_index[slot])]   = hdr_index_row(end_index[slot]);
-        count_data[hdr_index_bank(end_index[slot])]  = end_count[slot];
-      end
-    end
-    if (force_known) begin
-      count_write[hdr_index_bank(open_index_q)] = 1'b1;
-      count_row[hdr_index_bank(open_index_q)]   = hdr_index_row(open_index_q);
-      count_data[hdr_index_bank(open_index_q)]  = open_placed_q;
-    end
-  end
-
-  for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_count
-    pza_ram_2p #(
-        .WIDTH(GRANULE_COUNT_W),
-        .DEPTH(HDR_BANK_ROWS)
-    ) u_count (
-        .clk          (clk),
-        .read_enable  (reader_count_read[bank]),
-        .read_address (reader_count_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
-        .read_data    (store_reader_count[bank]),
-        .write_enable (count_write[bank]),
-        .write_address(count_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
-        .write_data   (count_data[bank])
-    );
-  end
-
-  // First payload DW of every TLP, for requests the switch consumes
-  logic [RX_HDR_BANKS-1:0] dw0_write;
-  hdr_row_t [RX_HDR_BANKS-1:0] dw0_row;
-  logic [RX_HDR_BANKS-1:0][DW_BITS-1:0] dw0_data;
-
-  always_comb begin
-    dw0_write = '0;
-    dw0_row   = '0;
-    dw0_data  = '0;
-    for (int slot = MAX_BEAT_GRANULES - 1; slot >= 0; slot--) begin
-      if (granule_placed[slot]) begin
-        if (granule_tag[slot] == 4'(CONTINUING)) begin
-          if (open_placed_q == '0) begin
-            dw0_write[hdr_index_bank(open_index_q)] = 1'b1;
-            dw0_row[hdr_index_bank(open_index_q)]   = hdr_index_row(open_index_q);
-            dw0_data[hdr_index_bank(open_index_q)]  = parse_store_granule_q3[slot].data[31:0];
-          end
-        end else begin
-          dw0_write[hdr_bank[granule_tag[slot][2:0]]] = 1'b1;
-          dw0_row[hdr_bank[granule_tag[slot][2:0]]] =
-              hdr_index_row(hdr_index[granule_tag[slot][2:0]]);
-          dw0_data[hdr_bank[granule_tag[slot][2:0]]] = parse_store_granule_q3[slot].data[31:0];
-        end
-      end
-    end
-  end
-
-  for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_first
-    pza_ram_2p #(
-        .WIDTH(DW_BITS),
-        .DEPTH(HDR_BANK_ROWS)
-    ) u_first (
-        .clk          (clk),
-        .read_enable  (check_first_read[bank]),
-        .read_address (check_first_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
-        .read_data    (store_check_first_dw[bank]),
-        .write_enable (dw0_write[bank]),
-        .write_address(dw0_row[bank][$clog2(HDR_BANK_ROWS)-1:0]),
-        .write_data   (dw0_data[bank])
-    );
-  end
+  // End status, per-header tables, credits and errors
+  pza_ingress_store_end #(
+      .QUADS(QUADS)
+  ) u_end (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .parse_store_valid_q3    (parse_store_valid_q3),
+      .parse_store_force_end_q3(parse_store_force_end_q3),
+      .parse_store_hdr_valid_q3(parse_store_hdr_valid_q3),
+      .parse_store_end_valid_q3(parse_store_end_valid_q3),
+      .parse_store_end_q3      (parse_store_end_q3),
+      .hdr_stored              (hdr_stored),
+      .hdr_index               (hdr_index),
+      .parse_store_granule_q3  (parse_store_granule_q3),
+      .granule_placed          (granule_placed),
+      .granule_tag             (granule_tag),
+      .hdr_bank                (hdr_bank),
+      .tag_placed              (tag_placed),
+      .tag_refused             (tag_refused),
+      .continuing_placed       (continuing_placed),
+      .continuing_refused      (continuing_refused),
+      .open_valid              (open_valid_q),
+      .open_stored             (open_stored_q),
+      .open_suppressed         (open_suppressed_q),
+      .open_index              (open_index_q),
+      .open_placed             (open_placed_q),
+      .check_first_read        (check_first_read),
+      .check_first_row         (check_first_row),
+      .store_check_first_dw    (store_check_first_dw),
+      .reader_count_read       (reader_count_read),
+      .reader_count_row        (reader_count_row),
+      .store_reader_count      (store_reader_count),
+      .store_end_status        (store_end_status),
+      .store_consumed_hdr      (store_consumed_hdr),
+      .store_consumed_data     (store_consumed_data),
+      .store_released_hdr      (store_released_hdr),
+      .store_released_data     (store_released_data),
+      .store_overflow          (store_overflow),
+      .store_truncated         (store_truncated),
+      .store_count             (store_count)
+  );
 
   // Open TLP seen by the reader two cycles late, like its granules
   logic [1:0] open_delay_valid_q;
@@ -803,75 +747,5 @@ module pza_ingress_store
   assign store_open_placed = open_delay_placed_q[1];
   assign store_active_row = active_row_q;
   assign store_active_entries = active_entries_q;
-
-  // Credits by class at the good end
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      store_consumed_hdr  <= '0;
-      store_consumed_data <= '0;
-      store_released_hdr  <= '0;
-      store_released_data <= '0;
-    end else begin
-      for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        logic [ 3:0] hdr_sum;
-        logic [12:0] data_sum;
-        logic [ 3:0] hdr_free;
-        logic [12:0] data_free;
-        hdr_sum   = '0;
-        data_sum  = '0;
-        hdr_free  = '0;
-        data_free = '0;
-        for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
-          if (parse_store_end_valid_q3[slot] && parse_store_end_q3[slot].link_good && parse_store_end_q3[slot].has_header &&
-              parse_store_end_q3[slot].tlp_class == tlp_class_e'(class_index)) begin
-            hdr_sum  = hdr_sum + 1'b1;
-            data_sum = data_sum + 13'(parse_store_end_q3[slot].credits);
-            if (!end_known[slot]) begin
-              hdr_free  = hdr_free + 1'b1;
-              data_free = data_free + 13'(parse_store_end_q3[slot].credits);
-            end
-          end
-        end
-        store_consumed_hdr[class_index]  <= hdr_sum;
-        store_consumed_data[class_index] <= data_sum;
-        store_released_hdr[class_index]  <= hdr_free;
-        store_released_data[class_index] <= data_free;
-      end
-    end
-  end
-
-  // Errors and traffic counts
-  logic [12:0] count_backlog_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      store_overflow <= 1'b0;
-      store_truncated <= 1'b0;
-      store_count <= '0;
-      count_backlog_q <= '0;
-    end else begin
-      logic [3:0] tlps;
-      logic [12:0] dws;
-      logic truncated;
-      logic [12:0] backlog;
-      tlps = '0;
-      dws = '0;
-      truncated = 1'b0;
-      for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
-        if (parse_store_end_valid_q3[slot] && parse_store_end_q3[slot].link_good) begin
-          tlps = tlps + 1'b1;
-          dws = dws + 13'(parse_store_end_q3[slot].dws);
-          truncated = truncated || !parse_store_end_q3[slot].has_header;
-        end
-      end
-      backlog = count_backlog_q + dws;
-      store_overflow <= beat && ((tag_refused != '0) || continuing_refused ||
-                                 ((parse_store_hdr_valid_q3 & ~hdr_stored) != '0));
-      store_truncated <= truncated;
-      store_count.tlps <= tlps;
-      store_count.dws <= (backlog > 13'd63) ? 6'd63 : backlog[5:0];
-      count_backlog_q <= (backlog > 13'd63) ? backlog - 13'd63 : '0;
-    end
-  end
 
 endmodule

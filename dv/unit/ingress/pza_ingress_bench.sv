@@ -28,6 +28,7 @@ module pza_ingress_bench
   logic [DW-1:0] link_ingress_end;
   logic [DW-1:0] link_ingress_end_good;
   dl_state_e link_dl_state;
+  logic fc_scaled;
   fc_credit_set_t fc_init;
   fc_credit_set_t fc_allocated;
   rx_mem_req_t [QUADS-1:0] mem_req;
@@ -82,6 +83,7 @@ module pza_ingress_bench
       .link_ingress_end                (link_ingress_end),
       .link_ingress_end_good           (link_ingress_end_good),
       .link_dl_state                   (link_dl_state),
+      .link_ingress_fc_scaled          (fc_scaled),
       .ingress_link_fc_init            (fc_init),
       .ingress_link_fc_allocated       (fc_allocated),
       .ingress_rx_mem_req              (mem_req),
@@ -124,10 +126,14 @@ module pza_ingress_bench
       .ingress_count                   (count)
   );
 
-  // Receive banks of the quads, one-cycle synchronous read
-  logic [QUADS-1:0][SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] payload_memory[128];
-  logic [QUADS-1:0][RX_GROUP_BITS-1:0] group_memory[128];
-  logic [QUADS-1:0][RX_HDR_BANKS-1:0][RX_HDR_BITS-1:0] hdr_memory[16];
+  // Receive banks of the quads, one-cycle synchronous read: 20 KiB of payload
+  // (160 rows of eight 16-byte sub-banks) and 224 headers (28 rows of eight banks) per quad
+  localparam int PayloadRows = 160;
+  localparam int HeaderRows = 28;
+
+  logic [QUADS-1:0][SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] payload_memory[1<<RX_SUB_ADDR_W];
+  logic [QUADS-1:0][RX_GROUP_BITS-1:0] group_memory[1<<RX_GROUP_ADDR_W];
+  logic [QUADS-1:0][RX_HDR_BANKS-1:0][RX_HDR_BITS-1:0] hdr_memory[1<<RX_HDR_ADDR_W];
 
   always_ff @(posedge clk) begin
     for (int quad = 0; quad < int'(QUADS); quad++) begin
@@ -163,8 +169,14 @@ module pza_ingress_bench
     if (rst_n) begin
       for (int quad = 0; quad < int'(QUADS); quad++) begin
         for (int bank = 0; bank < int'(SUB_BANKS); bank++) begin
-          if (mem_req[quad].payload[bank].write && mem_req[quad].payload[bank].write_addr >= 80) begin
-            fail($sformatf("payload write beyond row 79 in quad %0d", quad));
+          if (mem_req[quad].payload[bank].write &&
+              mem_req[quad].payload[bank].write_addr >= PayloadRows) begin
+            fail($sformatf("payload write beyond row %0d in quad %0d", PayloadRows - 1, quad));
+          end
+        end
+        for (int bank = 0; bank < int'(RX_HDR_BANKS); bank++) begin
+          if (mem_req[quad].hdr[bank].write && mem_req[quad].hdr[bank].write_addr >= HeaderRows) begin
+            fail($sformatf("header write beyond row %0d in quad %0d", HeaderRows - 1, quad));
           end
         end
       end
@@ -1104,9 +1116,6 @@ module pza_ingress_bench
     sent_count++;
   endtask
 
-  int fc_floor_hdr [NUM_CLASSES];
-  int fc_floor_data[NUM_CLASSES];
-
   // Wait until every expected output has been seen
   task automatic drain(string phase, int limit);
     fork
@@ -1137,34 +1146,84 @@ module pza_ingress_bench
       int data_room;
       hdr_room  = credit_room(int'(fc_allocated[c].hdr), consumed_hdr[c], 12);
       data_room = credit_room(int'(fc_allocated[c].data), consumed_data[c], 16);
-      if (hdr_room < fc_floor_hdr[c] || data_room < fc_floor_data[c]) begin
+      if (hdr_room != spec_share(
+              1'b0, c, fc_scaled
+          ) || data_room != spec_share(
+              1'b1, c, fc_scaled
+          )) begin
         fail($sformatf(
-             "%s: class %0d holds %0d header and %0d data credits, floors %0d and %0d",
+             "%s: class %0d holds %0d header and %0d data credits, allocation %0d and %0d",
              phase,
              c,
              hdr_room,
              data_room,
-             fc_floor_hdr[c],
-             fc_floor_data[c]
+             spec_share(
+                 1'b0, c, fc_scaled
+             ),
+             spec_share(
+                 1'b1, c, fc_scaled
+             )
              ));
       end
     end
   endtask
 
-  // Advertised credits never exceed the pool
-  always @(posedge clk) begin
-    if (rst_n && link_dl_state == DL_ACTIVE && credits_live && !ignore_credits) begin
-      int hdr_sum;
-      int data_sum;
-      hdr_sum  = 0;
-      data_sum = 0;
-      for (int c = 0; c < int'(NUM_CLASSES); c++) begin
-        hdr_sum += credit_room(int'(fc_allocated[c].hdr), consumed_hdr[c], 12);
-        data_sum += credit_room(int'(fc_allocated[c].data), consumed_data[c], 16);
-      end
-      if (hdr_sum > int'(QUADS) * 128 || data_sum > int'(QUADS) * 640) begin
+  // Class allocations of the specification: per x16, P and CPL 320 headers and
+  // 2,368 data credits, NP 128 and 64, pro-rated by quads; without Scaled Flow
+  // Control each is capped at 127 headers and 2,047 data credits
+  function automatic int spec_share(logic data, int tlp_class, logic scaled);
+    int share;
+    if (tlp_class == int'(CLASS_NP)) share = data ? 16 * int'(QUADS) : 32 * int'(QUADS);
+    else share = data ? 592 * int'(QUADS) : 80 * int'(QUADS);
+    if (!scaled && !data && share > 127) share = 127;
+    if (!scaled && data && share > 2047) share = 2047;
+    return share;
+  endfunction
+
+  task automatic check_init(string phase);
+    for (int c = 0; c < int'(NUM_CLASSES); c++) begin
+      if (int'(fc_init[c].hdr) != spec_share(
+              1'b0, c, fc_scaled
+          ) || int'(fc_init[c].data) != spec_share(
+              1'b1, c, fc_scaled
+          ) || fc_init[c].hdr_infinite || fc_init[c].data_infinite) begin
         fail($sformatf(
-             "advertised %0d headers and %0d data credits beyond the pool", hdr_sum, data_sum));
+             "%s: InitFC of class %0d is %0d headers and %0d data, expected %0d and %0d",
+             phase,
+             c,
+             fc_init[c].hdr,
+             fc_init[c].data,
+             spec_share(
+                 1'b0, c, fc_scaled
+             ),
+             spec_share(
+                 1'b1, c, fc_scaled
+             )
+             ));
+      end
+    end
+  endtask
+
+  // No class is ever advertised beyond its own allocation
+  always @(posedge clk) begin
+    if (rst_n && link_dl_state == DL_ACTIVE && !port_down && credits_live && !ignore_credits) begin
+      for (int c = 0; c < int'(NUM_CLASSES); c++) begin
+        int hdr_room;
+        int data_room;
+        hdr_room  = credit_room(int'(fc_allocated[c].hdr), consumed_hdr[c], 12);
+        data_room = credit_room(int'(fc_allocated[c].data), consumed_data[c], 16);
+        if (hdr_room > spec_share(
+                1'b0, c, fc_scaled
+            ) || data_room > spec_share(
+                1'b1, c, fc_scaled
+            )) begin
+          fail($sformatf(
+               "class %0d advertised %0d headers and %0d data credits beyond its allocation",
+               c,
+               hdr_room,
+               data_room
+               ));
+        end
       end
     end
   end
@@ -1225,6 +1284,10 @@ module pza_ingress_bench
       tlp.out = OUT_QUEUE;
       tlp.kind = ROUTE_BROADCAST;
       queue_tlp(tlp);
+      // The configuration unit also sees every PME_Turn_Off from the root
+      tlp.out = OUT_MSG;
+      tlp.id  = next_id - 1;
+      expect_out[OUT_MSG].push_back(tlp);
       queue_tlp(random_tlp());
     end
     drain("broadcast", 20000);
@@ -1423,6 +1486,124 @@ module pza_ingress_bench
     check_credits_returned("after overrun");
   endtask
 
+  // Restart the link session, with or without Scaled Flow Control
+  task automatic restart_link(logic scaled);
+    link_dl_state = DL_INACTIVE;
+    wire_queue.delete();
+    repeat (20) @(posedge clk);
+    drain("link restart", 20000);
+    for (int c = 0; c < int'(NUM_CLASSES); c++) begin
+      consumed_hdr[c]  = 0;
+      consumed_data[c] = 0;
+    end
+    fc_scaled = scaled;
+    repeat (2) @(posedge clk);
+    check_init(scaled ? "scaled session" : "unscaled session");
+    link_dl_state = DL_ACTIVE;
+    repeat (5) @(posedge clk);
+  endtask
+
+  // Port-down rises inside a long TLP, which must end bad at once
+  task automatic phase_port_down(int rounds);
+    $display("ingress slot %0d: %0d port-down events inside a TLP", SLOT, rounds);
+    for (int n = 0; n < rounds; n++) begin
+      tlp_t garbage;
+      int   waited;
+      garbage = memory_tlp(1'b1, UPSTREAM ? window_address(1) : 64'h1000_0000, 127, 1'b0);
+      garbage.good = 1'b0;
+      nullified.push_back(garbage);
+      send(garbage, 1'b1);
+      wait (wire_queue.size() < 60);
+      port_down = 1'b1;
+      // The partner's link goes down with the port, so the rest never arrives
+      wire_queue.delete();
+      waited = 0;
+      // The cut-through crossing must close, with a bad end, while the port stays down
+      while ((expect_xfer.size() != 0 || transfer_list.size() != 0 || transfer_busy || xfer_valid ||
+              wire_queue.size() != 0) && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 200) fail("TLP open at port-down did not end within 200 cycles");
+      restart_link(1'b1);
+      port_down = 1'b0;
+      repeat (5) @(posedge clk);
+      for (int k = 0; k < 20; k++) queue_tlp(random_tlp());
+      drain("after port down", 20000);
+      check_credits_returned("after port down");
+    end
+  endtask
+
+  // One held read and seven draining writes, repeated: posted header credits keep
+  // flowing while the reads wait
+  task automatic phase_held_read(int rounds);
+    int   stuck;
+    int   flowing;
+    int   limit;
+    logic finished;
+    stuck   = UPSTREAM ? 1 : other_port();
+    flowing = UPSTREAM ? 2 : 0;
+    limit   = rounds * 400;
+    $display("ingress slot %0d: %0d rounds of a held read to port %0d and seven writes", SLOT,
+             rounds, stuck);
+    hold_mask = '0;
+    hold_mask[stuck] = 1'b1;
+    finished = 1'b0;
+    fork
+      begin
+        for (int n = 0; n < rounds; n++) begin
+          tlp_t tlp;
+          tlp = memory_tlp(1'b0, window_address(stuck), 1, 1'b0);
+          tlp.tlp_class = CLASS_NP;
+          expect_port(tlp, port_t'(stuck));
+          queue_tlp(tlp);
+          for (int k = 0; k < 7; k++) begin
+            tlp = memory_tlp(1'b1, UPSTREAM ? window_address(flowing) : 64'h1000_0000, 16, 1'b0);
+            tlp.tlp_class = CLASS_P;
+            expect_port(tlp, port_t'(flowing));
+            queue_tlp(tlp);
+          end
+        end
+        finished = 1'b1;
+      end
+      repeat (limit) @(posedge clk);
+    join_any
+    disable fork;
+    if (!finished) fail($sformatf("held reads stopped the writes for %0d cycles", limit));
+    wait (wire_queue.size() == 0);
+    repeat (2000) @(posedge clk);
+    // Every posted credit is back while the reads still wait
+    if (credit_room(
+            int'(fc_allocated[CLASS_P].hdr), consumed_hdr[CLASS_P], 12
+        ) != spec_share(
+            1'b0, int'(CLASS_P), fc_scaled
+        )) begin
+      fail($sformatf(
+           "posted header credits %0d of %0d while reads are held",
+           credit_room(
+               int'(fc_allocated[CLASS_P].hdr), consumed_hdr[CLASS_P], 12
+           ),
+           spec_share(
+               1'b0, int'(CLASS_P), fc_scaled
+           )
+           ));
+    end
+    hold_mask = '0;
+    drain("held read", 20000);
+    check_credits_returned("held read");
+  endtask
+
+  // A partner without Scaled Flow Control sees the capped allocations, and
+  // nothing overflows
+  task automatic phase_unscaled(int count);
+    $display("ingress slot %0d: %0d random TLPs without Scaled Flow Control", SLOT, count);
+    restart_link(1'b0);
+    for (int n = 0; n < count; n++) queue_tlp(random_tlp());
+    drain("unscaled", 20000);
+    check_credits_returned("unscaled");
+    restart_link(1'b1);
+  endtask
+
   // Idle latency of one 64-byte write, from its first beat at the input
   task automatic phase_latency();
     tlp_t tlp;
@@ -1448,6 +1629,7 @@ module pza_ingress_bench
     next_id = 0;
     outputs_seen = 0;
     port_down = 1'b0;
+    fc_scaled = 1'b1;
     hold_mask = '0;
     credits_live = 1'b0;
     ignore_credits = 1'b0;
@@ -1468,10 +1650,7 @@ module pza_ingress_bench
     link_dl_state = DL_ACTIVE;
     repeat (5) @(posedge clk);
     credits_live = 1'b1;
-    for (int c = 0; c < int'(NUM_CLASSES); c++) begin
-      fc_floor_hdr[c]  = int'(fc_init[c].hdr);
-      fc_floor_data[c] = int'(fc_init[c].data);
-    end
+    check_init("start");
     phase_latency();
     phase_random(TLPS);
     phase_skew(UPSTREAM ? 600 : 300);
@@ -1481,7 +1660,11 @@ module pza_ingress_bench
     phase_malformed(40);
     phase_refused(20);
     phase_link_down(3);
-    phase_overrun(int'(QUADS) * 200);
+    phase_port_down(2);
+    phase_held_read(UPSTREAM ? 40 : 24);
+    phase_unscaled(200);
+    // More writes than the 224 header entries of each quad
+    phase_overrun(int'(QUADS) * 300);
     if (counted_tlps != driven_tlps || counted_dws != driven_dws) begin
       fail($sformatf(
            "counted %0d TLPs and %0d DWs in, %0d and %0d were sent with a good end",

@@ -1,0 +1,294 @@
+// Receive buffer per-header tables
+
+module pza_ingress_store_end
+  import pza_pkg::*;
+  import pza_ingress_pkg::*;
+#(
+    parameter int unsigned QUADS = 4,
+    localparam int unsigned HEADERS = QUADS * RX_HDR_ROWS * RX_HDR_BANKS,
+    localparam int unsigned HDR_BANK_ROWS = QUADS * RX_HDR_ROWS,
+    localparam int unsigned HEADER_INDEX_W = $clog2(HEADERS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Parsed beat
+    input logic parse_store_valid_q3,
+    input logic parse_store_force_end_q3,
+    input logic [MAX_BEAT_HEADERS-1:0] parse_store_hdr_valid_q3,
+    input logic [MAX_BEAT_HEADERS-1:0] parse_store_end_valid_q3,
+    input parse_end_t [MAX_BEAT_HEADERS-1:0] parse_store_end_q3,
+
+    // Headers stored and granules placed in this beat
+    input logic [MAX_BEAT_HEADERS-1:0] hdr_stored,
+    input hdr_index_t [MAX_BEAT_HEADERS-1:0] hdr_index,
+    input logic [MAX_BEAT_HEADERS-1:0][HDR_BANK_W-1:0] hdr_bank,
+    input parse_granule_t [MAX_BEAT_GRANULES-1:0] parse_store_granule_q3,
+    input logic [MAX_BEAT_GRANULES-1:0] granule_placed,
+    input logic [MAX_BEAT_GRANULES-1:0][3:0] granule_tag,
+    input logic [MAX_BEAT_HEADERS-1:0][3:0] tag_placed,
+    input logic [MAX_BEAT_HEADERS-1:0] tag_refused,
+    input logic [3:0] continuing_placed,
+    input logic continuing_refused,
+
+    // TLP carried in from the last beat
+    input logic open_valid,
+    input logic open_stored,
+    input logic open_suppressed,
+    input hdr_index_t open_index,
+    input granule_count_t open_placed,
+
+    // First payload DW, read by the check stage
+    input logic [RX_HDR_BANKS-1:0] check_first_read,
+    input hdr_row_t [RX_HDR_BANKS-1:0] check_first_row,
+    output logic [RX_HDR_BANKS-1:0][DW_BITS-1:0] store_check_first_dw,
+
+    // Final granule counts, read by the reader
+    input logic [RX_HDR_BANKS-1:0] reader_count_read,
+    input hdr_row_t [RX_HDR_BANKS-1:0] reader_count_row,
+    output granule_count_t [RX_HDR_BANKS-1:0] store_reader_count,
+
+    // End status of every header
+    output end_status_t [HEADERS-1:0] store_end_status,
+
+    // Credits consumed and returned at once, per class
+    output logic [NUM_CLASSES-1:0][ 3:0] store_consumed_hdr,
+    output logic [NUM_CLASSES-1:0][12:0] store_consumed_data,
+    output logic [NUM_CLASSES-1:0][ 3:0] store_released_hdr,
+    output logic [NUM_CLASSES-1:0][12:0] store_released_data,
+
+    // Errors and counters
+    output logic store_overflow,
+    output logic store_truncated,
+    output count_event_t store_count
+);
+
+  localparam int unsigned CONTINUING = MAX_BEAT_HEADERS;
+
+  logic beat;
+  assign beat = parse_store_valid_q3;
+
+  // Finish the TLPs that end in this beat
+  logic [MAX_BEAT_HEADERS-1:0] end_known;
+  hdr_index_t [MAX_BEAT_HEADERS-1:0] end_index;
+  end_status_t [MAX_BEAT_HEADERS-1:0] end_state;
+  granule_count_t [MAX_BEAT_HEADERS-1:0] end_count;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      end_state[slot] = '0;
+      if (parse_store_end_q3[slot].continuing) begin
+        end_known[slot] = parse_store_end_valid_q3[slot] && open_valid && open_stored;
+        end_index[slot] = open_index;
+        end_count[slot] = open_placed + granule_count_t'(continuing_placed);
+        end_state[slot].overflow = open_suppressed || continuing_refused;
+      end else begin
+        end_known[slot] = parse_store_end_valid_q3[slot] && parse_store_end_q3[slot].has_header &&
+            hdr_stored[parse_store_end_q3[slot].header];
+        end_index[slot] = hdr_index[parse_store_end_q3[slot].header];
+        end_count[slot] = granule_count_t'(tag_placed[parse_store_end_q3[slot].header]);
+        end_state[slot].overflow = tag_refused[parse_store_end_q3[slot].header];
+      end
+      end_state[slot].done = 1'b1;
+      end_state[slot].link_good = parse_store_end_q3[slot].link_good;
+      end_state[slot].length_ok = parse_store_end_q3[slot].length_ok;
+    end
+  end
+
+  // Force the open TLP bad when the link drops
+  logic force_known;
+  assign force_known = parse_store_force_end_q3 && open_valid && open_stored;
+
+  // Delay end status two cycles so the granules are in their banks first
+  logic [1:0][MAX_BEAT_HEADERS:0] end_delay_valid_q;
+  hdr_index_t [1:0][MAX_BEAT_HEADERS:0] end_delay_index_q;
+  end_status_t [1:0][MAX_BEAT_HEADERS:0] end_delay_state_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_delay_valid_q <= '0;
+    end else begin
+      end_delay_valid_q[0] <= {force_known, end_known};
+      end_delay_valid_q[1] <= end_delay_valid_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    end_delay_index_q[0] <= {open_index, end_index};
+    end_delay_state_q[0] <= {
+      end_status_t'{done: 1'b1, link_good: 1'b0, length_ok: 1'b0, overflow: open_suppressed},
+      end_state
+    };
+    end_delay_index_q[1] <= end_delay_index_q[0];
+    end_delay_state_q[1] <= end_delay_state_q[0];
+  end
+
+  // End status per header, cleared when the header is stored again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_end_status <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+        if (hdr_stored[slot]) begin
+          store_end_status[HEADER_INDEX_W'(hdr_index[slot])] <= '0;
+        end
+      end
+      for (int unsigned slot = 0; slot <= MAX_BEAT_HEADERS; slot++) begin
+        if (end_delay_valid_q[1][slot]) begin
+          store_end_status[HEADER_INDEX_W'(end_delay_index_q[1][slot])] <= end_delay_state_q[1][slot];
+        end
+      end
+    end
+  end
+
+  // Final granule count per header, read by the reader
+  logic [RX_HDR_BANKS-1:0] count_write;
+  hdr_row_t [RX_HDR_BANKS-1:0] count_row;
+  granule_count_t [RX_HDR_BANKS-1:0] count_data;
+
+  always_comb begin
+    count_write = '0;
+    count_row   = '0;
+    count_data  = '0;
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      if (end_known[slot]) begin
+        count_write[hdr_index_bank(end_index[slot])] = 1'b1;
+        count_row[hdr_index_bank(end_index[slot])]   = hdr_index_row(end_index[slot]);
+        count_data[hdr_index_bank(end_index[slot])]  = end_count[slot];
+      end
+    end
+    if (force_known) begin
+      count_write[hdr_index_bank(open_index)] = 1'b1;
+      count_row[hdr_index_bank(open_index)]   = hdr_index_row(open_index);
+      count_data[hdr_index_bank(open_index)]  = open_placed;
+    end
+  end
+
+  for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_count
+    pza_ram_2p #(
+        .WIDTH(GRANULE_COUNT_W),
+        .DEPTH(HDR_BANK_ROWS)
+    ) u_count (
+        .clk          (clk),
+        .read_enable  (reader_count_read[bank]),
+        .read_address ($clog2(HDR_BANK_ROWS)'(hdr_row_dense(reader_count_row[bank]))),
+        .read_data    (store_reader_count[bank]),
+        .write_enable (count_write[bank]),
+        .write_address($clog2(HDR_BANK_ROWS)'(hdr_row_dense(count_row[bank]))),
+        .write_data   (count_data[bank])
+    );
+  end
+
+  // First payload DW of every TLP, for requests the switch consumes
+  logic [RX_HDR_BANKS-1:0] dw0_write;
+  hdr_row_t [RX_HDR_BANKS-1:0] dw0_row;
+  logic [RX_HDR_BANKS-1:0][DW_BITS-1:0] dw0_data;
+
+  always_comb begin
+    dw0_write = '0;
+    dw0_row   = '0;
+    dw0_data  = '0;
+    for (int slot = MAX_BEAT_GRANULES - 1; slot >= 0; slot--) begin
+      if (granule_placed[slot]) begin
+        if (granule_tag[slot] == 4'(CONTINUING)) begin
+          if (open_placed == '0) begin
+            dw0_write[hdr_index_bank(open_index)] = 1'b1;
+            dw0_row[hdr_index_bank(open_index)]   = hdr_index_row(open_index);
+            dw0_data[hdr_index_bank(open_index)]  = parse_store_granule_q3[slot].data[31:0];
+          end
+        end else begin
+          dw0_write[hdr_bank[granule_tag[slot][2:0]]] = 1'b1;
+          dw0_row[hdr_bank[granule_tag[slot][2:0]]] =
+              hdr_index_row(hdr_index[granule_tag[slot][2:0]]);
+          dw0_data[hdr_bank[granule_tag[slot][2:0]]] = parse_store_granule_q3[slot].data[31:0];
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_first
+    pza_ram_2p #(
+        .WIDTH(DW_BITS),
+        .DEPTH(HDR_BANK_ROWS)
+    ) u_first (
+        .clk          (clk),
+        .read_enable  (check_first_read[bank]),
+        .read_address ($clog2(HDR_BANK_ROWS)'(hdr_row_dense(check_first_row[bank]))),
+        .read_data    (store_check_first_dw[bank]),
+        .write_enable (dw0_write[bank]),
+        .write_address($clog2(HDR_BANK_ROWS)'(hdr_row_dense(dw0_row[bank]))),
+        .write_data   (dw0_data[bank])
+    );
+  end
+
+  // Credits by class at the good end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_consumed_hdr  <= '0;
+      store_consumed_data <= '0;
+      store_released_hdr  <= '0;
+      store_released_data <= '0;
+    end else begin
+      for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        logic [ 3:0] hdr_sum;
+        logic [12:0] data_sum;
+        logic [ 3:0] hdr_free;
+        logic [12:0] data_free;
+        hdr_sum   = '0;
+        data_sum  = '0;
+        hdr_free  = '0;
+        data_free = '0;
+        for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+          if (parse_store_end_valid_q3[slot] && parse_store_end_q3[slot].link_good && parse_store_end_q3[slot].has_header &&
+              parse_store_end_q3[slot].tlp_class == tlp_class_e'(class_index)) begin
+            hdr_sum  = hdr_sum + 1'b1;
+            data_sum = data_sum + 13'(parse_store_end_q3[slot].credits);
+            if (!end_known[slot]) begin
+              hdr_free  = hdr_free + 1'b1;
+              data_free = data_free + 13'(parse_store_end_q3[slot].credits);
+            end
+          end
+        end
+        store_consumed_hdr[class_index]  <= hdr_sum;
+        store_consumed_data[class_index] <= data_sum;
+        store_released_hdr[class_index]  <= hdr_free;
+        store_released_data[class_index] <= data_free;
+      end
+    end
+  end
+
+  // Errors and traffic counts
+  logic [12:0] count_backlog_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_overflow <= 1'b0;
+      store_truncated <= 1'b0;
+      store_count <= '0;
+      count_backlog_q <= '0;
+    end else begin
+      logic [3:0] tlps;
+      logic [12:0] dws;
+      logic truncated;
+      logic [12:0] backlog;
+      tlps = '0;
+      dws = '0;
+      truncated = 1'b0;
+      for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+        if (parse_store_end_valid_q3[slot] && parse_store_end_q3[slot].link_good) begin
+          tlps = tlps + 1'b1;
+          dws = dws + 13'(parse_store_end_q3[slot].dws);
+          truncated = truncated || !parse_store_end_q3[slot].has_header;
+        end
+      end
+      backlog = count_backlog_q + dws;
+      store_overflow <= beat && ((tag_refused != '0) || continuing_refused ||
+                                 ((parse_store_hdr_valid_q3 & ~hdr_stored) != '0));
+      store_truncated <= truncated;
+      store_count.tlps <= tlps;
+      store_count.dws <= (backlog > 13'd63) ? 6'd63 : backlog[5:0];
+      count_backlog_q <= (backlog > 13'd63) ? backlog - 13'd63 : '0;
+    end
+  end
+
+endmodule
