@@ -777,50 +777,104 @@ Credits and buffers
 -------------------
 
 A data credit is 16 bytes and a header credit is one header. Each quad owns
-10 KiB of receive payload (eight sub-banks of 80 rows of 16 bytes) and 128
-header entries (eight banks of 16), and a port uses those of its quads. A TLP
-of n payload bytes takes ceil(n/16) granules and credits, so the payload store
-holds exactly what the credits allow.
+20 KiB of receive payload (eight sub-banks of 160 rows of 16 bytes) and 224
+header entries (eight banks of 28), and a port uses those of its quads. A TLP
+of n payload bytes takes ceil(n/16) granules and data credits. Of the 224
+header entries of a quad, 192 are advertised and 32 (four per bank) are spare.
 
-.. list-table::
+Each class has its own allocation and never lends credits to another class,
+because credits advertised to the partner cannot be taken back. InitFC
+advertises the whole allocation of every class, and each UpdateFC returns to a
+class what its stored TLPs gave back. No class is advertised infinite. The
+allocations depend on whether the link session negotiated Scaled Flow Control.
+
+.. list-table:: Allocation per class with Scaled Flow Control
    :header-rows: 1
-   :widths: 28 24 24 24
+   :widths: 34 22 22 22
 
    * - Per port
      - x16
      - x8
      - x4
-   * - Data pool (credits)
-     - 2,560
-     - 1,280
-     - 640
-   * - Header pool
-     - 512
-     - 256
-     - 128
-   * - InitFC floor P: header, data
-     - 32, 128
-     - 16, 64
-     - 8, 32
-   * - InitFC floor NP: header, data
-     - 32, 32
-     - 16, 16
-     - 8, 8
-   * - InitFC floor CPL: header, data
-     - 32, 128
-     - 16, 64
-     - 8, 32
-   * - Largest holding of P or CPL: header, data
-     - 448, 2,400
-     - 224, 1,200
-     - 112, 600
-   * - Largest holding of NP: header, data
-     - 448, 2,304
-     - 224, 1,152
-     - 112, 576
+   * - P header, data
+     - 320, 2,368
+     - 160, 1,184
+     - 80, 592
+   * - NP header, data
+     - 128, 64
+     - 64, 32
+     - 32, 16
+   * - CPL header, data
+     - 320, 2,368
+     - 160, 1,184
+     - 80, 592
 
-The upstream port is x16. The data floors of P and CPL cover the largest
-payload of 512 bytes at every width. No class is advertised infinite.
+.. list-table:: Allocation per class without Scaled Flow Control
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Per port
+     - x16
+     - x8
+     - x4
+   * - P header, data
+     - 127, 2,047
+     - 127, 1,184
+     - 80, 592
+   * - NP header, data
+     - 127, 64
+     - 64, 32
+     - 32, 16
+   * - CPL header, data
+     - 127, 2,047
+     - 127, 1,184
+     - 80, 592
+
+The upstream port is x16. The ingress takes the Scaled Flow Control state of
+each link session from its link layer when the session starts, and the
+allocation holds until the link leaves DL_Active. When the link returns, after
+a link down or when a contained port is released, the new session starts from
+its own InitFC and scale. TLPs still stored from the previous session return
+their space before the class is advertised beyond its InitFC.
+
+The credit round trip that each allocation covers at the full rate of its
+port is given below. Data is counted at 63 bytes per nanosecond for x16 (Gen5
+after 128b/130b coding, pro-rated for x8 and x4), and headers at one TLP per
+cycle for x16, one per two cycles for x8 and one per four cycles for x4.
+
+.. list-table:: Credit round trip covered at full rate
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - P or CPL
+     - x16
+     - x8
+     - x4
+   * - Data, with Scaled Flow Control
+     - 601 ns
+     - 601 ns
+     - 601 ns
+   * - Data, without
+     - 520 ns
+     - 601 ns
+     - 601 ns
+   * - Headers, with Scaled Flow Control
+     - 600 ns
+     - 600 ns
+     - 600 ns
+   * - Headers, without
+     - 238 ns
+     - 476 ns
+     - 600 ns
+
+A partner with a 600 ns round trip can therefore keep posted writes and
+completions each at full rate at the same time, with Scaled Flow Control. The
+requirements first asked for 48 KiB of receive buffer per x16 port. That is
+not enough, because credits cannot be lent between classes without stranding
+them when a class stops, so posted and completion data each need 37.9 KB of
+their own for the 600 ns round trip. The buffer is therefore 80 KiB of
+payload and 896 header entries per x16 port. The granules beyond the
+allocations absorb the uneven use of sub-banks.
 
 Scaled Flow Control
 -------------------
@@ -830,40 +884,51 @@ Express Base Specification, Revision 5.0, Section 3.4.2). When both sides
 support it, every class uses HdrScale and DataScale of 4 (encoding 10b), and
 an advertised limit is rounded down to a multiple of 4. Without it a class
 never has more than 127 header credits or 2,047 data credits outstanding, so
-the holdings above are cut to those figures. Partner credits are accepted with
+the allocations are cut to those figures. Partner credits are accepted with
 any scale and as infinite.
 
-Pool policy
------------
+Advertisement bounds
+--------------------
 
-Each port has one pool of header credits and one of data credits. A class
-holds the credits advertised to the partner and not yet used, plus the space
-of its TLPs still stored. The rules are:
+The advertisement of a class only grows. It is limited by these rules:
 
-* InitFC advertises the floor of each class.
-* When the partner uses credits of a class, the pool lends the same amount
-  back to that class at once, as long as the pool has free space and the class
-  stays within its largest holding, the pool less the floors of the other two
-  classes.
-* When a stored TLP leaves, its space returns to its class if the class would
-  otherwise hold less than its floor, and to the pool otherwise. A class
-  therefore never holds less than its floor.
+* The credits of a class advertised and not yet used never exceed its
+  allocation. A class is advertised more only while those credits, plus the
+  space its stored TLPs hold, stay within its allocation.
 * The data credits advertised and not yet used, summed over the classes, never
-  exceed eight times the free rows of the fullest payload sub-bank. Header
-  credits follow the same rule with the header banks. Credits that this bound
-  holds back stay due to their class and are advertised as rows free.
+  exceed eight times the free rows of the fullest payload sub-bank, less two
+  rows, nor eight times the free group-table rows, less three. Header credits
+  follow the same rule with the header banks, less one row. Credits that
+  these bounds hold back are advertised as rows become free.
 
-Credits advertised to the partner cannot be taken back. A class that stops
-sending keeps the credits it holds, so the others are left their floors and
-whatever the pool still has. After a class has stopped while holding its
-largest share, another class alone is limited to the pool less those stranded
-credits (for example 128 data credits of CPL at x16 while P holds 2,400).
+Each header is written to a header bank with the most free entries among the
+banks not yet written in its beat, as counted a cycle earlier. Headers held
+by one class are therefore spread over all eight banks, so a class of held
+requests does not stop the header credits of the others.
+
+Payload granules follow the stream, granule n of a port going to sub-bank
+n mod 8. A stored TLP of b payload bytes holds at most ceil(b/128) rows of any
+one sub-bank. When one class stops with R rows of the fullest sub-bank held by
+its stored TLPs, the data credits advertised to all classes together are
+therefore at least 8 x (160 x quads - 2 - R). The bound that verification
+checks is as follows:
+
+* A stopped class whose TLPs carry at most 128 bytes holds at most one row
+  of a sub-bank per header, at most 80 x quads rows. The other two classes
+  then keep their whole allocations (608 x quads data credits, within the
+  bound of 640 x quads - 16).
+* The worst case is a stopped class of 144-byte TLPs, each holding two rows
+  of one sub-bank. The data credits advertised to all classes together can
+  then fall to 896 (x16), 448 (x8) or 224 (x4) until the stopped class drains.
 
 A TLP counts against the credits when it passes the data link checks. A TLP
 that ends bad (LCRC mismatch, nullified) frees what it took without an
-UpdateFC. A duplicate or out-of-sequence TLP takes nothing. A TLP that finds no room, which only happens when the
-partner exceeds its credits, has its writes suppressed, is dropped and is a
-Receiver Overflow error.
+UpdateFC. A duplicate or out-of-sequence TLP takes nothing. A TLP that the
+ingress drops, or answers with an Unsupported Request completion, returns its
+credits when its storage is freed. A TLP that finds no room, which only
+happens when the partner exceeds its credits, has its writes suppressed, is
+dropped and is a Receiver Overflow error. The credits of that session are
+then not advertised further until the link restarts.
 
 Partner credits
 ---------------
