@@ -295,6 +295,7 @@ module pza_slice
     .link_ingress_end(link_ingress_end),
     .link_ingress_end_good(link_ingress_end_good),
     .link_dl_state(link_dl_state),
+    .link_ingress_fc_scaled(link_ingress_fc_scaled),
     .ingress_link_fc_init(ingress_link_fc_init),
     .ingress_link_fc_allocated(ingress_link_fc_allocated),
     .ingress_rx_mem_req(ingress_rx_mem_req_used),
