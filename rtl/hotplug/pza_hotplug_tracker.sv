@@ -50,6 +50,7 @@ module pza_hotplug_tracker
   localparam int unsigned AnswerDepth = 4;
 
   // Registered requests and completions
+  logic [EPOCH_W-1:0] epoch_q;
   logic alloc_valid_q1;
   cpl_info_t alloc_info_q1;
   port_t alloc_source_q1;
@@ -124,6 +125,16 @@ module pza_hotplug_tracker
   logic sweep_done_q;
   logic answer_sent_q;
   logic age_out_q;
+
+  // Keep a local copy of the epoch for timing. The shared counter drives
+  // every tracker, and stamps and ages both use this copy, so ages are exact.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+    end else begin
+      epoch_q <= epoch;
+    end
+  end
 
   // Register the egress and ingress events
   always_ff @(posedge clk or negedge rst_n) begin
@@ -273,7 +284,7 @@ module pza_hotplug_tracker
   end
 
   // Store the payload of each entry
-  assign write_payload = '{stamp: epoch, source: alloc_source_q1, info: alloc_info_q1};
+  assign write_payload = '{stamp: epoch_q, source: alloc_source_q1, info: alloc_info_q1};
 
   pza_ram_2p #(
       .WIDTH($bits(tracker_payload_t)),
@@ -334,7 +345,7 @@ module pza_hotplug_tracker
       scan_source_q2 <= '0;
       scan_info_q2 <= '0;
     end else if (scan_advance && scan_valid_q1) begin
-      scan_age_q2 <= epoch - read_payload.stamp;
+      scan_age_q2 <= epoch_q - read_payload.stamp;
       scan_source_q2 <= read_payload.source;
       scan_info_q2 <= read_payload.info;
     end
