@@ -115,6 +115,7 @@ module pza_ingress
   ) u_parse (
       .clk                         (clk),
       .rst_n                       (rst_n),
+      .active_quads                (active_quads),
       .link_ingress_valid          (link_ingress_valid),
       .link_ingress_data           (link_ingress_data),
       .link_ingress_dw_valid       (link_ingress_dw_valid),

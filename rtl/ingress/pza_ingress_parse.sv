@@ -10,6 +10,7 @@ module pza_ingress_parse
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [2:0] active_quads,
 
     // Received TLPs from the link layer
     input logic link_ingress_valid,
@@ -249,9 +250,20 @@ module pza_ingress_parse
     end
   end
 
+  // Take the tail from the last strapped lanes, which are below the slot's top
+  // DWs when the port is strapped narrower than its slot.
+  logic [3:0][DW_BITS-1:0] tail;
+
+  always_comb begin
+    tail = data_q1[DW-1-:4];
+    for (int unsigned quads = 1; quads * QUAD_DW < DW; quads++) begin
+      if (active_quads == 3'(quads)) tail = data_q1[quads*QUAD_DW-1-:4];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q1 && !force_end_q1) begin
-      tail_q2 <= data_q1[DW-1-:4];
+      tail_q2 <= tail;
     end
   end
 
