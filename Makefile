@@ -51,10 +51,11 @@ model_key = $(call test_field,$1,2)-$(subst /,_,$(call test_field,$1,3))
 MODEL_KEYS := $(sort $(foreach name,$(ALL_TEST_NAMES),$(call model_key,$(name))))
 first_test_of = $(firstword $(foreach name,$(ALL_TEST_NAMES),$(if $(filter $1,$(call model_key,$(name))),$(name))))
 
+# A model build shares this make's job slots with the C++ compile it starts
 define model_rule
 .PHONY: sim.$1
 sim.$1:
-	@scripts/test.sh build $1 $(call test_field,$2,2) $(call test_field,$2,3)
+	+@scripts/test.sh build $1 $(call test_field,$2,2) $(call test_field,$2,3)
 endef
 
 define test_rule

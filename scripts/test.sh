@@ -20,11 +20,25 @@ case $mode in
     echo NOBUILD > "$directory/status"
     [[ -f $list ]] || { echo "[$key] FAIL: file list $list is missing"; exit 0; }
     echo "[$key] building $top from $list"
-    if verilator --binary --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
-      --build-jobs "${BUILD_JOBS:-1}" -CFLAGS -O1 --Mdir "$directory" --top-module "$top" \
+
+    # Compile in the calling make's job slots when it shares them, so one large
+    # model gets every core that the other builds leave idle; else on BUILD_JOBS
+    compile_jobs=(-j "${BUILD_JOBS:-1}")
+    [[ ${MAKEFLAGS:-} == *jobserver-auth* ]] && compile_jobs=()
+    start=$(date +%s)
+    if verilator --cc --exe --main --assert --timing -Wno-fatal --x-assign unique \
+      --x-initial unique -CFLAGS -O1 --Mdir "$directory" --top-module "$top" \
       -f "$list" >"$directory/build.log" 2>&1; then
-      echo OK > "$directory/status"
-      echo "[$key] built"
+      verilated=$(date +%s)
+      echo "[$key] verilated in $((verilated - start)) s, compiling"
+      if make --no-print-directory "${compile_jobs[@]}" -C "$directory" -f "V$top.mk" \
+        >>"$directory/build.log" 2>&1; then
+        echo OK > "$directory/status"
+        echo "[$key] built in $(($(date +%s) - start)) s (C++ $(($(date +%s) - verilated)) s)"
+      else
+        tail -n 20 "$directory/build.log" | sed "s/^/[$key] /"
+        echo "[$key] FAIL: C++ build error, log in $directory/build.log"
+      fi
     else
       tail -n 20 "$directory/build.log" | sed "s/^/[$key] /"
       echo "[$key] FAIL: build error, log in $directory/build.log"
