@@ -46,8 +46,10 @@ mode prove
 {gate}
 read_verilog -formal harness.v
 prep -top equiv_top
+flatten
 async2sync
 setundef -undriven -anyseq
+setundef -zero -init
 
 [files]
 harness.v
@@ -108,7 +110,9 @@ def main():
     if "clk" not in inputs or "rst_n" not in inputs:
         sys.exit(f"equiv: {arguments.top} has no clk and rst_n")
 
-    # Hold both copies in reset in the first cycle, then compare every output
+    # Hold both copies in reset in the first cycle, then compare every output.
+    # Registers without a reset start at zero in both copies, because two copies
+    # that power up with different contents differ without any mutant.
     def vector(width):
         return f"[{width - 1}:0] " if width > 1 else ""
 
@@ -152,7 +156,8 @@ def main():
     if status != "PASS":
         print(f"equiv: FAIL row {arguments.id}, the proof ended {status}, log in {folder}/sby.log")
         sys.exit(1)
-    print(f"equiv: PASS row {arguments.id} is equivalent to {arguments.top} from reset")
+    inverted = f", with {' and '.join(arguments.invert)} inverted" if arguments.invert else ""
+    print(f"equiv: PASS row {arguments.id} is equivalent to {arguments.top} from reset{inverted}")
 
 
 if __name__ == "__main__":
