@@ -339,6 +339,60 @@ and at most two DLLP starts. ``phy_tx_valid`` is low while ``phy_link_up`` is
 low. When the link leaves DL_Active in the middle of a TLP, the rest of the TLP
 is not sent.
 
+TLPs are packed. A TLP that is waiting when the one before it ends starts in
+the same beat, right after that end or after the DLLPs placed in the DWs
+between them. A TLP start therefore follows DW 0 of the beat or a DW of a
+packet, never an idle DW. A DLLP never continues into the next beat.
+
+The egress hands each TLP to the link layer in beats that start at DW 0, one
+beat per cycle, so a port sends at most one TLP per ceil(n / w) cycles for a
+TLP of n DWs and a beat of w DWs. For back-to-back writes with a 4-DW header,
+the table gives the PHY beat slots per TLP that the wire needs (sequence DW,
+header, payload and LCRC divided by w, and at least one because a beat has one
+TLP start) and the figures measured with the PHY taking 12 beats of 13.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Payload
+     - x16 wire
+     - x16 measured
+     - x8 wire
+     - x8 measured
+     - x4 wire
+     - x4 measured
+   * - 64 bytes
+     - 1.000
+     - 1.000
+     - 1.375
+     - 1.850
+     - 2.750
+     - 2.775
+   * - 132 bytes
+     - 1.219
+     - 1.850
+     - 2.438
+     - 2.775
+     - 4.875
+     - 4.875
+   * - 256 bytes
+     - 2.188
+     - 2.775
+     - 4.375
+     - 4.617
+     - 8.750
+     - 8.758
+
+The measured figures come from ``make test.link_x16_packing``,
+``make test.link_slot3_x8_packing`` and ``make test.link_slot5_x4_packing``
+(120 writes of each size, seed 1). A test fails when a batch takes more slots
+than the wire needs plus one beat at the edge of the window and the DWs of the
+DLLPs sent in it, so all three fail today. Each failing figure is the limit of
+the egress handover at 12 slots in 13 (for 256 bytes at x16, 3 x 12/13 =
+2.77). The x4 figures for 132 and 256 bytes, where that limit is below the
+wire's, reach the wire.
+
 Requests to the PHY
 -------------------
 
@@ -554,16 +608,18 @@ secondary to primary (toward port 0) or bridge e from primary to secondary
 Windows and enables
 -------------------
 
-A bridge claims a memory address when the address lies in its memory window,
-its prefetchable window, or, with VGA Enable set, in 0xA0000 to 0xBFFFF. The
-memory window covers Memory Base to Memory Limit + 0xFFFFF of 32-bit addresses
-only. The prefetchable window covers the 64-bit Prefetchable Base to
-Prefetchable Limit + 0xFFFFF. A bridge claims an I/O address when it lies in
-I/O Base to I/O Limit + 0xFFF, unless ISA Enable is set and the address is below
-0x10000 with bits 9:8 not both zero. With VGA Enable set it also claims I/O
-addresses below 0x10000 whose bits 9:0 are 0x3B0 to 0x3BB or 0x3C0 to 0x3DF,
-with bits 15:10 zero when VGA 16-bit Decode is set and of any value otherwise.
-A window whose base is above its limit is empty. A bridge claims a bus number
+A bridge claims a memory address when the address lies in its memory window or
+its prefetchable window. The memory window covers Memory Base to Memory Limit +
+0xFFFFF of 32-bit addresses only. The prefetchable window covers the 64-bit
+Prefetchable Base to Prefetchable Limit + 0xFFFFF. A bridge claims an I/O
+address when it lies in I/O Base to I/O Limit + 0xFFF. A window whose base is
+above its limit is empty.
+
+The legacy ranges are not decoded. ISA Enable, VGA Enable and VGA 16-bit Decode
+in Bridge Control are hardwired to zero, so a bridge never claims the VGA
+memory range (0xA0000 to 0xBFFFF) or the VGA I/O ranges by those bits, and
+never excludes the ISA aliases from its I/O window. Software that needs a VGA
+device behind a downstream port must cover it with that port's windows. A bridge claims a bus number
 from its Secondary to its Subordinate Bus Number.
 
 Memory and I/O requests that go downstream through a bridge need its Memory
@@ -828,7 +884,11 @@ Scaled Flow Control
 The switch offers Scaled Flow Control in the Data Link Feature exchange (PCI
 Express Base Specification, Revision 5.0, Section 3.4.2). When both sides
 support it, every class uses HdrScale and DataScale of 4 (encoding 10b), and
-an advertised limit is rounded down to a multiple of 4. Without it a class
+an advertised limit is rounded down to a multiple of 4. That covers up to 508
+headers and 8,188 data credits per class, above the 320 headers and 2,368 data
+credits of an x16 port. The outcome is settled when the exchange ends, and the
+port waits a further 8 cycles before its first InitFC1, so that the credits it
+advertises already follow the outcome. Without it a class
 never has more than 127 header credits or 2,047 data credits outstanding, so
 the holdings above are cut to those figures. Partner credits are accepted with
 any scale and as infinite.
@@ -988,9 +1048,8 @@ These fields drive routing and port state:
 * Command: I/O Space Enable and Memory Space Enable (requests that go
   downstream through the bridge), Bus Master Enable (requests that go upstream
   through the bridge, and MSI), SERR# Enable (error messages).
-* Bridge Control: SERR# Enable (error messages from the secondary side), ISA
-  Enable, VGA Enable, VGA 16-bit Decode (address routing), Secondary Bus Reset
-  (reset and port-down).
+* Bridge Control: SERR# Enable (error messages from the secondary side),
+  Secondary Bus Reset (reset and port-down).
 * Device Control: Max_Payload_Size (Malformed check of the port's ingress).
 * Device Control 2: ARI Forwarding Enable (device number rule).
 * Link Control: Link Disable (port-down).
@@ -1383,21 +1442,21 @@ Type 1 header
    * - 0x3E
      - 2
      - Bridge Control: ISA Enable
-     - RW
+     - RO
      - 0
-     - Routing.
+     - Hardwired, not decoded.
    * - 0x3E
      - 3
      - Bridge Control: VGA Enable
-     - RW
+     - RO
      - 0
-     - Routing.
+     - Hardwired, not decoded.
    * - 0x3E
      - 4
      - Bridge Control: VGA 16-bit Decode
-     - RW
+     - RO
      - 0
-     - Routing.
+     - Hardwired, not decoded.
    * - 0x3E
      - 6
      - Bridge Control: Secondary Bus Reset

@@ -10,6 +10,8 @@ rtl/ingress/pza_ingress_checker.sv
 rtl/ingress/pza_ingress_credit_checker.sv
 rtl/ingress/pza_ingress_free_list_checker.sv
 rtl/ingress/pza_ingress_reader_checker.sv
+rtl/ingress/pza_ingress_reader_release_checker.sv
+rtl/ingress/pza_ingress_reader_fetch_checker.sv
 rtl/ingress/pza_ingress_record_fifo_checker.sv
 rtl/ingress/pza_ingress_store_checker.sv
 rtl/link/pza_link_checker.sv
@@ -26,3 +28,4 @@ rtl/xbar/pza_xbar_output_checker.sv
 rtl/lib/pza_fifo_checker.sv
 rtl/lib/pza_rr_arb_checker.sv
 rtl/lib/pza_ram_1p_checker.sv
+rtl/pza_rx_align_checker.sv
