@@ -108,9 +108,9 @@ class pza_bridge_cfg;
     field(12'h03d, 7, 0, ACC_RO, 'h00, 'h01);  // Interrupt Pin
     field(12'h03e, 0, 0, ACC_RW, 0, 0);  // Bridge Control: Parity Error Response Enable
     field(12'h03e, 1, 1, ACC_RW, 0, 0);  // Bridge Control: SERR# Enable
-    field(12'h03e, 2, 2, ACC_RW, 0, 0);  // Bridge Control: ISA Enable
-    field(12'h03e, 3, 3, ACC_RW, 0, 0);  // Bridge Control: VGA Enable
-    field(12'h03e, 4, 4, ACC_RW, 0, 0);  // Bridge Control: VGA 16-bit Decode
+    field(12'h03e, 2, 2, ACC_RO, 0, 0);  // Bridge Control: ISA Enable
+    field(12'h03e, 3, 3, ACC_RO, 0, 0);  // Bridge Control: VGA Enable
+    field(12'h03e, 4, 4, ACC_RO, 0, 0);  // Bridge Control: VGA 16-bit Decode
     field(12'h03e, 6, 6, ACC_RW, 0, 0);  // Bridge Control: Secondary Bus Reset
     field(12'h040, 7, 0, ACC_RO, 'h01, 'h01);  // Capability ID
     field(12'h041, 7, 0, ACC_RO, 'h48, 'h48);  // Next Capability Pointer

@@ -21,7 +21,7 @@ class tb_dv_selftest extends pza_test_base;
     deviation[2]  = 32'h0000_00FF;  // Revision ID
     deviation[3]  = 32'h4000_0000;  // BIST is read-only
     deviation[14] = 32'h0000_0001;  // no Expansion ROM
-    deviation[15] = 32'h001C_FF00;  // Interrupt Pin, ISA, VGA and VGA 16-bit decode
+    deviation[15] = 32'h0000_FF00;  // Interrupt Pin
     progress("checking the model's Type 1 headers against the cocotbext-pcie switch port models");
     for (int side = 0; side < 2; side++) begin
       pza_bridge_cfg cfg = env.model.bridge[side==0?0 : 1];
