@@ -49,4 +49,25 @@ TESTS += tb_hotplug:pza_tb:dv/pza_tb.f
 tb_hotplug_ARGS := +test=tb_hotplug +lane_mode=1
 
 TESTS += tb_throughput:pza_tb:dv/pza_tb.f
-tb_throughput_ARGS := +test=tb_throughput +lane_mode=2 +max_cycles=1000000
+tb_throughput_ARGS := +test=tb_throughput +lane_mode=2 +max_cycles=400000
+
+TESTS_FULL += tb_throughput_full:pza_tb:dv/pza_tb.f
+tb_throughput_full_ARGS := +test=tb_throughput +lane_mode=2 +measure_cycles=200000 +max_cycles=1000000
+
+TESTS += tb_credit_rate_scaled:pza_tb:dv/pza_tb.f
+tb_credit_rate_scaled_ARGS := +test=tb_credit_rate +lane_mode=0 +scaled_fc
+
+TESTS += tb_credit_rate_unscaled:pza_tb:dv/pza_tb.f
+tb_credit_rate_unscaled_ARGS := +test=tb_credit_rate +lane_mode=0
+
+TESTS += tb_header_banks:pza_tb:dv/pza_tb.f
+tb_header_banks_ARGS := +test=tb_header_banks +lane_mode=2
+
+TESTS += tb_routing:pza_tb:dv/pza_tb.f
+tb_routing_ARGS := +test=tb_routing +lane_mode=0
+
+TESTS += tb_fabric_x4:pza_tb:dv/pza_tb.f
+tb_fabric_x4_ARGS := +test=tb_fabric +lane_mode=2
+
+TESTS += tb_fabric_x8:pza_tb:dv/pza_tb.f
+tb_fabric_x8_ARGS := +test=tb_fabric +lane_mode=1

@@ -142,10 +142,18 @@ class pza_env;
   longint latency_egress_first[$];
   pza_tlp latency_tlp[$];
   bit record_latency;
+  pza_latency_split latency_split;
+
+  // Delivered TLPs kept per egress for tests that look at their order
+  bit keep_received[9];
+  pza_tlp kept[9][$];
 
   function new(int mode, string vector_dir, bit use_model_switch);
+    int widths[9];
     lane_mode = mode > 2 ? 2 : mode;
     model = new(lane_mode);
+    for (int p = 0; p < 9; p++) widths[p] = model.port_width(p);
+    latency_split = new(widths);
     scoreboard = new(model);
     vectors = new(vector_dir);
     for (int p = 0; p < 9; p++) begin
@@ -179,8 +187,15 @@ class pza_env;
           !partner_was_active[p])
         scoreboard.expect_switch_message(p, slot_power_limit(model, p));
       partner_was_active[p] = partners[p].link_up && partners[p].dl_state >= 2 && partners[p].dl_state != 4;
-      while (partners[p].sent_log.size() > 0)
-      void'(scoreboard.on_sent(p, partners[p].sent_log.pop_front()));
+      while (partners[p].sent_log.size() > 0) begin
+        pza_tlp   sent = partners[p].sent_log.pop_front();
+        pza_route route = scoreboard.on_sent(p, sent);
+        if (route.outcome == OUT_PORT)
+          latency_split.arrived(p, route.egress, int'(route.forwarded.fc_class()), sent);
+        else if (route.outcome == OUT_BROADCAST)
+          for (int e = 1; e < 9; e++)
+          if (model.active(e)) latency_split.arrived(p, e, int'(route.forwarded.fc_class()), sent);
+      end
       while (partners[p].received.size() > 0) begin
         pza_tlp tlp = partners[p].received.pop_front();
         longint start = partners[p].received_cycle.pop_front();
@@ -191,10 +206,12 @@ class pza_env;
           latency_tlp.push_back(tlp);
         end
         scoreboard.on_received(p, tlp);
+        if (keep_received[p]) kept[p].push_back(tlp);
         agents[p].handle(tlp);
       end
     end
     if (model_switch != null) model_switch.step(now);
+    latency_split.collect();
   endfunction
 
   // The PHY drops the link of port p: the scoreboard learns what may be lost and the device resets

@@ -70,7 +70,13 @@ class pza_link_partner;
   int max_dllp_starts_sent;
   int drop_link_after_dws = -1;  // fault: lose the link once a TLP has sent this many DWs
   bit drop_link_now;  // set when that happens, for the PHY model
+  int current_class = -1;  // class of the TLP on the wire, -1 for a DLLP or a replay
   int current_tlp_dws;  // cycles the switch has seen phy_link_up low, kept by the testbench top  // a TLP without credit lets later TLPs pass where the ordering rules allow
+  int unsigned fc_apply_delay = 0;
+  int pause_after_dws = -1;  // hold the stream for pause_beats once a TLP has sent this many DWs
+  int pause_beats;
+  int pause_remaining;
+  bit tlp_open;  // cycles before a received UpdateFC takes effect, for a long link
   int unsigned max_tlp_starts = 0;  // per beat, 0 is unlimited
   int unsigned max_dllp_starts = 0;
 
@@ -153,6 +159,20 @@ class pza_link_partner;
   longint beat_slots;
   longint tlp_beats;
 
+  // Own transmit utilization while measuring: beat slots and TLP DWs sent, per class
+  bit tx_measuring;
+  longint tx_beat_slots;
+  longint tx_tlp_dws[3];
+
+  // Credit round trip: cycles from sending a TLP to the peer's limit covering it again
+  longint delayed_updates_due[$];
+  bit [31:0] delayed_updates[$];
+  longint credit_marks_threshold[3][$];
+  longint credit_marks_cycle[3][$];
+  longint round_trip_sum[3];
+  longint round_trip_count[3];
+  longint round_trip_max[3];
+
   // Statistics
   int tlps_sent;
   int tlps_received;
@@ -162,6 +182,7 @@ class pza_link_partner;
   int duplicates;
   int nullified_received;
   int bad_lcrc_received;
+  int credits_used_up[3];  // TLPs from the peer that used the last advertised credit of a class
 
   function new(string partner_name, int partner_port, int width);
     name = partner_name;
@@ -227,6 +248,12 @@ class pza_link_partner;
       update_due[c] = 0;
     end
     releases.delete();
+    delayed_updates.delete();
+    delayed_updates_due.delete();
+    for (int c = 0; c < 3; c++) begin
+      credit_marks_threshold[c].delete();
+      credit_marks_cycle[c].delete();
+    end
     next_tx_seq = 0;
     acked_seq   = 12'hFFF;
     replay_buffer.delete();
@@ -238,7 +265,9 @@ class pza_link_partner;
     nak_scheduled = 0;
     nak_pending = 0;
     wire_queue.delete();
-    in_tlp  = 0;
+    tlp_open = 0;
+    pause_remaining = 0;
+    in_tlp = 0;
     in_dllp = 0;
     rx_frame.delete();
   endfunction
@@ -464,6 +493,11 @@ class pza_link_partner;
         tx_queue.delete(pick);
         tx_used_hdr[fc_class] += 1;
         tx_used_data[fc_class] += tlp.data_credits();
+        if (!tx_inf_data[fc_class] && tlp.data_credits() > 0) begin
+          credit_marks_threshold[fc_class].push_back(
+              tx_used_data[fc_class] + peer_init_data[fc_class]);
+          credit_marks_cycle[fc_class].push_back(cycle);
+        end
         body = tlp.pack();
         entry.seq = next_tx_seq;
         entry.tlp = tlp;
@@ -498,7 +532,13 @@ class pza_link_partner;
     beat.end_flag = 0;
     beat.bad_end = 0;
     for (int k = 0; k < BEAT_DW; k++) beat.data[k] = 0;
+    if (pause_remaining > 0) begin
+      pause_remaining--;
+      beat.valid = 0;
+      return;
+    end
     schedule();
+    if (tx_measuring) tx_beat_slots++;
     for (int k = 0; k < width_dw; k++) begin
       wire_dw_t item;
       if (wire_queue.size() == 0) break;
@@ -512,6 +552,8 @@ class pza_link_partner;
         continue;
       item = wire_queue.pop_front();
       if (item.tlp_start) current_tlp_dws = 0;
+      if (item.tlp_start) tlp_open = 1;
+      if (item.end_flag) tlp_open = 0;
       current_tlp_dws++;
       if (drop_link_after_dws >= 0 && !item.end_flag && current_tlp_dws >= drop_link_after_dws && !item.dllp_start &&
           item.owner < 0 && last_owner != null) begin
@@ -520,6 +562,10 @@ class pza_link_partner;
       end
       tlp_starts += int'(item.tlp_start);
       dllp_starts += int'(item.dllp_start);
+      if (item.tlp_start)
+        current_class = item.owner >= 0 ? int'(owners[item.owner].fc_class()) : -1;
+      if (item.dllp_start) current_class = -1;
+      if (tx_measuring && current_class >= 0 && !item.dllp_start) tx_tlp_dws[current_class]++;
       beat.data[k] = item.data;
       beat.tlp_start[k] = item.tlp_start;
       beat.dllp_start[k] = item.dllp_start;
@@ -537,6 +583,10 @@ class pza_link_partner;
         owners.delete(item.owner);
       end
       if (wire_queue.size() == 0) schedule();
+    end
+    if (pause_after_dws >= 0 && tlp_open && current_tlp_dws >= pause_after_dws) begin
+      pause_remaining = pause_beats;
+      pause_after_dws = -1;
     end
     if (tlp_starts > max_tlp_starts_sent) max_tlp_starts_sent = tlp_starts;
     if (dllp_starts > max_dllp_starts_sent) max_dllp_starts_sent = dllp_starts;
@@ -558,6 +608,12 @@ class pza_link_partner;
       if (adv_data[item.fc_class] != 0) rx_alloc_data[item.fc_class] += item.data;
       if (adv_hdr[item.fc_class] != 0 || adv_data[item.fc_class] != 0)
         update_due[item.fc_class] = 1;
+    end
+
+    // Apply UpdateFCs whose link delay has passed
+    while (delayed_updates_due.size() > 0 && delayed_updates_due[0] <= cycle) begin
+      void'(delayed_updates_due.pop_front());
+      apply_update_fc(delayed_updates.pop_front());
     end
 
     // Require an UpdateFC of every class within 30 microseconds
@@ -592,6 +648,7 @@ class pza_link_partner;
   function void take_beat(bit valid, bit ready, beat_t beat);
     int tlp_starts = 0;
     int dllp_starts = 0;
+    bit previous_idle = 0;
     if (check_switch_rules && ready && !valid && in_tlp)
       fail("transmit stream idles inside a TLP while ready is high");
     if (valid && beat.tlp_start != 0 && offered_start < 0) offered_start = cycle;
@@ -602,6 +659,11 @@ class pza_link_partner;
     if (!(valid && ready)) return;
     for (int k = 0; k < width_dw; k++) begin
       bit [31:0] data = beat.data[k];
+      bit idle = !in_tlp && !in_dllp && !beat.tlp_start[k] && !beat.dllp_start[k];
+      // A TLP that starts after DW 0 must follow a packet in the same beat, never idle DWs
+      if (check_switch_rules && k > 0 && beat.tlp_start[k] && previous_idle)
+        fail($sformatf("TLP start at DW %0d follows idle DWs in its beat", k));
+      previous_idle = idle;
       tlp_starts += int'(beat.tlp_start[k]);
       dllp_starts += int'(beat.dllp_start[k]);
       if (in_tlp) begin
@@ -710,11 +772,18 @@ class pza_link_partner;
   endfunction
 
   function void handle_update_fc(bit [31:0] body);
+    if (dl_state == 2) fi2 = 1;
+    if (dl_state < 2 || int'(body[29:28]) > 2) return;
+    if (fc_apply_delay > 0 && dl_state == 3) begin
+      delayed_updates.push_back(body);
+      delayed_updates_due.push_back(cycle + fc_apply_delay);
+    end else apply_update_fc(body);
+  endfunction
+
+  function void apply_update_fc(bit [31:0] body);
     int c = int'(body[29:28]);
     bit [7:0] hdr = body[21:14];
     bit [11:0] data = body[11:0];
-    if (dl_state == 2) fi2 = 1;
-    if (dl_state < 2 || c > 2) return;
     // Counters are 8 and 12 bits wide, 10 and 14 with a scale of 4
     if (!tx_inf_hdr[c]) begin
       longint range = 256 * tx_hdr_factor[c];
@@ -728,6 +797,17 @@ class pza_link_partner;
       tx_limit_data[c] += ((target - tx_limit_data[c]) % range + range) % range;
     end else if (data != 0) fail($sformatf("UpdateFC %08x gives data to an infinite class", body));
     last_update[c] = cycle;
+
+    // Time the credits that came back
+    while (credit_marks_threshold[c].size() > 0 && credit_marks_threshold[c][0] <= tx_limit_data[c]) begin
+      longint round_trip = cycle - credit_marks_cycle[c].pop_front();
+      void'(credit_marks_threshold[c].pop_front());
+      if (tx_measuring) begin
+        round_trip_sum[c] += round_trip;
+        round_trip_count[c]++;
+        if (round_trip > round_trip_max[c]) round_trip_max[c] = round_trip;
+      end
+    end
     if (check_switch_rules && !tx_inf_hdr[c] && tx_limit_hdr[c] - tx_used_hdr[c] > 128 * tx_hdr_factor[c] - 1)
       fail($sformatf(
            "switch has %0d %s header credits outstanding, above half the counter",
@@ -848,6 +928,9 @@ class pza_link_partner;
              rx_used_data[fc_class],
              rx_sent_data[fc_class]
              ));
+      if ((adv_hdr[fc_class] != 0 && rx_used_hdr[fc_class] == rx_sent_hdr[fc_class]) ||
+          (adv_data[fc_class] != 0 && tlp.data_credits() > 0 && rx_used_data[fc_class] == rx_sent_data[fc_class]))
+        credits_used_up[fc_class]++;
       releases.push_back('{due: cycle + random_range(release_delay_min, release_delay_max),
                          fc_class: fc_class, hdr: 1, data: tlp.data_credits()});
       tlp.source_port = port;

@@ -10,6 +10,7 @@ package pza_dv_pkg;
   `include "pza_dv_scoreboard.svh"
   `include "pza_dv_agents.svh"
   `include "pza_dv_apb.svh"
+  `include "pza_dv_latency.svh"
   `include "pza_dv_env.svh"
   `include "pza_test_base.svh"
   `include "tb_dv_selftest.svh"
@@ -25,5 +26,9 @@ package pza_dv_pkg;
   `include "tb_intx.svh"
   `include "tb_hotplug.svh"
   `include "tb_throughput.svh"
+  `include "tb_credit_rate.svh"
+  `include "tb_header_banks.svh"
+  `include "tb_routing.svh"
+  `include "tb_fabric.svh"
 
 endpackage

@@ -324,6 +324,26 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_credit_rate": begin
+        tb_credit_rate test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_routing": begin
+        tb_routing test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_fabric": begin
+        tb_fabric test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_header_banks": begin
+        tb_header_banks test;
+        test = new(env, apb);
+        test.run();
+      end
       default: env.fail($sformatf("unknown test %s", test_name));
     endcase
     env.errors += apb.errors;
@@ -343,7 +363,8 @@ module pza_tb;
 
       // Draw the ready the switch sees at the next edge, with the beat it shows now
       for (int p = 0; p < 9; p++) begin
-        next_tx_ready[p] = ((cycle + 5 * p + 1) % 13 != 12) && ($urandom_range(99) >= tx_stall_percent);
+        next_tx_ready[p] = ((cycle + 5 * p + 1) % 13 != 12) &&
+            ($urandom_range(99) >= tx_stall_percent);
       end
 
       for (int p = 0; p < 9; p++) begin

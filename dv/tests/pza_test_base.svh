@@ -23,6 +23,20 @@ class pza_test_base;
     $display("[%0d] %s: %s", env.cycle, name, text);
   endfunction
 
+  // Report the latency split of the measured TLPs; a split that was not seen fails
+  function void report_latency_split();
+    env.latency_split.collect();
+    env.latency_split.report($sformatf("[%0d] %s:", env.cycle, name));
+    if (env.latency_split.records == 0) env.fail("the latency monitor measured no switched TLP");
+    if (env.latency_split.unmatched > 0)
+      env.fail($sformatf("%0d bookings match no TLP sent by a partner", env.latency_split.unmatched
+               ));
+    if (latency_unmatched_bookings > 0)
+      env.fail($sformatf("%0d bookings match no accepted request", latency_unmatched_bookings));
+    if (latency_unmatched_starts > 0)
+      env.fail($sformatf("%0d transmitted TLP starts match no booking", latency_unmatched_starts));
+  endfunction
+
   // Link partner settings shared by the tests
   function void set_partner_credits(int hdr, int posted_data, int np_data, int cpl_data);
     for (int p = 0; p < 9; p++) begin

@@ -1,9 +1,8 @@
 // Idle latency of a 64-byte write from x16 to x16
 
-// Latency is measured at the top-level ports. It runs from the cycle the upstream rx stream presents
-// the beat holding the write's sequence DW to the cycle the first beat of the write leaves on the tx
-// stream of downstream port 1. The cut-through, queuing and fabric parts of that time lie inside the
-// switch and cannot be seen at the ports; the ports show the ingress arrival span and the total.
+// The total runs from the cycle the upstream rx stream presents the beat holding the write's
+// sequence DW to the cycle the first beat of the write is offered on the tx stream of port 1. The
+// latency monitor splits it into cut-through, queuing and fabric delay.
 class tb_latency extends pza_test_base;
   int samples = 16;
   int limit   = 40;
@@ -27,6 +26,7 @@ class tb_latency extends pza_test_base;
     env.drain(20000);
 
     progress($sformatf("%0d isolated 64-byte writes from port 0 to port 1", samples));
+    env.latency_split.measuring = 1;
     for (int i = 0; i < samples; i++) begin
       pza_tlp write;
       longint ingress_first, ingress_last, egress_first;
@@ -76,13 +76,31 @@ class tb_latency extends pza_test_base;
     end
     if (measured > 0)
       progress($sformatf(
-               "latency over %0d samples: min %0d, mean %0.1f, max %0d cycles (target %0d); cut-through, queuing and fabric split not visible at the ports",
+               "latency over %0d samples: min %0d, mean %0.1f, max %0d cycles (target %0d)",
                measured,
                total_min,
                real'(sum) / measured,
                total_max,
                limit
                ));
+    env.latency_split.measuring = 0;
+    report_latency_split();
+
+    // Check that the split adds up to the total seen at the ports
+    begin
+      pza_latency_split split = env.latency_split;
+      longint parts = split.forward_sum[FC_P][0] + split.queue_sum[FC_P][0] + split.fabric_sum[FC_P][0];
+      if (split.count[FC_P][0] != longint'(measured) || parts != sum)
+        env.fail($sformatf(
+                 "latency split covers %0d writes and %0d cycles, the ports saw %0d writes and %0d cycles",
+                 split.count[FC_P][0],
+                 parts,
+                 measured,
+                 sum
+                 ));
+    end
+    if (measured != samples)
+      env.fail($sformatf("%0d of %0d samples were measured", measured, samples));
     env.drain(20000);
   endtask
 endclass

@@ -19,6 +19,7 @@ class tb_link_faults extends pza_test_base;
     bit up;
     pza_link_partner root = env.partners[0];
     pza_link_partner endpoint = env.partners[1];
+    int naks_before[2];
 
     set_partner_credits(8, 64, 4, 64);
     set_ack_delay(0, 30);
@@ -44,6 +45,9 @@ class tb_link_faults extends pza_test_base;
                root.naks_received,
                endpoint.naks_received
                ));
+    if (root.corrupt_next_lcrc != 0 || endpoint.corrupt_next_lcrc != 0 || root.nullify_next != 0 ||
+        endpoint.nullify_next != 0)
+      env.fail("not every planned LCRC corruption and nullified TLP was sent");
 
     progress(
         "Acks withheld by port 1 while its posted credits are starved: the switch must replay");
@@ -64,6 +68,8 @@ class tb_link_faults extends pza_test_base;
       send_writes(1, 200, 4);
     join
     env.drain(60000);
+    if (root.drop_next_dllps != 0 || endpoint.drop_next_dllps != 0)
+      env.fail("not every planned DLLP was dropped");
 
     progress(
         "dense beats: short reads packed up to 7 TLP starts per beat, and 16 DLLPs in one beat");
@@ -83,6 +89,8 @@ class tb_link_faults extends pza_test_base;
       env.fail("the root never sent beats as dense as intended");
 
     progress("sequence numbers wrap, with a Nak of the entry at 4095");
+    naks_before[0] = root.naks_received;
+    naks_before[1] = endpoint.naks_received;
     root.corrupt_seq = 12'hFFF;
     endpoint.corrupt_seq = 12'hFFF;
     fork
@@ -92,5 +100,9 @@ class tb_link_faults extends pza_test_base;
     env.drain(100000);
     if (root.next_tx_seq > 12'd1000 || endpoint.next_tx_seq > 12'd1000)
       env.fail("sequence numbers did not wrap");
+    if (root.corrupt_seq != -1 || endpoint.corrupt_seq != -1)
+      env.fail("the TLP with sequence number 4095 was never corrupted");
+    if (root.naks_received == naks_before[0] || endpoint.naks_received == naks_before[1])
+      env.fail("the switch sent no Nak for the corrupted TLP at 4095");
   endtask
 endclass

@@ -26,6 +26,7 @@ class tb_ordering extends pza_test_base;
     progress(
         "root holds posted credits; completions with and without RO and reads with and without IDO follow posted writes");
     env.partners[0].hold_release[0] = 1;
+    writes_before = root.writes_received;
     endpoint.hold_answers = 1;
     for (int i = 0; i < 20; i++)
       void'(root.read(port_memory_base(1) + 64'(256 * i), 16, i < 10 ? 3'b010 : 3'b000));
@@ -40,6 +41,12 @@ class tb_ordering extends pza_test_base;
     env.wait_cycles(3000);
     progress($sformatf(
              "%0d passing pairs while posted credits were held", env.scoreboard.legal_passes));
+
+    // The case needs writes still held at the switch while the completions and reads entered it
+    if (root.writes_received - writes_before >= 30)
+      env.fail("every posted write reached the root before its credits were released");
+    if (endpoint.held_answers.size() != 0 || env.partners[1].tx_queue.size() != 0)
+      env.fail("completions or reads of port 1 had not entered the switch while writes were held");
     env.partners[0].hold_release[0] = 0;
     env.drain(40000);
 

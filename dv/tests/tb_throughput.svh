@@ -1,60 +1,114 @@
-// Throughput of all nine ports under uniform random writes
+// Throughput of all nine ports under uniform random writes and completions
 
-// Every ingress offers 256-byte writes at 95% of its link rate: the upstream port spreads them over the
-// downstream ports, and each downstream port sends half upstream and half to the other downstream ports,
-// so every egress is offered 95% of its own rate. The figure is, per egress, the transmit beats that carry
-// TLP DWs over the beat slots the PHY offers (cycles with phy_tx_ready high), after a warm-up.
+// Every ingress offers 95% of its link rate. A new transaction is a 256-byte write or a 256-byte
+// read, with equal chance, to a destination weighted by width: the upstream port spreads over the
+// downstream ports, and each downstream port sends half upstream and half to the other downstream
+// ports. The traffic matrix is symmetric, so the 256-byte completions that answer the reads load
+// every egress like the writes. Completions owed are paced by the answering port's own budget.
 class tb_throughput extends pza_test_base;
-  int measure_cycles = 200000;
+  int measure_cycles = 40000;
   int warmup_cycles = 5000;
+  int round_trip_cycles = 128;
   real offered = 0.95;
   real target = 0.90;
   bit stop;
   longint address_index[9];
+  int writes_offered[9];
+  int reads_offered[9];
+  int completions_offered[9];
 
   function new(pza_env test_env, pza_apb test_apb);
     super.new("tb_throughput", test_env, test_apb);
     void'($value$plusargs("measure_cycles=%d", measure_cycles));
   endfunction
 
+  // Addresses cycle over 64 lines per source, so the partners' memories stay small
   function bit [63:0] next_address(int source, int target_port);
     address_index[source]++;
     if (target_port == 0)
-      return 64'h1000_0000 + 64'(source) * 64'h0100_0000 + 64'(256 * (address_index[source] % 4096));
+      return 64'h1000_0000 + 64'(source) * 64'h0100_0000 + 64'(256 * (address_index[source] % 64));
     return port_memory_base(
         target_port
-    ) + 64'(source) * 64'h0010_0000 + 64'(256 * (address_index[source] % 4096));
+    ) + 64'(source) * 64'h0010_0000 + 64'(256 * (address_index[source] % 64));
   endfunction
 
-  // Offer writes from one port at its share of the link rate
+  function int pick_destination(int p);
+    int last = env.model.num_active() - 1;
+    int destination;
+    if (p == 0) return 1 + $urandom_range(last - 1);
+    if ($urandom_range(1)) return 0;
+    do destination = 1 + $urandom_range(last - 1); while (destination == p);
+    return destination;
+  endfunction
+
+  // Offer writes, reads and owed completions from one port at its share of the link rate
   task source(int p);
     real tokens = 0;
-    int  last = env.model.num_active() - 1;
     real rate = offered * env.partners[p].width_dw * 12.0 / 13.0;
+    pza_agent agent = env.agents[p];
     while (!stop) begin
       env.wait_cycles(1);
       tokens += rate;
-      while (tokens >= 69.0 && env.partners[p].tx_queue.size() < 4) begin
-        int target_port;
-        if (p == 0) target_port = 1 + $urandom_range(last - 1);
-        else if ($urandom_range(1)) target_port = 0;
-        else do target_port = 1 + $urandom_range(last - 1); while (target_port == p);
-        void'(env.agents[p].write(next_address(p, target_port), 64));
-        tokens -= 69.0;
+      while (env.partners[p].tx_queue.size() < 4) begin
+        if (agent.held_answers.size() > 0) begin
+          pza_tlp answer = agent.held_answers[0];
+          int cost = answer.size_dw() + 2;
+          if (tokens < cost) break;
+          env.partners[p].send(agent.held_answers.pop_front());
+          completions_offered[p]++;
+          tokens -= cost;
+        end else begin
+          int destination;
+          if (tokens < 69.0) break;
+          destination = pick_destination(p);
+          if ($urandom_range(1) && agent.outstanding.num() < 256) begin
+            void'(agent.read(next_address(p, destination), 64));
+            reads_offered[p]++;
+            tokens -= 5.0;
+          end else begin
+            void'(agent.write(next_address(p, destination), 64));
+            writes_offered[p]++;
+            tokens -= 69.0;
+          end
+        end
       end
       if (tokens > 4 * 69.0) tokens = 4 * 69.0;
     end
   endtask
 
+  // Advertise what a real partner would: credits covering its own round trip at its link rate
+  function void set_round_trip_credits();
+    for (int p = 0; p < 9; p++) begin
+      int width_dw = env.partners[p].width_dw;
+      int data = (round_trip_cycles * width_dw + 3) / 4;
+      int headers = (round_trip_cycles * width_dw + 31) / 32;
+      if (headers > 127) headers = 127;
+      if (data > 2047) data = 2047;
+      env.partners[p].adv_hdr = '{headers, headers, headers};
+      env.partners[p].adv_data = '{data, 8, data};
+      env.partners[p].release_delay_min = 4;
+      env.partners[p].release_delay_max = 20;
+    end
+  endfunction
+
   task run();
     bit up;
     int last = env.model.num_active() - 1;
     bit failed = 0;
+    int delivered_before;
 
-    set_partner_credits(0, 0, 0, 0);
+    set_round_trip_credits();
     set_ack_delay(0, 8);
     bring_up(up);
     if (!up) return;
+    for (int p = 0; p <= last; p++)
+      progress($sformatf(
+               "port %0d partner advertises %0d headers and %0d P and CPL data credits (%0d-cycle round trip)",
+               p,
+               env.partners[p].adv_hdr[0],
+               env.partners[p].adv_data[0],
+               round_trip_cycles
+               ));
     enumerate();
     if (!enumerated) return;
     progress("Max_Payload_Size 256 bytes on every bridge");
@@ -67,6 +121,10 @@ class tb_throughput extends pza_test_base;
              measure_cycles
              ));
     for (int p = 0; p <= last; p++) begin
+      env.agents[p].max_payload  = 256;
+      env.agents[p].hold_answers = 1;
+    end
+    for (int p = 0; p <= last; p++) begin
       automatic int port = p;
       fork
         source(port);
@@ -74,6 +132,8 @@ class tb_throughput extends pza_test_base;
     end
     env.wait_cycles(warmup_cycles);
     for (int p = 0; p <= last; p++) env.partners[p].measuring = 1;
+    env.latency_split.measuring = 1;
+    delivered_before = env.scoreboard.delivered;
     for (int chunk = 0; chunk < 10; chunk++) begin
       env.wait_cycles(measure_cycles / 10);
       progress($sformatf(
@@ -83,22 +143,34 @@ class tb_throughput extends pza_test_base;
                ));
     end
     for (int p = 0; p <= last; p++) env.partners[p].measuring = 0;
+    env.latency_split.measuring = 0;
     stop = 1;
 
     for (int p = 0; p <= last; p++) begin
       real share = env.partners[p].beat_slots == 0 ? 0.0 :
           real'(env.partners[p].tlp_beats) / real'(env.partners[p].beat_slots);
       progress($sformatf(
-               "egress %0d: %0d of %0d beat slots carry TLP data, %0.1f%% (target %0.0f%%)",
+               "egress %0d: %0d of %0d beat slots carry TLP data, %0.1f%% (target %0.0f%%); offered %0d writes, %0d reads, %0d completions",
                p,
                env.partners[p].tlp_beats,
                env.partners[p].beat_slots,
                100.0 * share,
-               100.0 * target
+               100.0 * target,
+               writes_offered[p],
+               reads_offered[p],
+               completions_offered[p]
                ));
       if (share < target) failed = 1;
+      if (completions_offered[p] == 0 || writes_offered[p] == 0)
+        env.fail($sformatf("port %0d offered no completions or no writes", p));
     end
     if (failed) env.fail("an egress stays below the throughput target");
+    if (env.scoreboard.delivered == delivered_before)
+      env.fail("no TLP was delivered in the measured window");
+    report_latency_split();
+
+    progress("releasing owed completions and draining");
+    for (int p = 0; p <= last; p++) env.agents[p].release_answers();
     env.drain(100000);
   endtask
 endclass

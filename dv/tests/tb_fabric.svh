@@ -1,0 +1,333 @@
+// Fabric cases with every downstream port active
+
+// Partner credits are small on ports 1, 4 and 7, large (127 headers, 2,047 data) on the root and
+// ports 2, 5 and 8, and infinite on ports 3 and 6, for the whole test.
+class tb_fabric extends pza_test_base;
+  int random_requests = 300;
+  int contention_cycles = 3000;
+  real fairness = 0.25;
+  int big_write_limit = 3000;
+  int last;
+  bit flood_stop;
+
+  function new(pza_env test_env, pza_apb test_apb);
+    super.new("tb_fabric", test_env, test_apb);
+  endfunction
+
+  function int credit_group(int p);
+    if (p == 0) return 1;
+    return p % 3 == 1 ? 0 : p % 3 == 2 ? 1 : 2;
+  endfunction
+
+  function void set_credit_groups();
+    for (int p = 0; p < 9; p++) begin
+      case (credit_group(
+          p
+      ))
+        0: begin
+          env.partners[p].adv_hdr  = '{2, 2, 2};
+          env.partners[p].adv_data = '{32, 2, 32};
+        end
+        1: begin
+          env.partners[p].adv_hdr  = '{127, 127, 127};
+          env.partners[p].adv_data = '{2047, 2047, 2047};
+        end
+        default: begin
+          env.partners[p].adv_hdr  = '{0, 0, 0};
+          env.partners[p].adv_data = '{0, 0, 0};
+        end
+      endcase
+    end
+  endfunction
+
+  function bit [63:0] address_in(int p, int index, int bytes);
+    bit [63:0] offset = 64'(bytes * (index % 1024));
+    if (p == 0) return 64'h1000_0000 + offset;
+    return port_memory_base(p) + offset;
+  endfunction
+
+  function int other_port(int p);
+    int q;
+    do q = $urandom_range(last); while (q == p);
+    return q;
+  endfunction
+
+  task wait_room(int p, int depth = 8);
+    while (env.partners[p].tx_queue.size() > depth || !env.agents[p].tags_free())
+      env.wait_cycles(1);
+  endtask
+
+  // Random reads and writes between every pair of ports
+  task random_phase();
+    progress($sformatf("%0d random requests between every pair of ports", random_requests));
+    for (int i = 0; i < random_requests; i++) begin
+      int source = $urandom_range(last);
+      int target = other_port(source);
+      int dws = 1 + $urandom_range(63);
+      bit [63:0] address = address_in(target, $urandom_range(4095), 256);
+      wait_room(source);
+      if ($urandom_range(1)) void'(env.agents[source].write(address, dws));
+      else void'(env.agents[source].read(address, dws));
+      if ($urandom_range(7) == 0) env.wait_cycles($urandom_range(10));
+    end
+    env.drain(60000);
+    for (int p = 1; p <= last; p++)
+      if (credit_group(p) == 0 && env.partners[p].credits_used_up[FC_P] == 0)
+        env.fail($sformatf("port %0d never had its small posted credits used up", p));
+  endtask
+
+  // A broadcast, then posted writes to every downstream port
+  task broadcast_phase();
+    int messages_before[9];
+    progress("broadcast messages, each followed at once by writes to every downstream port");
+    for (int p = 1; p <= last; p++) messages_before[p] = env.agents[p].messages.size();
+    for (int round = 0; round < 4; round++) begin
+      env.partners[0].send(pza_tlp::message(3'b011, 8'h7F, root_id, '{32'(round)}));
+      for (int p = 1; p <= last; p++)
+      void'(env.agents[0].write(address_in(p, 2048 + round, 64), 16));
+    end
+    env.drain(40000);
+    for (int p = 1; p <= last; p++)
+      if (env.agents[p].messages.size() - messages_before[p] != 4)
+        env.fail($sformatf(
+                 "port %0d received %0d of 4 broadcast messages",
+                 p,
+                 env.agents[p].messages.size() - messages_before[p]
+                 ));
+  endtask
+
+  // Every other port writes to one egress; each must get a fair share
+  task contention_phase(int egress);
+    int delivered[9];
+    int sources = 0;
+    int total = 0;
+    progress($sformatf("every other port sends 64-byte writes to port %0d", egress));
+    env.keep_received[egress] = 1;
+    env.kept[egress].delete();
+    flood_stop = 0;
+    for (int p = 0; p <= last; p++) begin
+      automatic int source = p;
+      if (source == egress) continue;
+      sources++;
+      fork
+        begin
+          int index = 0;
+          while (!flood_stop) begin
+            while (env.partners[source].tx_queue.size() < 6) begin
+              void'(env.agents[source].write(address_in(egress, index, 64), 16));
+              index++;
+            end
+            env.wait_cycles(1);
+          end
+        end
+      join_none
+    end
+    env.wait_cycles(500);
+    env.kept[egress].delete();
+    env.wait_cycles(contention_cycles);
+    foreach (env.kept[egress][i]) begin
+      int source = env.kept[egress][i].requester_id == root_id ? 0 : port_of_bus(
+          env.kept[egress][i].requester_id[15:8]
+      );
+      if (source >= 0) delivered[source]++;
+    end
+    flood_stop = 1;
+    env.keep_received[egress] = 0;
+    for (int p = 0; p <= last; p++) if (p != egress) total += delivered[p];
+    for (int p = 0; p <= last; p++) begin
+      real share;
+      if (p == egress) continue;
+      share = total == 0 ? 0.0 : real'(delivered[p]) * sources / total;
+      progress($sformatf(
+               "port %0d: %0d writes to port %0d, %0.2f of an equal share",
+               p,
+               delivered[p],
+               egress,
+               share
+               ));
+      if (share < 1.0 - fairness || share > 1.0 + fairness)
+        env.fail($sformatf(
+                 "port %0d gets %0.2f of an equal share of port %0d, outside %0.2f to %0.2f",
+                 p,
+                 share,
+                 egress,
+                 1.0 - fairness,
+                 1.0 + fairness
+                 ));
+    end
+    env.drain(40000);
+  endtask
+
+  function int port_of_bus(bit [7:0] bus);
+    for (int p = 1; p <= last; p++) if (bus == port_bus(p)) return p;
+    return -1;
+  endfunction
+
+  // One 512-byte write among a flood of 64-byte writes to a port that returns credits slowly
+  task big_write_phase(int egress);
+    pza_tlp big;
+    int small_after = 0;
+    int waited = 0;
+    progress($sformatf(
+             "a 512-byte write from the root among 64-byte writes to port %0d with 32 posted data credits",
+             egress
+             ));
+    flood_stop = 0;
+    env.partners[egress].release_delay_min = 20;
+    env.partners[egress].release_delay_max = 60;
+    for (int p = 1; p <= last; p++) begin
+      automatic int source = p;
+      if (source == egress) continue;
+      fork
+        begin
+          int index = 0;
+          while (!flood_stop) begin
+            while (env.partners[source].tx_queue.size() < 4) begin
+              void'(env.agents[source].write(address_in(egress, 64 * source + index % 64, 64), 16));
+              index++;
+            end
+            env.wait_cycles(1);
+          end
+        end
+      join_none
+    end
+    env.wait_cycles(500);
+    env.keep_received[egress] = 1;
+    env.kept[egress].delete();
+    big = env.agents[0].write(address_in(egress, 16, 512), 128);
+    while (waited < big_write_limit) begin
+      bit found = 0;
+      foreach (env.kept[egress][i]) if (env.kept[egress][i].key() == big.key()) found = 1;
+      if (found) break;
+      env.wait_cycles(10);
+      waited += 10;
+    end
+    env.kept[egress].delete();
+    env.wait_cycles(300);
+    small_after = env.kept[egress].size();
+    flood_stop = 1;
+    env.keep_received[egress] = 0;
+    progress($sformatf(
+             "the 512-byte write arrived after %0d cycles, %0d small writes in the 300 cycles after it",
+             waited,
+             small_after
+             ));
+    if (waited >= big_write_limit)
+      env.fail($sformatf("the 512-byte write starves for %0d cycles", big_write_limit));
+    if (small_after == 0) env.fail("the small writes did not keep flowing, so nothing competed");
+    env.drain(40000);
+    env.partners[egress].release_delay_min = 4;
+    env.partners[egress].release_delay_max = 40;
+  endtask
+
+  // Isolated 512-byte writes over every width pair, each paused for 40 beats in the middle
+  task forwarding_phase();
+    int pairs[4][2] = '{'{0, 1}, '{1, 0}, '{2, 3}, '{3, 2}};
+    progress(
+        "isolated 512-byte writes over every width pair, paused mid-packet and timed by the latency monitor");
+    env.latency_split.measuring = 1;
+    foreach (pairs[k]) begin
+      for (int i = 0; i < 4; i++) begin
+        env.partners[pairs[k][0]].pause_after_dws = 64;
+        env.partners[pairs[k][0]].pause_beats = 40;
+        void'(env.agents[pairs[k][0]].write(address_in(pairs[k][1], 32 + 2 * i, 512), 128));
+        env.drain(5000);
+      end
+    end
+    env.latency_split.measuring = 0;
+    foreach (pairs[k]) begin
+      int ingress = pairs[k][0];
+      int egress = pairs[k][1];
+      int early = env.latency_split.early_requests[ingress][egress];
+      int late = env.latency_split.late_requests[ingress][egress];
+      int in_width = env.model.port_width(ingress);
+      int out_width = env.model.port_width(egress);
+      string expected = in_width >= out_width ? "cut-through" : "store-and-forward";
+      progress($sformatf(
+               "x%0d to x%0d (%s): %0d of 4 requested before the last beat, %0d after",
+               in_width,
+               out_width,
+               expected,
+               early,
+               late
+               ));
+      if (in_width < out_width && early > 0)
+        env.fail($sformatf(
+                 "x%0d to x%0d requested %0d writes before their last beat arrived",
+                 in_width,
+                 out_width,
+                 early
+                 ));
+      if (in_width < out_width && late != 4)
+        env.fail($sformatf("x%0d to x%0d: %0d of 4 writes timed", in_width, out_width, late));
+      if (in_width >= out_width && early != 4)
+        env.fail($sformatf(
+                 "x%0d to x%0d requested %0d of 4 writes before their last beat",
+                 in_width,
+                 out_width,
+                 early
+                 ));
+    end
+  endtask
+
+  // A cut-through write that ends bad must leave the egress nullified
+  task bad_end_phase();
+    int nullified_before = env.partners[3].nullified_received;
+    progress("a 512-byte write from port 2 to port 3 pauses after 100 DWs, then ends bad");
+    env.partners[2].pause_after_dws = 100;
+    env.partners[2].pause_beats = 60;
+    env.partners[2].nullify_next = 1;
+    void'(env.agents[2].write(address_in(3, 64, 512), 128));
+    env.drain(20000);
+    if (env.partners[2].nullify_next != 0) env.fail("port 2 never sent the bad-ending write");
+    if (env.partners[3].nullified_received - nullified_before != 1)
+      env.fail($sformatf(
+               "port 3 saw %0d nullified TLPs, the cut-through write must end bad there",
+               env.partners[3].nullified_received - nullified_before
+               ));
+  endtask
+
+  // Back-to-back short writes from the root, spread over the downstream ports
+  task wire_rate_phase(int dws, int count);
+    int sent_before = env.partners[0].tlps_sent;
+    progress($sformatf("%0d back-to-back %0d-byte writes from the root", count, 4 * dws));
+    env.partners[0].max_tlp_starts_sent = 0;
+    for (int i = 0; i < count; i++) begin
+      while (env.partners[0].tx_queue.size() > 32) env.wait_cycles(1);
+      void'(env.agents[0].write(address_in(1 + i % last, 12288 + i, 256), dws));
+    end
+    env.drain(60000);
+    progress($sformatf(
+             "root packed up to %0d TLP starts in a beat", env.partners[0].max_tlp_starts_sent));
+    if (env.partners[0].tlps_sent - sent_before < count)
+      env.fail("the root did not send every write");
+    if (env.partners[0].max_tlp_starts_sent < 2)
+      env.fail("the root never sent two writes in one beat, so they were not back to back");
+  endtask
+
+  task run();
+    bit up;
+    last = env.model.num_active() - 1;
+    set_credit_groups();
+    set_ack_delay(0, 16);
+    bring_up(up);
+    if (!up) return;
+    enumerate();
+    if (!enumerated) return;
+    progress("Max_Payload_Size 512 bytes on every bridge");
+    for (int p = 0; p <= last; p++) begin
+      config_write(p != 0, bridge_target(p), 12'h050, 32'h0000_0850);
+      env.agents[p].max_payload = 512;
+    end
+    env.drain(20000);
+
+    random_phase();
+    broadcast_phase();
+    contention_phase(3);
+    big_write_phase(1);
+    forwarding_phase();
+    bad_end_phase();
+    wire_rate_phase(16, 400);
+    wire_rate_phase(33, 300);
+  endtask
+endclass
