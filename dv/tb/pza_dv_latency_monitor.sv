@@ -2,7 +2,7 @@
 
 // Stamps every booking with the cycle its request first became eligible and the cycle its first
 // beat leaves the egress, and hands the record to the environment. Bookings of one egress are
-// transmitted in accept order, so each TLP start on the transmit stream closes the oldest booking.
+// transmitted in booking order, so each TLP start on the transmit stream closes the oldest booking.
 module pza_dv_latency_monitor
   import pza_pkg::*;
   import pza_dv_pkg::*;
@@ -12,8 +12,6 @@ module pza_dv_latency_monitor
     input longint cycle,
     input sched_req_t [NUM_PORTS-1:0][NUM_PORTS-1:0] queue_sched_req,
     input sched_req_t [NUM_PORTS-1:0] egress_sched_local_req,
-    input port_mask_t [NUM_PORTS-1:0] sched_queue_accept,
-    input port_mask_t sched_egress_local_accept,
     input sched_book_t [NUM_PORTS-1:0] sched_book,
     input port_mask_t slot_tx_valid,
     input port_mask_t slot_tx_ready,
@@ -22,7 +20,6 @@ module pza_dv_latency_monitor
   localparam int unsigned REQUESTERS = NUM_PORTS + 1;
 
   longint eligible_since[REQUESTERS][NUM_PORTS][NUM_CLASSES];
-  latency_record_t accepted_list[NUM_PORTS][$];
   latency_record_t booked[NUM_PORTS][$];
   longint offered_since[NUM_PORTS];
 
@@ -37,58 +34,48 @@ module pza_dv_latency_monitor
         queue_sched_req[requester][egress];
   endfunction
 
-  function automatic bit accepted(int requester, int egress);
-    return requester == NUM_PORTS ? sched_egress_local_accept[egress] :
-        sched_queue_accept[requester][egress];
-  endfunction
-
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       foreach (eligible_since[i, e, c]) eligible_since[i][e][c] = -1;
       foreach (booked[e]) booked[e].delete();
-      foreach (accepted_list[e]) accepted_list[e].delete();
       foreach (offered_since[e]) offered_since[e] = -1;
     end else begin
       for (int egress = 0; egress < NUM_PORTS; egress++) begin
 
-        // Note accepted requests, then open the eligibility of new heads
+        // Take each booking with the eligibility of its requester's head
+        if (sched_book[egress].valid === 1'b1 && int'(sched_book[egress].requester) < REQUESTERS &&
+            int'(sched_book[egress].tlp_class) < NUM_CLASSES) begin
+          latency_record_t record;
+          int requester;
+          int tlp_class;
+          requester = int'(sched_book[egress].requester);
+          tlp_class = int'(sched_book[egress].tlp_class);
+          record.requester = requester;
+          record.egress = egress;
+          record.tlp_class = tlp_class;
+          record.eligible = eligible_since[requester][egress][tlp_class] < 0 ? cycle :
+              eligible_since[requester][egress][tlp_class];
+          record.booked = cycle;
+          record.egress_first = -1;
+          record.consumed = sched_book[egress].intx_op != INTX_NONE;
+          booked[egress].push_back(record);
+          eligible_since[requester][egress][tlp_class] = -1;
+        end else if (sched_book[egress].valid === 1'b1) begin
+          latency_unmatched_bookings++;
+        end
+
+        // Open the eligibility of heads that request without a booking this cycle
         for (int requester = 0; requester < REQUESTERS; requester++) begin
           sched_req_t request;
           int tlp_class;
           request   = request_of(requester, egress);
           tlp_class = int'(request.tlp_class);
           if (request.valid !== 1'b1 || tlp_class >= NUM_CLASSES) continue;
-          if (accepted(requester, egress) === 1'b1) begin
-            latency_record_t record;
-            record.requester = requester;
-            record.egress = egress;
-            record.tlp_class = tlp_class;
-            record.eligible = eligible_since[requester][egress][tlp_class] < 0 ? cycle :
-                eligible_since[requester][egress][tlp_class];
-            record.booked = -1;
-            record.egress_first = -1;
-            record.consumed = 0;
-            accepted_list[egress].push_back(record);
-            eligible_since[requester][egress][tlp_class] = -1;
-          end else if (eligible_since[requester][egress][tlp_class] < 0) begin
+          if (sched_book[egress].valid === 1'b1 && int'(sched_book[egress].requester) == requester &&
+              int'(sched_book[egress].tlp_class) == tlp_class)
+            continue;
+          if (eligible_since[requester][egress][tlp_class] < 0)
             eligible_since[requester][egress][tlp_class] = cycle;
-          end
-        end
-
-        // Take bookings in accept order
-        if (sched_book[egress].valid === 1'b1) begin
-          latency_record_t record;
-          if (accepted_list[egress].size() == 0 ||
-              accepted_list[egress][0].requester != int'(sched_book[egress].requester) ||
-              accepted_list[egress][0].tlp_class != int'(sched_book[egress].tlp_class)) begin
-            latency_unmatched_bookings++;
-            accepted_list[egress].delete();
-          end else begin
-            record = accepted_list[egress].pop_front();
-            record.booked = cycle;
-            record.consumed = sched_book[egress].intx_op != INTX_NONE;
-            booked[egress].push_back(record);
-          end
         end
 
         // Close the oldest booking on each TLP start that leaves
@@ -122,8 +109,6 @@ bind pza_tb pza_dv_latency_monitor latency_monitor (
     .cycle(cycle),
     .queue_sched_req(dut.queue_sched_req),
     .egress_sched_local_req(dut.egress_sched_local_req),
-    .sched_queue_accept(dut.sched_queue_accept),
-    .sched_egress_local_accept(dut.sched_egress_local_accept),
     .sched_book(dut.sched_book),
     .slot_tx_valid(dut.slot_tx_valid),
     .slot_tx_ready(dut.slot_tx_ready),

@@ -32,7 +32,7 @@ class pza_test_base;
       env.fail($sformatf("%0d bookings match no TLP sent by a partner", env.latency_split.unmatched
                ));
     if (latency_unmatched_bookings > 0)
-      env.fail($sformatf("%0d bookings match no accepted request", latency_unmatched_bookings));
+      env.fail($sformatf("%0d bookings name no requester", latency_unmatched_bookings));
     if (latency_unmatched_starts > 0)
       env.fail($sformatf("%0d transmitted TLP starts match no booking", latency_unmatched_starts));
   endfunction
