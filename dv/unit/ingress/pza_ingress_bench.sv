@@ -1330,6 +1330,31 @@ module pza_ingress_bench
       transfer_expect.push_back(tlp);
       repeat ($urandom_range(0, 5)) @(posedge clk);
     end
+    // INTx clear markers become Deassert_INTx of their wire from the bridge
+    for (int n = 0; n < 8; n++) begin
+      desc_t desc;
+      tlp_t  tlp;
+      desc = '0;
+      desc.route = ROUTE_PORT;
+      desc.egress = 0;
+      desc.tlp_class = CLASS_P;
+      desc.rows = 6'd1;
+      desc.synthesized = 1'b1;
+      desc.intx_op = INTX_CLEAR;
+      desc.intx_pin = 2'(n);
+      tlp = blank_tlp();
+      tlp.dws.push_back(dw0(FMT_4DW_NO_DATA, {2'b10, MSG_ROUTE_LOCAL}, 10'd0, 3'd0, 3'd0, 1'b0));
+      tlp.dws.push_back(
+          {route_table[0].secondary_bus, 5'(SLOT - 1), 3'd0, 8'h00, MSG_DEASSERT_INTA + 8'(n % 4)});
+      tlp.dws.push_back(32'h0);
+      tlp.dws.push_back(32'h0);
+      tlp.header_dws = 4;
+      tlp.intx_op = INTX_CLEAR;
+      tlp.id = next_id++;
+      transfer_list.push_back(desc);
+      transfer_expect.push_back(tlp);
+      repeat ($urandom_range(0, 5)) @(posedge clk);
+    end
     drain("synthesized", 20000);
   endtask
 
