@@ -748,20 +748,26 @@ module pza_hotplug_tb;
   // Core reset in the middle of a sweep, then traffic from the first usable cycle
   task automatic test_reset_midway();
     int waited;
+    int start_answers = answers[1];
     progress("reset while port 1 sweeps and port 2 holds requests");
     for (int index = 0; index < 10; index++) alloc(1, make_request(2, 16'h0900, 10'(index)));
     for (int index = 0; index < 5; index++) alloc(2, make_request(1, 16'h0900, 10'(index)));
     force_link_down[1] = 1'b1;
     waited = 0;
-    while (answers[1] == 0 && waited < 1000) begin
+    while (answers[1] == start_answers && waited < 1000) begin
       next_cycle();
       waited++;
     end
+    if (answers[1] == start_answers) fail("port 1 never started its sweep before the reset");
+    else if (answers[1] - start_answers >= 10) fail("port 1 finished its sweep before the reset");
     rst_n = 1'b0;
     next_cycle();
+
+    // The reset clears the error counters too, so an error pulse it cuts off is counted nowhere
     for (int port = 1; port < NUM_PORTS; port++) begin
       outstanding[port].delete();
       last_alloc_slot[port] = -1;
+      abort_pulses[port] = answers[port];
     end
     repeat (3) begin
       if (tracker_queue_valid != '0 || hotplug_phy_link_disable_req != '0
@@ -778,7 +784,9 @@ module pza_hotplug_tb;
       next_cycle();
       waited++;
     end
-    progress($sformatf("port 2 offers entries %0d cycles after reset", waited));
+    if (tracker_egress_free_count[2] == 0)
+      fail($sformatf("port 2 offers no entry %0d cycles after reset", waited));
+    else progress($sformatf("port 2 offers entries %0d cycles after reset", waited));
     alloc(2, make_request(1, 16'h0A00, 10'd1));
     wait_cycles(10);
     complete(2, 16'h0A00, 10'd1, 1);
