@@ -50,3 +50,6 @@ tb_hotplug_ARGS := +test=tb_hotplug +lane_mode=1
 
 TESTS += tb_throughput:pza_tb:dv/pza_tb.f
 tb_throughput_ARGS := +test=tb_throughput +lane_mode=2 +max_cycles=1000000
+
+TESTS += tb_config:pza_tb:dv/pza_tb.f
+tb_config_ARGS := +test=tb_config +lane_mode=0

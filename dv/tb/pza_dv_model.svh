@@ -392,3 +392,42 @@ class pza_ref_model;
     return 0;
   endfunction
 endclass
+
+// Traffic and error counters of the management block
+class pza_counter_model;
+  longint tlp_in[9];
+  longint tlp_out[9];
+  longint dw_in[9];
+  longint dw_out[9];
+  int errors[9][15];
+
+  function void clear();
+    for (int p = 0; p < 9; p++) begin
+      tlp_in[p]  = 0;
+      tlp_out[p] = 0;
+      dw_in[p]   = 0;
+      dw_out[p]  = 0;
+      for (int k = 0; k < 15; k++) errors[p][k] = 0;
+    end
+  endfunction
+
+  function void count_out(int egress, pza_tlp tlp);
+    tlp_out[egress]++;
+    dw_out[egress] += tlp.size_dw();
+  endfunction
+
+  // Count one TLP accepted on a port and whatever its route sends out
+  function void count(pza_ref_model model, int ingress, pza_tlp tlp, pza_route route);
+    tlp_in[ingress]++;
+    dw_in[ingress] += tlp.size_dw();
+    case (route.outcome)
+      OUT_PORT: count_out(route.egress, route.forwarded);
+      OUT_BROADCAST: for (int p = 1; p < 9; p++) if (model.active(p)) count_out(p, route.forwarded);
+      OUT_ANSWER: begin
+        count_out(ingress, route.answer);
+        if (route.answer.status == 3'b001) errors[ingress][3]++;
+      end
+      default: ;
+    endcase
+  endfunction
+endclass

@@ -25,5 +25,6 @@ package pza_dv_pkg;
   `include "tb_intx.svh"
   `include "tb_hotplug.svh"
   `include "tb_throughput.svh"
+  `include "tb_config.svh"
 
 endpackage

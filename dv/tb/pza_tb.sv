@@ -324,6 +324,11 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_config": begin
+        tb_config test;
+        test = new(env, apb);
+        test.run();
+      end
       default: env.fail($sformatf("unknown test %s", test_name));
     endcase
     env.errors += apb.errors;
