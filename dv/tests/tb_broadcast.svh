@@ -17,15 +17,16 @@ class tb_broadcast extends pza_test_base;
   task answer_turn_off(bit [8:0] ports);
     for (int p = 1; p < 9; p++) begin
       int waited = 0;
+      bit seen = 0;
       if (!ports[p]) continue;
       while (waited < 5000) begin
-        bit seen = 0;
         foreach (env.agents[p].messages[i])
         if (env.agents[p].messages[i].msg_code == 8'h19) seen = 1;
         if (seen) break;
         env.wait_cycles(1);
         waited++;
       end
+      if (!seen) env.fail($sformatf("port %0d never received PME_Turn_Off", p));
       env.agents[p].messages.delete();
       env.partners[p].send(to_ack(p));
     end

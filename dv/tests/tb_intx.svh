@@ -63,6 +63,26 @@ class tb_intx extends pza_test_base;
       env.drain(20000);
     end
 
+    if (other > 0) begin
+      progress(
+          "ports 1 and 5 assert the shared wire and port 1 goes down: the wire stays asserted");
+      expect_wire(wire_of(1, 0), 1);
+      intx(1, 0, 1);
+      intx(other, 0, 1);
+      env.drain(5000);
+      env.hold_link_down[1] = 1;
+      env.wait_cycles(500);
+      env.hold_link_down[1] = 0;
+      env.wait_link_active(20000);
+      env.wait_cycles(300);
+      env.port_settled(1);
+      env.drain(20000);
+      progress("port 5 deasserts: now the OR falls and the wire is deasserted");
+      expect_wire(wire_of(1, 0), 0);
+      intx(other, 0, 0);
+      env.drain(5000);
+    end
+
     progress("port 2 goes down while its INTA is asserted: the switch deasserts the wire");
     expect_wire(wire_of(2, 0), 0);
     env.hold_link_down[2] = 1;

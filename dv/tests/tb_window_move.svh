@@ -24,6 +24,10 @@ class tb_window_move extends pza_test_base;
       if (i % 4 == 0) void'(env.agents[0].read(old_base + 64'(64 * i), 4));
     end
     env.wait_cycles(500);
+    progress($sformatf(
+             "%0d of 24 writes reached port 1 before the move", env.agents[1].writes_received));
+    if (env.agents[1].writes_received >= 24)
+      env.fail("no write to port 1's window was still queued when the window moved");
 
     progress("port 1's window moves away and port 2's window takes over the old range");
     config_write(1, bridge_target(1), 12'h020, {
