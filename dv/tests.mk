@@ -37,7 +37,7 @@ TESTS += tb_window_move:pza_tb:dv/pza_tb.f
 tb_window_move_ARGS := +test=tb_window_move +lane_mode=0
 
 TESTS += tb_surprise_down:pza_tb:dv/pza_tb.f
-tb_surprise_down_ARGS := +test=tb_surprise_down +lane_mode=0
+tb_surprise_down_ARGS := +test=tb_surprise_down +lane_mode=2
 
 TESTS += tb_intx:pza_tb:dv/pza_tb.f
 tb_intx_ARGS := +test=tb_intx +lane_mode=2
