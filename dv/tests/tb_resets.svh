@@ -34,8 +34,7 @@ class tb_resets extends pza_test_base;
     end
   endtask
 
-
-  // Root traffic plus peer-to-peer writes from port 2 to port 1
+  // Peer-to-peer writes from port 2 to port 1, noting those sent while the port is held
   task peer_writes(int count);
     for (int i = 0; i < count; i++) begin
       pza_tlp tlp;
