@@ -10,13 +10,15 @@ class tb_surprise_down extends pza_test_base;
     super.new("tb_surprise_down", test_env, test_apb);
   endfunction
 
-  // Compare what the target saw of a nullified TLP with the TLP cut at port 1, up to the cut.
-  // A DLLP in the same beat replaces the partner's frame, so a frame of under five DWs is gone.
+  // Compare the header of a nullified TLP the target saw with the TLP cut at port 1. The payload
+  // of a nullified TLP is not specified. A DLLP in the same beat replaces the partner's frame, so
+  // a frame of under five DWs is gone.
   function int frame_check(pza_tlp cut, dw_q_t frame, int cut_dws, output int compared);
     dw_q_t expected = cut.pack();
+    int header_dws = cut.is_4dw() ? 4 : 3;
     compared = 0;
     if (frame.size() < 5) return FRAME_GONE;
-    for (int i = 1; i < frame.size() - 1 && i - 1 < expected.size() && i < cut_dws; i++) begin
+    for (int i = 1; i < frame.size() - 1 && i <= header_dws && i < cut_dws; i++) begin
       if (frame[i] != expected[i-1]) return FRAME_DIFFERS;
       compared++;
     end
@@ -81,7 +83,7 @@ class tb_surprise_down extends pza_test_base;
               matched = 1;
               progress(
                   outcome == FRAME_MATCHES ? $sformatf(
-                  "port %0d received it nullified, %0d DWs matching up to the cut", target, compared
+                  "port %0d received it nullified, its %0d header DWs matching", target, compared
                   ) : $sformatf(
                   "port %0d received it nullified; a DLLP in the same beat hid its DWs", target));
             end
