@@ -37,7 +37,7 @@ TESTS += tb_window_move:pza_tb:dv/pza_tb.f
 tb_window_move_ARGS := +test=tb_window_move +lane_mode=0
 
 TESTS += tb_surprise_down:pza_tb:dv/pza_tb.f
-tb_surprise_down_ARGS := +test=tb_surprise_down +lane_mode=0
+tb_surprise_down_ARGS := +test=tb_surprise_down +lane_mode=2
 
 TESTS += tb_intx:pza_tb:dv/pza_tb.f
 tb_intx_ARGS := +test=tb_intx +lane_mode=2
@@ -71,3 +71,6 @@ tb_fabric_x4_ARGS := +test=tb_fabric +lane_mode=2
 
 TESTS += tb_fabric_x8:pza_tb:dv/pza_tb.f
 tb_fabric_x8_ARGS := +test=tb_fabric +lane_mode=1
+
+TESTS += tb_config:pza_tb:dv/pza_tb.f
+tb_config_ARGS := +test=tb_config +lane_mode=0

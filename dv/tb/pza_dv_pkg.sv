@@ -30,5 +30,6 @@ package pza_dv_pkg;
   `include "tb_header_banks.svh"
   `include "tb_routing.svh"
   `include "tb_fabric.svh"
+  `include "tb_config.svh"
 
 endpackage

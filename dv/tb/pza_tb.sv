@@ -344,6 +344,11 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_config": begin
+        tb_config test;
+        test = new(env, apb);
+        test.run();
+      end
       default: env.fail($sformatf("unknown test %s", test_name));
     endcase
     env.errors += apb.errors;
@@ -393,8 +398,10 @@ module pza_tb;
 
       // Drop a link while the switch requests link disable or hot reset, or the test holds it down
       for (int p = 1; p < 9; p++) begin
-        int quad = first_quad(mode_index, p);
+        int quad;
         bit down_request;
+        // Assign in the loop: an initializer of a static variable would run once
+        quad = first_quad(mode_index, p);
         if (!env.model.active(p)) continue;
         down_request = phy_link_disable_req[quad] === 1'b1 || phy_hot_reset_req[quad] === 1'b1 || env.hold_link_down[p];
         if (use_model_switch) down_request = env.hold_link_down[p];
