@@ -10,6 +10,8 @@ rtl/ingress/pza_ingress_checker.sv
 rtl/ingress/pza_ingress_credit_checker.sv
 rtl/ingress/pza_ingress_free_list_checker.sv
 rtl/ingress/pza_ingress_reader_checker.sv
+rtl/ingress/pza_ingress_reader_release_checker.sv
+rtl/ingress/pza_ingress_reader_fetch_checker.sv
 rtl/ingress/pza_ingress_record_fifo_checker.sv
 rtl/ingress/pza_ingress_store_checker.sv
 rtl/link/pza_link_checker.sv

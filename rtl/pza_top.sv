@@ -107,6 +107,7 @@ module pza_top
   port_mask_t ingress_xbar_last;
   port_mask_t ingress_xbar_bad_end;
   xbar_side_t [NUM_PORTS-1:0] ingress_xbar_side;
+  port_mask_t xbar_ingress_ready;
   port_mask_t xbar_egress_valid;
   logic [NUM_PORTS-1:0][MAX_BITS-1:0] xbar_egress_data;
   port_mask_t xbar_egress_first;
@@ -351,6 +352,7 @@ module pza_top
       .ingress_xbar_last(ingress_xbar_last[slot]),
       .ingress_xbar_bad_end(ingress_xbar_bad_end[slot]),
       .ingress_xbar_side(ingress_xbar_side[slot]),
+      .xbar_ingress_ready(xbar_ingress_ready[slot]),
       .xbar_egress_valid(xbar_egress_valid[slot]),
       .xbar_egress_data(xbar_egress_data[slot]),
       .xbar_egress_first(xbar_egress_first[slot]),
@@ -435,6 +437,7 @@ module pza_top
     .ingress_xbar_last(ingress_xbar_last),
     .ingress_xbar_bad_end(ingress_xbar_bad_end),
     .ingress_xbar_side(ingress_xbar_side),
+    .xbar_ingress_ready(xbar_ingress_ready),
     .sched_book(sched_book),
     .xbar_sched_rows_free(xbar_sched_rows_free),
     .xbar_egress_valid(xbar_egress_valid),

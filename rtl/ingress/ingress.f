@@ -5,6 +5,9 @@ rtl/ingress/pza_ingress_store.sv
 rtl/ingress/pza_ingress_route.sv
 rtl/ingress/pza_ingress_record_fifo.sv
 rtl/ingress/pza_ingress_check.sv
+rtl/ingress/pza_ingress_reader_fetch.sv
+rtl/ingress/pza_ingress_reader_release.sv
+rtl/ingress/pza_ingress_reader_output.sv
 rtl/ingress/pza_ingress_reader.sv
 rtl/ingress/pza_ingress_credit.sv
 rtl/ingress/pza_ingress.sv

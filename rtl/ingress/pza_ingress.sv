@@ -71,6 +71,7 @@ module pza_ingress
     output logic ingress_xbar_last,
     output logic ingress_xbar_bad_end,
     output xbar_side_t ingress_xbar_side,
+    input logic xbar_ingress_ready,
 
     // Completions that passed the data link checks, for the tracker
     output logic ingress_tracker_cpl_valid,
@@ -366,7 +367,8 @@ module pza_ingress
       .ingress_xbar_first       (ingress_xbar_first),
       .ingress_xbar_last        (ingress_xbar_last),
       .ingress_xbar_bad_end     (ingress_xbar_bad_end),
-      .ingress_xbar_side        (ingress_xbar_side)
+      .ingress_xbar_side        (ingress_xbar_side),
+      .xbar_ingress_ready       (xbar_ingress_ready)
   );
 
   // Credits

@@ -82,14 +82,13 @@ module pza_ingress_reader
     output logic ingress_xbar_first,
     output logic ingress_xbar_last,
     output logic ingress_xbar_bad_end,
-    output xbar_side_t ingress_xbar_side
+    output xbar_side_t ingress_xbar_side,
+    input logic xbar_ingress_ready
 );
 
   localparam int unsigned JOBS = 4;
   localparam int unsigned JOB_W = 2;
-  localparam int unsigned ROW_FIFO = 4;
   localparam int unsigned HEADER_INDEX_W = $clog2(HEADERS);
-  localparam int unsigned GROUP_INDEX_LOCAL_W = $clog2(GROUP_ROWS);
 
   // Job in the walk queue
   typedef struct packed {
@@ -106,12 +105,6 @@ module pza_ingress_reader
 
   function automatic granule_count_t granules_of(logic [10:0] payload_dw);
     return granule_count_t'((payload_dw + 11'd3) >> 2);
-  endfunction
-
-  function automatic granule_count_t rows_of(logic [SUB_BANK_W-1:0] first_bank,
-                                             granule_count_t granules);
-    if (granules == '0) return '0;
-    return granule_count_t'((10'(first_bank) + 10'(granules) + 10'd7) >> 3);
   endfunction
 
   // Bridge ID of this port
@@ -347,136 +340,45 @@ module pza_ingress_reader
   end
 
   // Stage F: fetch group rows in order, one per cycle
-  granule_count_t fetch_row_q;
-  logic link_read;
-  // Quad bits above the slot's own quads are always zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  group_index_t link_address;
-  /* verilator lint_on UNUSEDSIGNAL */
-  group_index_t link_data;
-  logic link_bypass_q;
-  group_index_t link_bypass_next_q;
-  group_index_t next_index;
-  logic fetch_issue;
-  logic [2:0] rows_in_flight_q;
-  logic [2:0] row_fifo_count_q;
   logic [1:0] row_pop_count;
-  granule_count_t fetch_rows;
-  granule_count_t fetch_need;
-  logic fetch_allowed;
+  logic [2:0] row_fifo_count_q;
+  group_index_t [1:0] row_head_index;
+  group_row_t [1:0] row_head_entries;
 
-  assign fetch_rows = rows_of(fetch_job.first_bank, fetch_granules);
-  assign next_index = link_bypass_q ? link_bypass_next_q : link_data;
-
-  always_comb begin
-    logic [GRANULE_COUNT_W+1:0] row_end;
-    row_end = ((GRANULE_COUNT_W + 2)'(fetch_row_q) << 3) + 11'd8 - 11'(fetch_job.first_bank);
-    fetch_need = (row_end > 11'(fetch_job.expected)) ? fetch_job.expected :
-        granule_count_t'(row_end);
-    if (fetch_status.done) begin
-      fetch_allowed = fetch_known;
-    end else begin
-      fetch_allowed = store_open_valid && (store_open_index == fetch_job.job.desc.hdr_index) &&
-          (store_open_placed >= fetch_need);
-    end
-    fetch_issue = fetch_valid && fetch_allowed && (fetch_row_q < fetch_rows) &&
-        (rows_in_flight_q + row_fifo_count_q < 3'(ROW_FIFO));
-    fetch_next_job = fetch_valid && fetch_known && (fetch_row_q >= fetch_rows) &&
-        (fetch_status.done || fetch_job.job.transfer);
-  end
-
-  // Follow the links of the TLP's rows
-  group_index_t fetch_address;
-  assign fetch_address = (fetch_row_q == '0) ? fetch_job.job.desc.group_index : next_index;
-  assign link_read = fetch_issue;
-  assign link_address = fetch_address;
-
-  pza_ram_2p #(
-      .WIDTH(GROUP_INDEX_W),
-      .DEPTH(GROUP_ROWS)
-  ) u_links (
-      .clk          (clk),
-      .read_enable  (link_read),
-      .read_address (link_address[GROUP_INDEX_LOCAL_W-1:0]),
-      .read_data    (link_data),
-      .write_enable (store_group_write_q4),
-      .write_address(store_group_index_q4[GROUP_INDEX_LOCAL_W-1:0]),
-      .write_data   (store_link_next_q4)
+  pza_ingress_reader_fetch #(
+      .GROUP_ROWS (GROUP_ROWS),
+      .WRITE_QUEUE(WRITE_QUEUE)
+  ) u_fetch (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .fetch_valid         (fetch_valid),
+      .fetch_known         (fetch_known),
+      .fetch_granules      (fetch_granules),
+      .fetch_done          (fetch_status.done),
+      .fetch_transfer      (fetch_job.job.transfer),
+      .fetch_hdr_index     (fetch_job.job.desc.hdr_index),
+      .fetch_group_index   (fetch_job.job.desc.group_index),
+      .fetch_first_bank    (fetch_job.first_bank),
+      .fetch_expected      (fetch_job.expected),
+      .fetch_next_job      (fetch_next_job),
+      .store_open_valid    (store_open_valid),
+      .store_open_index    (store_open_index),
+      .store_open_placed   (store_open_placed),
+      .store_active_row    (store_active_row),
+      .store_active_entries(store_active_entries),
+      .store_pending_valid (store_pending_valid),
+      .store_pending       (store_pending),
+      .store_group_write_q4(store_group_write_q4),
+      .store_group_index_q4(store_group_index_q4),
+      .store_link_next_q4  (store_link_next_q4),
+      .reader_group_read_q (reader_group_read_q),
+      .reader_group_index_q(reader_group_index_q),
+      .group_read_data     (group_read_data),
+      .row_pop_count       (row_pop_count),
+      .row_count           (row_fifo_count_q),
+      .row_head_index      (row_head_index),
+      .row_head_entries    (row_head_entries)
   );
-
-  // Rows not yet in the group table come from the write side
-  logic row_bypass;
-  group_row_t row_bypass_entries;
-  logic next_bypass;
-  group_index_t next_bypass_index;
-
-  always_comb begin
-    row_bypass = 1'b0;
-    row_bypass_entries = '0;
-    next_bypass = 1'b0;
-    next_bypass_index = '0;
-    if (store_group_write_q4 && store_group_index_q4 == fetch_address) begin
-      next_bypass = 1'b1;
-      next_bypass_index = store_link_next_q4;
-    end
-    for (int unsigned entry = 0; entry < WRITE_QUEUE; entry++) begin
-      if (store_pending_valid[entry] && store_pending[entry].index == fetch_address) begin
-        row_bypass = 1'b1;
-        row_bypass_entries = store_pending[entry].row;
-        next_bypass = 1'b1;
-        next_bypass_index = store_pending[entry].next;
-      end
-    end
-    if (fetch_address == store_active_row) begin
-      row_bypass = 1'b1;
-      row_bypass_entries = store_active_entries;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_row_q <= '0;
-      link_bypass_q <= 1'b0;
-      reader_group_read_q <= 1'b0;
-    end else begin
-      if (fetch_next_job) begin
-        fetch_row_q <= '0;
-      end else if (fetch_issue) begin
-        fetch_row_q <= fetch_row_q + 1'b1;
-      end
-      if (fetch_issue) begin
-        link_bypass_q <= next_bypass;
-      end
-      reader_group_read_q <= fetch_issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fetch_issue) begin
-      link_bypass_next_q   <= next_bypass_index;
-      reader_group_index_q <= fetch_address;
-    end
-  end
-
-  // Carry bypassed rows beside the group table read
-  logic [1:0] row_stage_valid_q;
-  logic [1:0] row_stage_bypass_q;
-  group_row_t [1:0] row_stage_entries_q;
-  group_index_t [1:0] row_stage_index_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_stage_valid_q <= '0;
-    end else begin
-      row_stage_valid_q <= {row_stage_valid_q[0], fetch_issue};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    row_stage_bypass_q  <= {row_stage_bypass_q[0], row_bypass};
-    row_stage_entries_q <= {row_stage_entries_q[0], row_bypass_entries};
-    row_stage_index_q   <= {row_stage_index_q[0], fetch_address};
-  end
 
   // Rows ready for the read stage
   typedef struct packed {
@@ -484,35 +386,10 @@ module pza_ingress_reader
     group_row_t   entries;
   } fetched_row_t;
 
-  fetched_row_t [ROW_FIFO-1:0] row_fifo_q;
-  fetched_row_t row_arrival;
+  fetched_row_t [1:0] row_fifo_q;
 
-  assign row_arrival.index = row_stage_index_q[1];
-  assign row_arrival.entries = row_stage_bypass_q[1] ? row_stage_entries_q[1] : unpack_group_row(
-      group_read_data
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rows_in_flight_q <= '0;
-      row_fifo_count_q <= '0;
-    end else begin
-      rows_in_flight_q <= rows_in_flight_q + 3'(fetch_issue) - 3'(row_stage_valid_q[1]);
-      row_fifo_count_q <= row_fifo_count_q + 3'(row_stage_valid_q[1]) - 3'(row_pop_count);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic [1:0] kept;
-    kept = 2'(row_fifo_count_q - 3'(row_pop_count));
-    for (int unsigned entry = 0; entry < ROW_FIFO; entry++) begin
-      if (3'(entry) + 3'(row_pop_count) < row_fifo_count_q) begin
-        row_fifo_q[entry] <= row_fifo_q[3'(entry)+3'(row_pop_count)];
-      end
-    end
-    if (row_stage_valid_q[1]) begin
-      row_fifo_q[kept] <= row_arrival;
-    end
+  for (genvar entry = 0; entry < 2; entry++) begin : g_row_head
+    assign row_fifo_q[entry] = '{index: row_head_index[entry], entries: row_head_entries[entry]};
   end
 
   // Stage A: one crossbar row or one free step per cycle
@@ -567,6 +444,8 @@ module pza_ingress_reader
   end
 
   // Decide the step
+  logic output_room;
+  logic output_moved_last;
   logic step_output;
   logic step_free;
   logic step_abort;
@@ -584,15 +463,16 @@ module pza_ingress_reader
     if (head_valid && head_known) begin
       if (head_transfer && !head_job.job.desc.synthesized && head_bad) begin
         // The TLP ended bad: close the packet and keep freeing
-        step_abort = 1'b1;
+        step_abort = output_room;
       end else if (out_index_q < head_outputs) begin
-        if (rows_ready && (!last_output || head_status.done || !head_transfer)) begin
+        if (rows_ready && (!last_output || head_status.done || !head_transfer) &&
+            (output_room || !head_transfer)) begin
           step_output = head_transfer;
           step_free = !head_transfer;
           row_pop_count = pops_needed;
         end
       end else if (head_transfer && !head_sent_q) begin
-        step_header_only = head_status.done || head_job.job.desc.synthesized;
+        step_header_only = output_room && (head_status.done || head_job.job.desc.synthesized);
       end else if (!head_job.job.release_storage || head_status.done) begin
         step_finish = 1'b1;
       end
@@ -671,113 +551,27 @@ module pza_ingress_reader
   end
 
   // Free granules and rows behind the read
-  logic [SUB_BANKS-1:0] granule_free;
-  assign granule_free = ((step_output || step_free) && release_now) ? granule_used : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reader_granule_free_valid <= '0;
-    end else begin
-      reader_granule_free_valid <= granule_free;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    reader_granule_free_addr <= granule_address;
-  end
-
-  // Count freed positions per row and return full rows
-  logic [GROUP_ROWS-1:0][3:0] row_freed_q;
-  logic hi_done;
-  logic lo_done;
-  logic [3:0] hi_count;
-  logic [3:0] lo_count;
-
-  always_comb begin
-    logic [GRANULE_COUNT_W+1:0] hi_end;
-    logic [GRANULE_COUNT_W+1:0] total_end;
-    hi_done = (step_output || step_free) && release_now;
-    lo_done = hi_done && lo_needed && last_output;
-    total_end = 11'(s0) + 11'(head_granules);
-    hi_end = out_start + 11'd8;
-    if (out_index_q == '0) begin
-      hi_count = 4'((total_end < 11'd8 ? total_end : 11'd8) - 11'(s0));
-    end else begin
-      hi_count = 4'((total_end - out_start) < 11'd8 ? (total_end - out_start) : 11'd8);
-    end
-    lo_count = 4'(total_end - hi_end);
-  end
-
-  logic [1:0] row_release;
-  group_index_t [1:0] row_release_index;
-
-  always_comb begin
-    row_release[0] = hi_done &&
-        (row_freed_q[GROUP_INDEX_LOCAL_W'(hi_row.index)] + hi_count == 4'd8);
-    row_release[1] = lo_done &&
-        (row_freed_q[GROUP_INDEX_LOCAL_W'(lo_row.index)] + lo_count == 4'd8);
-    row_release_index[0] = hi_row.index;
-    row_release_index[1] = lo_row.index;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_freed_q <= '0;
-    end else begin
-      if (hi_done) begin
-        row_freed_q[GROUP_INDEX_LOCAL_W'(hi_row.index)] <= row_release[0] ? 4'd0 :
-            row_freed_q[GROUP_INDEX_LOCAL_W'(hi_row.index)] + hi_count;
-      end
-      if (lo_done) begin
-        row_freed_q[GROUP_INDEX_LOCAL_W'(lo_row.index)] <= row_release[1] ? 4'd0 :
-            row_freed_q[GROUP_INDEX_LOCAL_W'(lo_row.index)] + lo_count;
-      end
-    end
-  end
-
-  // Queue row returns, one per cycle to the free list
-  localparam int unsigned RELEASE_QUEUE = 4;
-  group_index_t [RELEASE_QUEUE-1:0] release_queue_q;
-  logic [2:0] release_count_q;
-  logic [2:0] release_kept;
-  logic release_pop;
-
-  assign release_pop  = (release_count_q != '0);
-  assign release_kept = release_count_q - 3'(release_pop);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_count_q <= '0;
-    end else begin
-      release_count_q <= release_kept + 3'(row_release[0]) + 3'(row_release[1]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (release_pop) begin
-      for (int unsigned entry = 0; entry + 1 < RELEASE_QUEUE; entry++) begin
-        release_queue_q[entry] <= release_queue_q[entry+1];
-      end
-    end
-    if (row_release[0]) begin
-      release_queue_q[release_kept[1:0]] <= row_release_index[0];
-    end
-    if (row_release[1]) begin
-      release_queue_q[release_kept[1:0]+2'(row_release[0])] <= row_release_index[1];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reader_group_free_valid <= 1'b0;
-    end else begin
-      reader_group_free_valid <= release_pop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    reader_group_free_index <= release_queue_q[0];
-  end
+  pza_ingress_reader_release #(
+      .GROUP_ROWS(GROUP_ROWS)
+  ) u_release (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .step_release             ((step_output || step_free) && release_now),
+      .granule_used             (granule_used),
+      .granule_address          (granule_address),
+      .hi_index                 (hi_row.index),
+      .lo_index                 (lo_row.index),
+      .lo_needed                (lo_needed),
+      .last_output              (last_output),
+      .first_bank               (s0),
+      .granules                 (head_granules),
+      .out_index                (out_index_q),
+      .out_start                (out_start),
+      .reader_granule_free_valid(reader_granule_free_valid),
+      .reader_granule_free_addr (reader_granule_free_addr),
+      .reader_group_free_valid  (reader_group_free_valid),
+      .reader_group_free_index  (reader_group_free_index)
+  );
 
   // Return the header and the credits at the end of the job
   always_ff @(posedge clk or negedge rst_n) begin
@@ -847,90 +641,78 @@ module pza_ingress_reader
     end
   end
 
-  // Stage D: payload returns two cycles after the read decision
-  typedef struct packed {
-    logic output_valid;
-    logic first;
-    logic last;
-    logic bad_end;
-    logic [SUB_BANK_W-1:0] first_bank;
-    xbar_side_t side;
-  } token_t;
-
-  token_t token;
-  token_t [1:0] token_q;
+  // Stage D: rows wait for the crossbar behind the payload read
+  xbar_side_t step_side;
 
   always_comb begin
-    token = '0;
-    token.output_valid = step_output || step_abort || step_header_only;
-    token.first = !head_sent_q;
-    token.last = step_abort || step_header_only || (step_output && last_output);
-    token.bad_end = step_abort ||
-        (step_output && last_output && head_bad) || (step_header_only && head_bad);
-    token.first_bank = s0;
-    token.side.hdr = head_job.hdr;
-    token.side.source = port_t'(SLOT);
-    token.side.payload_dw = head_job.job.desc.payload_dw;
-    token.side.convert_type0 = head_job.job.desc.convert_type0;
-    token.side.intx_op = head_job.job.desc.intx_op;
-    token.side.intx_pin = head_job.job.desc.intx_pin;
+    step_side = '0;
+    step_side.hdr = head_job.hdr;
+    step_side.source = port_t'(SLOT);
+    step_side.payload_dw = head_job.job.desc.payload_dw;
+    step_side.convert_type0 = head_job.job.desc.convert_type0;
+    step_side.intx_op = head_job.job.desc.intx_op;
+    step_side.intx_pin = head_job.job.desc.intx_pin;
+  end
+
+  pza_ingress_reader_output u_output (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step_valid(step_output || step_abort || step_header_only),
+      .step_first(!head_sent_q),
+      .step_last(step_abort || step_header_only || (step_output && last_output)),
+      .step_bad_end(step_abort || ((step_output && last_output) || step_header_only) && head_bad),
+      .step_first_bank(s0),
+      .step_side(step_side),
+      .output_room(output_room),
+      .output_moved_last(output_moved_last),
+      .payload_read_data(payload_read_data),
+      .ingress_xbar_valid(ingress_xbar_valid),
+      .ingress_xbar_data(ingress_xbar_data),
+      .ingress_xbar_first(ingress_xbar_first),
+      .ingress_xbar_last(ingress_xbar_last),
+      .ingress_xbar_bad_end(ingress_xbar_bad_end),
+      .ingress_xbar_side(ingress_xbar_side),
+      .xbar_ingress_ready(xbar_ingress_ready)
+  );
+
+  // Count transfers taken and not yet crossed, and remember the last one
+  logic [2:0] crossing_q;
+  logic [HEADER_INDEX_W-1:0] tail_index_q;
+  logic tail_synthesized_q;
+  logic transfer_take;
+  logic tail_stored;
+
+  assign transfer_take = job_take && queue_ingress_xfer_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crossing_q <= '0;
+    end else if (transfer_take != output_moved_last) begin
+      crossing_q <= transfer_take ? crossing_q + 1'b1 : crossing_q - 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      token_q <= '0;
-    end else begin
-      token_q <= {token_q[0], token};
+      tail_index_q <= '0;
+      tail_synthesized_q <= 1'b1;
+    end else if (transfer_take) begin
+      tail_index_q <= HEADER_INDEX_W'(queue_ingress_xfer_desc.hdr_index);
+      tail_synthesized_q <= queue_ingress_xfer_desc.synthesized;
     end
   end
 
-  // Put granules back in TLP order
-  logic [MAX_BITS-1:0] rotated;
+  assign tail_stored = tail_synthesized_q || store_end_status[tail_index_q].done;
 
-  always_comb begin
-    rotated = '0;
-    for (int unsigned lane = 0; lane < SUB_BANKS; lane++) begin
-      logic [SUB_BANK_W-1:0] bank;
-      bank = token_q[1].first_bank + SUB_BANK_W'(lane);
-      rotated[lane*RX_GRANULE_BITS+:RX_GRANULE_BITS] = payload_read_data[bank];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ingress_xbar_valid <= 1'b0;
-      ingress_xbar_first <= 1'b0;
-      ingress_xbar_last <= 1'b0;
-      ingress_xbar_bad_end <= 1'b0;
-    end else begin
-      ingress_xbar_valid <= token_q[1].output_valid;
-      ingress_xbar_first <= token_q[1].output_valid && token_q[1].first;
-      ingress_xbar_last <= token_q[1].output_valid && token_q[1].last;
-      ingress_xbar_bad_end <= token_q[1].output_valid && token_q[1].bad_end;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (token_q[1].output_valid) begin
-      ingress_xbar_data <= rotated;
-      ingress_xbar_side <= token_q[1].side;
-    end
-  end
-
-  // Request only when nothing ahead can stall the crossbar
+  // Request only while the last booked transfer is stored, so no booking ahead
+  // waits on a cut-through source, and keep at most three bookings
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ingress_queue_xfer_lead <= 1'b1;
     end else begin
-      logic pending_transfer;
-      pending_transfer = 1'b0;
-      for (int unsigned slot = 0; slot < 2; slot++) begin
-        pending_transfer = pending_transfer ||
-            (start_stage_valid_q[slot] && start_stage_job_q[slot].transfer);
-      end
-      ingress_queue_xfer_lead <= !pending_transfer && !queue_ingress_xfer_valid &&
-          (!head_valid || !head_job.job.transfer || head_status.done ||
-           head_job.job.desc.synthesized) && (walk_count_q < 3'd2);
+      ingress_queue_xfer_lead <= !queue_ingress_xfer_valid &&
+          (crossing_q == '0 || tail_stored) &&
+          (crossing_q + 3'(transfer_take) - 3'(output_moved_last) <= 3'd1);
     end
   end
 

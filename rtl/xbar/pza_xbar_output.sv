@@ -15,14 +15,16 @@ module pza_xbar_output
 
     // Bookings of this output
     input logic book_valid,
+    input port_t book_source,
     input book_rows_t book_rows,
-    output row_addr_t book_base,
     output logic [ROWS_FREE_W-1:0] rows_free,
 
-    // Rows from every input, each with its staging row
-    input port_mask_t write_valid,
-    input row_addr_t [NUM_PORTS-1:0] write_addr,
-    input xbar_row_t [NUM_PORTS-1:0] write_row,
+    // Held path, the oldest booking not yet fully crossed
+    output logic path_valid,
+    output port_t path_source,
+    input logic path_move,
+    input logic path_last,
+    input xbar_row_t [NUM_PORTS-1:0] input_row,
 
     // Beats toward the egress
     output logic egress_valid,
@@ -41,30 +43,28 @@ module pza_xbar_output
     return (row == row_t'(ROWS - 1)) ? '0 : row + 1'b1;
   endfunction
 
-  row_t alloc_q;
-  logic [RowW:0] alloc_sum;
-  logic [ROWS_FREE_W-1:0] rows_free_q;
-  xbar_row_t [ROWS-1:0] rows_q;
-  logic [ROWS-1:0] arrived_q;
-  logic [ROWS-1:0][NUM_PORTS-1:0] row_hit;
   // Bookings fit the rows by construction, so the ready flag feeds only the
   // bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic order_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic order_valid;
-  logic order_pop;
-  xbar_slot_t order_head;
-  row_t order_base;
-  logic reading_q;
-  row_t read_addr_q;
-  book_rows_t read_left_q;
-  row_t read_row;
-  logic row_ready;
+  xbar_booking_t order_head;
+  book_rows_t path_sent_q;
+  logic [ROWS_FREE_W-1:0] rows_unsent;
+  logic write_valid_q;
+  port_t write_source_q;
+  row_t write_row_q;
+  xbar_row_t write_data;
+  logic [ROWS-1:0] row_last_q;
+  logic [RowW:0] staged_q;
+  logic [ROWS_FREE_W-1:0] rows_free_q;
+  row_t read_row_q;
+  logic read_in_packet_q;
+  logic read_allowed;
+  logic read_enable;
+  logic convert_valid_q;
   xbar_row_t row_head;
-  logic row_pop;
-  book_rows_t read_left;
-  logic [ROWS_FREE_W-1:0] rows_returned;
+  logic row_done;
   logic [1:0] beat_index_q;
   logic [10:0] payload_q;
   logic [10:0] row_payload;
@@ -73,140 +73,133 @@ module pza_xbar_output
   logic last_beat;
   logic beat_taken;
 
-  // Reserve rows in booking order
-  assign alloc_sum = {1'b0, alloc_q} + (RowW + 1)'(book_rows);
-  assign book_base = row_addr_t'(alloc_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_q <= '0;
-    end else if (book_valid) begin
-      alloc_q <= (alloc_sum >= (RowW + 1)'(ROWS)) ?
-          row_t'(alloc_sum - (RowW + 1)'(ROWS)) : row_t'(alloc_sum);
-    end
-  end
-
+  // Serve bookings in accept order
   pza_fifo #(
-      .WIDTH($bits(xbar_slot_t)),
+      .WIDTH($bits(xbar_booking_t)),
       .DEPTH(ORDER_DEPTH)
   ) u_order (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(book_valid),
       .push_ready(order_push_ready),
-      .push_data ({row_addr_t'(alloc_q), book_rows}),
-      .pop_valid (order_valid),
-      .pop_ready (order_pop),
+      .push_data ({book_source, book_rows}),
+      .pop_valid (path_valid),
+      .pop_ready (path_move && path_last),
       .pop_data  (order_head)
   );
 
-  assign order_base = row_t'(order_head.base);
+  assign path_source = order_head.source;
 
-  // Count free rows, booked rows count as used. A packet that its ingress ends
-  // bad before its last booked row returns the rows it never sent with its end.
-  assign rows_returned = !row_pop ? '0 : (row_head.last ? ROWS_FREE_W'(read_left) : ROWS_FREE_W'(1));
+  // Count the rows of the crossing packet. A packet that its ingress ends bad
+  // before its last booked row gives back the rows it never sent.
+  assign rows_unsent = ROWS_FREE_W'(order_head.rows - path_sent_q - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      path_sent_q <= '0;
+    end else if (path_move) begin
+      path_sent_q <= path_last ? '0 : path_sent_q + 1'b1;
+    end
+  end
+
+  // Select the path source one cycle later, behind the input register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q  <= 1'b0;
+      write_source_q <= '0;
+    end else begin
+      write_valid_q <= path_move;
+      if (path_move) begin
+        write_source_q <= path_source;
+      end
+    end
+  end
+
+  assign write_data = input_row[write_source_q];
+
+  // Stage rows in ring order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_row_q <= '0;
+    end else if (write_valid_q) begin
+      write_row_q <= next_row(write_row_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_last_q <= '0;
+    end else if (write_valid_q) begin
+      row_last_q[write_row_q] <= write_data.last;
+    end
+  end
+
+  pza_ram_2p #(
+      .WIDTH($bits(xbar_row_t)),
+      .DEPTH(ROWS)
+  ) u_stage (
+      .clk          (clk),
+      .read_enable  (read_enable),
+      .read_address (read_row_q),
+      .read_data    (row_head),
+      .write_enable (write_valid_q),
+      .write_address(write_row_q),
+      .write_data   (write_data)
+  );
+
+  // Count free rows, booked rows count as used
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       rows_free_q <= ROWS_FREE_W'(ROWS);
-    end else if (book_valid || row_pop) begin
-      rows_free_q <= rows_free_q - (book_valid ? ROWS_FREE_W'(book_rows) : '0) + rows_returned;
+    end else if (book_valid || read_enable || (path_move && path_last)) begin
+      rows_free_q <= rows_free_q - (book_valid ? ROWS_FREE_W'(book_rows) : '0) +
+          ROWS_FREE_W'(read_enable) +
+          ((path_move && path_last) ? rows_unsent : '0);
     end
   end
 
   assign rows_free = rows_free_q;
 
-  // Stage rows in flops. Packets from several ingresses can land in one cycle
-  // and the ingress cannot be stalled, so every row takes a write from any input.
-  for (genvar row = 0; row < ROWS; row++) begin : g_row
-    logic write_hit;
-    logic read_hit;
-    xbar_row_t write_data;
-
-    for (genvar source = 0; source < NUM_PORTS; source++) begin : g_source
-      assign row_hit[row][source] = write_valid[source] &&
-          row_t'(write_addr[source]) == row_t'(row);
-    end
-
-    always_comb begin
-      write_data = '0;
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        write_data |= row_hit[row][source] ? write_row[source] : '0;
-      end
-    end
-
-    assign write_hit = |row_hit[row];
-    assign read_hit  = row_pop && read_row == row_t'(row);
-
-    always_ff @(posedge clk) begin
-      if (write_hit) begin
-        rows_q[row] <= write_data;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        arrived_q[row] <= 1'b0;
-      end else if (write_hit || read_hit) begin
-        arrived_q[row] <= write_hit;
-      end
-    end
-  end
-
   // Start a packet once two rows or all of it are staged
-  function automatic logic arrived_at(row_t row);
-    logic hit;
-    hit = 1'b0;
-    for (int index = 0; index < ROWS; index++) begin
-      hit |= (row == row_t'(index)) && arrived_q[index];
-    end
-    return hit;
-  endfunction
-
-  function automatic logic ends_at(row_t row);
-    logic hit;
-    hit = 1'b0;
-    for (int index = 0; index < ROWS; index++) begin
-      hit |= (row == row_t'(index)) && arrived_q[index] && rows_q[index].last;
-    end
-    return hit;
-  endfunction
-
-  assign read_row = reading_q ? read_addr_q : order_base;
-  assign row_ready = reading_q ? arrived_at(
-      read_addr_q
-  ) : (order_valid && arrived_at(
-      order_base
-  ) && (order_head.rows == book_rows_t'(1) || ends_at(
-      order_base
-  ) || arrived_at(
-      next_row(order_base)
-  )));
-
-  // Read the head row with a one-hot select, as row numbers past the staging
-  // size never occur
   always_comb begin
-    row_head = '0;
-    for (int row = 0; row < ROWS; row++) begin
-      row_head |= (read_row == row_t'(row)) ? rows_q[row] : '0;
+    if (read_in_packet_q) begin
+      read_allowed = (staged_q != '0);
+    end else begin
+      read_allowed = (staged_q > (RowW + 1)'(1)) || (staged_q != '0 && row_last_q[read_row_q]);
     end
   end
-  assign read_left = reading_q ? read_left_q : order_head.rows;
-  assign order_pop = row_pop && row_head.last;
+
+  // The RAM holds its read data between reads, so its output is the converter's row
+  assign row_done = convert_valid_q && egress_ready && last_beat;
+  assign read_enable = read_allowed && (!convert_valid_q || row_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reading_q   <= 1'b0;
-      read_addr_q <= '0;
-      read_left_q <= '0;
-    end else if (row_pop) begin
-      reading_q   <= !order_pop;
-      read_addr_q <= next_row(read_row);
-      read_left_q <= read_left - 1'b1;
+      staged_q <= '0;
+    end else if (write_valid_q != read_enable) begin
+      staged_q <= write_valid_q ? staged_q + 1'b1 : staged_q - 1'b1;
     end
   end
 
-  // Count beats of the head row at the egress width
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_row_q <= '0;
+      read_in_packet_q <= 1'b0;
+    end else if (read_enable) begin
+      read_row_q <= next_row(read_row_q);
+      read_in_packet_q <= !row_last_q[read_row_q];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      convert_valid_q <= 1'b0;
+    end else if (read_enable || row_done) begin
+      convert_valid_q <= read_enable;
+    end
+  end
+
+  // Count beats of the row at the egress width
   assign row_payload = row_head.first ? row_head.side.payload_dw : payload_q;
   assign last_row_dw = (row_payload[4:0] != '0) ? {1'b0, row_payload[4:0]} :
       ((row_payload == '0) ? 6'd0 : 6'd32);
@@ -223,9 +216,8 @@ module pza_xbar_output
     end
   end
 
-  assign last_beat = ({1'b0, beat_index_q} == beats_in_row - 1'b1);
-  assign beat_taken = row_ready && egress_ready;
-  assign row_pop = beat_taken && last_beat;
+  assign last_beat  = ({1'b0, beat_index_q} == beats_in_row - 1'b1);
+  assign beat_taken = convert_valid_q && egress_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,7 +230,7 @@ module pza_xbar_output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       payload_q <= '0;
-    end else if (row_pop && row_head.first) begin
+    end else if (row_done && row_head.first) begin
       payload_q <= row_head.side.payload_dw;
     end
   end
@@ -255,10 +247,10 @@ module pza_xbar_output
     end
   end
 
-  assign egress_valid = row_ready;
-  assign egress_first = row_head.first && beat_index_q == '0;
-  assign egress_last = row_head.last && last_beat;
-  assign egress_bad_end = row_head.bad_end && last_beat;
+  assign egress_valid = convert_valid_q;
+  assign egress_first = convert_valid_q && row_head.first && beat_index_q == '0;
+  assign egress_last = convert_valid_q && row_head.last && last_beat;
+  assign egress_bad_end = convert_valid_q && row_head.bad_end && last_beat;
   assign egress_side = row_head.side;
 
 endmodule

@@ -4,7 +4,8 @@ module pza_xbar_output_checker
   import pza_pkg::*;
   import pza_xbar_pkg::*;
 #(
-    parameter int unsigned ROWS = 12
+    parameter  int unsigned ROWS = 12,
+    localparam int unsigned RowW = $clog2(ROWS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,10 +13,15 @@ module pza_xbar_output_checker
     input book_rows_t book_rows,
     input logic [ROWS_FREE_W-1:0] rows_free_q,
     input logic order_push_ready,
-    input logic order_valid,
-    input row_addr_t order_base,
-    input logic [ROWS-1:0][NUM_PORTS-1:0] row_hit,
-    input logic [ROWS-1:0] arrived_q,
+    input logic path_valid,
+    input logic path_move,
+    input logic path_last,
+    input book_rows_t path_sent_q,
+    input book_rows_t path_rows,
+    input logic write_valid_q,
+    input logic [RowW-1:0] write_row_q,
+    input logic read_enable,
+    input logic [RowW-1:0] read_row_q,
     input logic egress_valid,
     input logic egress_ready,
     input logic egress_first,
@@ -23,6 +29,7 @@ module pza_xbar_output_checker
     input logic [MAX_BITS-1:0] egress_data
 );
 
+  logic [ROWS-1:0] occupied_q;
   logic in_packet_q;
 
   // Book only what fits
@@ -33,21 +40,36 @@ module pza_xbar_output_checker
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n) book_valid |-> order_push_ready);
 
-  a_order_base_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      order_valid |-> order_base < row_addr_t'(ROWS));
-
   a_rows_free_bound :
   assert property (@(posedge clk) disable iff (!rst_n) rows_free_q <= ROWS_FREE_W'(ROWS));
 
-  // Write only free rows, one input per row
-  for (genvar row = 0; row < ROWS; row++) begin : g_row
-    a_one_writer :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(row_hit[row]));
+  // Rows move only on a booked path, never more than booked
+  a_move_booked :
+  assert property (@(posedge clk) disable iff (!rst_n) path_move |-> path_valid);
 
-    a_write_free_row :
-    assert property (@(posedge clk) disable iff (!rst_n) |row_hit[row] |-> !arrived_q[row]);
+  a_rows_as_booked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      path_move |-> path_sent_q < path_rows && (path_last || path_sent_q + 1'b1 < path_rows));
+
+  // Never overwrite a staged row before it is read, and read only staged rows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupied_q <= '0;
+    end else begin
+      if (read_enable) occupied_q[read_row_q] <= 1'b0;
+      if (write_valid_q) occupied_q[write_row_q] <= 1'b1;
+    end
   end
+
+  a_write_free_row :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid_q |-> !occupied_q[write_row_q]);
+
+  a_read_staged_row :
+  assert property (@(posedge clk) disable iff (!rst_n) read_enable |-> occupied_q[read_row_q]);
+
+  a_rows_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(write_row_q) < ROWS && 32'(read_row_q) < ROWS);
 
   // Hold an offered beat and frame packets
   a_beat_held :
@@ -83,10 +105,15 @@ bind pza_xbar_output pza_xbar_output_checker #(
     .book_rows       (book_rows),
     .rows_free_q     (rows_free_q),
     .order_push_ready(order_push_ready),
-    .order_valid     (order_valid),
-    .order_base      (order_head.base),
-    .row_hit         (row_hit),
-    .arrived_q       (arrived_q),
+    .path_valid      (path_valid),
+    .path_move       (path_move),
+    .path_last       (path_last),
+    .path_sent_q     (path_sent_q),
+    .path_rows       (order_head.rows),
+    .write_valid_q   (write_valid_q),
+    .write_row_q     (write_row_q),
+    .read_enable     (read_enable),
+    .read_row_q      (read_row_q),
     .egress_valid    (egress_valid),
     .egress_ready    (egress_ready),
     .egress_first    (egress_first),

@@ -4,11 +4,10 @@ package pza_xbar_pkg;
   import pza_pkg::*;
 
   // Output staging
-  localparam int unsigned ROW_ADDR_W = 4;
   localparam int unsigned ROWS_FREE_W = 5;
   localparam int unsigned BOOK_ROWS_W = 6;
+  localparam int unsigned SOURCE_BOOKINGS = 4;
 
-  typedef logic [ROW_ADDR_W-1:0] row_addr_t;
   typedef logic [BOOK_ROWS_W-1:0] book_rows_t;
 
   // Staging rows per slot
@@ -39,17 +38,10 @@ package pza_xbar_pkg;
     logic [MAX_BITS-1:0] data;
   } xbar_row_t;
 
-  // Where the next packet of an ingress goes
+  // Packet booked at an output, in booking order
   typedef struct packed {
-    port_t egress;
-    row_addr_t base;
+    port_t source;
     book_rows_t rows;
-  } xbar_route_t;
-
-  // Packet booked at an output
-  typedef struct packed {
-    row_addr_t  base;
-    book_rows_t rows;
-  } xbar_slot_t;
+  } xbar_booking_t;
 
 endpackage

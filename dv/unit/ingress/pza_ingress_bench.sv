@@ -114,6 +114,7 @@ module pza_ingress_bench
       .ingress_xbar_last               (xbar_last),
       .ingress_xbar_bad_end            (xbar_bad_end),
       .ingress_xbar_side               (xbar_side),
+      .xbar_ingress_ready              (1'b1),
       .ingress_tracker_cpl_valid       (tracker_valid),
       .ingress_tracker_cpl_requester_id(tracker_requester_id),
       .ingress_tracker_cpl_tag         (tracker_tag),

@@ -41,7 +41,6 @@ module pza_xbar_bench
     int payload_dw;
     int rows;
     bit bad;
-    bit stalls;
     bit stream;
     int end_row;
     xbar_side_t side;
@@ -49,6 +48,12 @@ module pza_xbar_bench
     int start_cycle;
     int staged_cycle;
     int rows_sent;
+    int phase;
+    bit follows;
+    int stall_at;
+    int stall_cycles;
+    int stalled;
+    int book_cycle;
   endclass
 
   // Core reset of the crossbar alone for three cycles in mid-traffic
@@ -78,6 +83,7 @@ module pza_xbar_bench
   port_mask_t xbar_egress_bad_end;
   xbar_side_t [NUM_PORTS-1:0] xbar_egress_side;
   port_mask_t egress_xbar_ready;
+  port_mask_t xbar_ingress_ready;
 
   pza_xbar u_dut (
       .clk                 (clk),
@@ -89,6 +95,7 @@ module pza_xbar_bench
       .ingress_xbar_last   (ingress_xbar_last),
       .ingress_xbar_bad_end(ingress_xbar_bad_end),
       .ingress_xbar_side   (ingress_xbar_side),
+      .xbar_ingress_ready  (xbar_ingress_ready),
       .sched_book          (sched_book),
       .xbar_sched_rows_free(xbar_sched_rows_free),
       .xbar_egress_valid   (xbar_egress_valid),
@@ -102,8 +109,16 @@ module pza_xbar_bench
 
   tb_packet pending[$];
   tb_packet sending[NUM_PORTS][$];
+  tb_packet crossing[NUM_PORTS][$];
   tb_packet arriving[NUM_PORTS][$];
+  tb_packet presented[NUM_PORTS];
   int most_writers;
+  int last_move_cycle[NUM_PORTS];
+  int phase_now;
+  int phase_left[8];
+  int followed;
+  int total_packets;
+  int held_waits;
   int cut_short;
   int cycle;
   int delivered;
@@ -119,68 +134,206 @@ module pza_xbar_bench
     if (error_count <= 10) $display("[xbar mode %0d] ERROR cycle %0d: %s", MODE, cycle, message);
   endfunction
 
-  // Random packets between active ports
+  // Build one packet with random header and payload
+  function automatic tb_packet make_packet(int source, int egress, int payload_dw, int phase);
+    tb_packet packet;
+    packet = new();
+    packet.source = source;
+    packet.egress = egress;
+    packet.payload_dw = payload_dw;
+    packet.rows = (payload_dw + 31) / 32;
+    if (packet.rows == 0) packet.rows = 1;
+    packet.end_row = packet.rows - 1;
+    packet.phase = phase;
+    packet.side = '0;
+    packet.side.hdr = {$urandom, $urandom, $urandom, $urandom};
+    packet.side.source = port_t'(source);
+    packet.side.payload_dw = 11'(payload_dw);
+    packet.side.convert_type0 = 1'($urandom);
+    packet.payload = new[payload_dw];
+    foreach (packet.payload[dw]) packet.payload[dw] = $urandom;
+    return packet;
+  endfunction
+
+  // Directed cases, then random packets between active ports
   initial begin
     tb_packet packet;
     int ports;
+    int sources;
     void'($urandom(SEED * 131));
-    ports = (MODE == LANE_MODE_X16) ? 3 : ((MODE == LANE_MODE_X8) ? 5 : 9);
+    ports   = (MODE == LANE_MODE_X16) ? 3 : ((MODE == LANE_MODE_X8) ? 5 : 9);
+    sources = (ports > 3) ? 3 : 2;
+
+    // Phase 0: two or three sources booked back to back to port 0
+    for (int index = 0; index < 6; index++) begin
+      packet = make_packet(1 + index % sources, 0, 64, 0);
+      packet.follows = (index != 0);
+      pending.push_back(packet);
+    end
+
+    // Phase 1: a cut-through source stalls mid-packet, the next booking waits on its path
+    packet = make_packet(0, 2, 128, 1);
+    packet.stall_at = 2;
+    packet.stall_cycles = 4;
+    pending.push_back(packet);
+    packet = make_packet(1, 2, 20, 1);
+    packet.follows = 1'b1;
+    pending.push_back(packet);
+
+    // Phase 2: a bad end two rows into a three-row booking, then another source
+    packet = make_packet(1, 0, 96, 2);
+    packet.bad = 1'b1;
+    packet.end_row = 1;
+    pending.push_back(packet);
+    packet = make_packet(2, 0, 40, 2);
+    packet.follows = 1'b1;
+    pending.push_back(packet);
+    packet = make_packet(1, 0, 7, 2);
+    packet.follows = 1'b1;
+    pending.push_back(packet);
+
     for (int index = 0; index < PACKETS; index++) begin
-      packet = new();
-      packet.source = $urandom % ports;
-      packet.egress = $urandom % ports;
-      if (packet.egress == packet.source) packet.egress = (packet.egress + 1) % ports;
+      int source;
+      int egress;
+      int payload_dw;
+      source = $urandom % ports;
+      egress = $urandom % ports;
+      if (egress == source) egress = (egress + 1) % ports;
       case ($urandom % 4)
-        0: packet.payload_dw = 0;
-        1: packet.payload_dw = 1 + $urandom % 32;
-        default: packet.payload_dw = 1 + $urandom % 128;
+        0: payload_dw = 0;
+        1: payload_dw = 1 + $urandom % 32;
+        default: payload_dw = 1 + $urandom % 128;
       endcase
-      packet.rows = (packet.payload_dw + 31) / 32;
-      if (packet.rows == 0) packet.rows = 1;
+      packet = make_packet(source, egress, payload_dw, 3);
       packet.bad = ($urandom % 10 == 0);
       // A bad packet may end before its last booked row, as when its link drops
       packet.end_row = (packet.bad && $urandom % 2 == 0) ? $urandom % packet.rows : packet.rows - 1;
-      packet.stalls = ($urandom % 3 == 0);
-      packet.side = '0;
-      packet.side.hdr = {$urandom, $urandom, $urandom, $urandom};
-      packet.side.source = port_t'(packet.source);
-      packet.side.payload_dw = 11'(packet.payload_dw);
-      packet.side.convert_type0 = 1'($urandom);
-      packet.payload = new[packet.payload_dw];
-      foreach (packet.payload[dw]) packet.payload[dw] = $urandom;
+      if ($urandom % 3 == 0) begin
+        packet.stall_at = 1 + $urandom % 4;
+        packet.stall_cycles = 1 + $urandom % 3;
+      end
       pending.push_back(packet);
     end
 
     // Then 256-byte stored packets from every other port toward port 0
     for (int index = 0; index < STREAM; index++) begin
-      packet = new();
-      packet.source = 1 + index % (ports - 1);
-      packet.egress = 0;
-      packet.payload_dw = 64;
-      packet.rows = 2;
-      packet.end_row = 1;
+      packet = make_packet(1 + index % (ports - 1), 0, 64, 3);
       packet.stream = 1'b1;
-      packet.side = '0;
-      packet.side.hdr = {$urandom, $urandom, $urandom, $urandom};
-      packet.side.source = port_t'(packet.source);
-      packet.side.payload_dw = 11'(packet.payload_dw);
-      packet.payload = new[packet.payload_dw];
-      foreach (packet.payload[dw]) packet.payload[dw] = $urandom;
       pending.push_back(packet);
     end
+    foreach (pending[index]) phase_left[pending[index].phase]++;
+    total_packets = pending.size();
   end
 
-  // Scheduler model: book in list order when the rows fit
+  // Ingress readers and scheduler model. Ready is checked against a model of
+  // the held paths: a source may move a row when its oldest booking is the
+  // oldest packet not yet crossed at that booking's output.
   always @(posedge clk or negedge rst_n) begin
     bit [NUM_PORTS-1:0] source_used;
     bit [NUM_PORTS-1:0] egress_used;
     tb_packet packet;
     int rows_left;
+    int writers[NUM_PORTS];
+    bit expect_ready;
     if (!rst_n) begin
+      ingress_xbar_valid <= '0;
       sched_book <= '0;
+      cycle <= 0;
       booked = 0;
       most_writers = 0;
+      phase_now = 0;
+      followed = 0;
+      held_waits = 0;
+      foreach (presented[port]) presented[port] = null;
+      foreach (last_move_cycle[port]) last_move_cycle[port] = -10;
     end else begin
+      cycle <= cycle + 1;
+      for (int port = 0; port < NUM_PORTS; port++) writers[port] = 0;
+
+      // Compare ready with the model before any row moves, then move presented rows
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        expect_ready = 1'b0;
+        if (!in_reset(cycle) && sending[port].size() != 0) begin
+          packet = sending[port][0];
+          // A booking reaches the crossbar's lists one cycle after it is driven
+          expect_ready = cycle >= packet.book_cycle + 2 &&
+              crossing[packet.egress].size() != 0 && crossing[packet.egress][0] == packet;
+        end
+        // The egress model drops its lists in the cycle before the reset
+        if (!in_reset(
+                cycle
+            ) && !in_reset(
+                cycle + 1
+            ) && xbar_ingress_ready[port] != expect_ready) begin
+          fail($sformatf(
+               "ready of source %0d is %0d, the held paths give %0d",
+               port,
+               xbar_ingress_ready[port],
+               expect_ready
+               ));
+        end
+        if (ingress_xbar_valid[port] && !xbar_ingress_ready[port] &&
+            presented[port] != null && presented[port].follows && presented[port].rows_sent == 0) begin
+          held_waits++;
+        end
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (ingress_xbar_valid[port] && xbar_ingress_ready[port] && presented[port] != null) begin
+          packet = presented[port];
+          if (packet.rows_sent == 0 && packet.follows) begin
+            followed++;
+            if (cycle != last_move_cycle[packet.egress] + 1) begin
+              fail($sformatf(
+                   "packet from %0d to %0d crossed %0d cycles after the one before it",
+                   port,
+                   packet.egress,
+                   cycle - last_move_cycle[packet.egress]
+                   ));
+            end
+          end
+          last_move_cycle[packet.egress] = cycle;
+          packet.rows_sent++;
+          writers[packet.egress]++;
+          if (writers[packet.egress] > most_writers) most_writers = writers[packet.egress];
+          if (packet.rows_sent == ((packet.end_row < 1) ? packet.end_row + 1 : 2)) begin
+            packet.staged_cycle = cycle;
+          end
+          if (packet.rows_sent == packet.end_row + 1) begin
+            void'(sending[port].pop_front());
+            void'(crossing[packet.egress].pop_front());
+          end
+          presented[port] = null;
+        end
+      end
+
+      // Present the next row, a stalling packet pauses after some rows
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (presented[port] == null) begin
+          ingress_xbar_valid[port] <= 1'b0;
+          if (sending[port].size() != 0 && sending[port][0].start_cycle <= cycle) begin
+            packet = sending[port][0];
+            if (packet.stall_cycles != 0 && packet.rows_sent == packet.stall_at &&
+                packet.stalled < packet.stall_cycles) begin
+              packet.stalled++;
+            end else begin
+              presented[port] = packet;
+              ingress_xbar_valid[port] <= 1'b1;
+              ingress_xbar_first[port] <= packet.rows_sent == 0;
+              ingress_xbar_last[port] <= packet.rows_sent == packet.end_row;
+              ingress_xbar_bad_end[port] <= packet.bad && packet.rows_sent == packet.end_row;
+              ingress_xbar_side[port] <= packet.side;
+              for (int dw = 0; dw < 32; dw++) begin
+                ingress_xbar_data[port][dw*32+:32] <=
+                    (packet.rows_sent * 32 + dw < packet.payload_dw) ?
+                    packet.payload[packet.rows_sent*32+dw] : $urandom;
+              end
+            end
+          end
+        end
+      end
+
+      // Book in list order when the rows fit, one phase of directed cases at a time
+      while (phase_now < 3 && phase_left[phase_now] == 0) phase_now++;
       source_used = '0;
       egress_used = '0;
       for (int port = 0; port < NUM_PORTS; port++) sched_book[port] <= '0;
@@ -188,11 +341,12 @@ module pza_xbar_bench
           int index = 0; index < pending.size() && index < 6 && !in_reset(cycle + 1); index++
       ) begin
         packet = pending[index];
+        if (packet.phase > phase_now) break;
         rows_left = int'(xbar_sched_rows_free[packet.egress]) -
             (sched_book[packet.egress].valid ? int'(sched_book[packet.egress].rows) : 0);
         if (!source_used[packet.source] && !egress_used[packet.egress] &&
-            packet.rows <= rows_left &&
-            sending[packet.source].size() < 2 && $urandom % 3 != 0) begin
+            packet.rows <= rows_left && sending[packet.source].size() < 3 &&
+            (packet.phase < 3 || $urandom % 3 != 0)) begin
           source_used[packet.source] = 1'b1;
           egress_used[packet.egress] = 1'b1;
           sched_book[packet.egress] <= '{
@@ -204,53 +358,15 @@ module pza_xbar_bench
               intx_op: INTX_NONE,
               intx_pin: '0
           };
-          packet.start_cycle = cycle + 3 + $urandom % 4;
+          packet.start_cycle = (packet.phase < 3) ? cycle + 1 : cycle + 3 + $urandom % 4;
           packet.rows_sent   = 0;
+          packet.book_cycle  = cycle;
           sending[packet.source].push_back(packet);
+          crossing[packet.egress].push_back(packet);
           arriving[packet.egress].push_back(packet);
           pending.delete(index);
           index--;
           booked++;
-        end
-      end
-    end
-  end
-
-  // Ingress readers: rows in booking order, cut-through packets may stall
-  always @(posedge clk or negedge rst_n) begin
-    tb_packet packet;
-    int writers[NUM_PORTS];
-    if (!rst_n) begin
-      ingress_xbar_valid <= '0;
-      cycle <= 0;
-    end else begin
-      cycle <= cycle + 1;
-      for (int port = 0; port < NUM_PORTS; port++) writers[port] = 0;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        ingress_xbar_valid[port] <= 1'b0;
-        if (sending[port].size() != 0 && sending[port][0].start_cycle <= cycle) begin
-          packet = sending[port][0];
-          if (!(packet.stalls && packet.rows_sent != 0 && $urandom % 4 == 0)) begin
-            ingress_xbar_valid[port] <= 1'b1;
-            ingress_xbar_first[port] <= packet.rows_sent == 0;
-            ingress_xbar_last[port] <= packet.rows_sent == packet.end_row;
-            ingress_xbar_bad_end[port] <= packet.bad && packet.rows_sent == packet.end_row;
-            ingress_xbar_side[port] <= packet.side;
-            for (int dw = 0; dw < 32; dw++) begin
-              ingress_xbar_data[port][dw*32+:32] <=
-                  (packet.rows_sent * 32 + dw < packet.payload_dw) ?
-                  packet.payload[packet.rows_sent*32+dw] : $urandom;
-            end
-            packet.rows_sent++;
-            writers[packet.egress]++;
-            if (writers[packet.egress] > most_writers) most_writers = writers[packet.egress];
-            if (packet.rows_sent == ((packet.end_row < 1) ? packet.end_row + 1 : 2)) begin
-              packet.staged_cycle = cycle;
-            end
-            if (packet.rows_sent == packet.end_row + 1) begin
-              void'(sending[port].pop_front());
-            end
-          end
         end
       end
     end
@@ -334,6 +450,7 @@ module pza_xbar_bench
                   break;
                 end
               end
+              phase_left[packet.phase]--;
               void'(arriving[port].pop_front());
               collected[port].delete();
               beat_dw_seen[port] = 0;
@@ -375,6 +492,7 @@ module pza_xbar_bench
                      ));
               end
               if (packet.stream) stream_seen++;
+              phase_left[packet.phase]--;
               void'(arriving[port].pop_front());
               collected[port].delete();
               beat_dw_seen[port] = 0;
@@ -390,8 +508,11 @@ module pza_xbar_bench
       if (in_reset(cycle + 1) && !in_reset(cycle)) begin
         for (int port = 0; port < NUM_PORTS; port++) begin
           lost += arriving[port].size();
+          foreach (arriving[port][index]) phase_left[arriving[port][index].phase]--;
           arriving[port].delete();
           sending[port].delete();
+          crossing[port].delete();
+          presented[port] = null;
           collected[port].delete();
           beat_dw_seen[port] = 0;
         end
@@ -404,7 +525,7 @@ module pza_xbar_bench
     done = 1'b0;
     error_count = 0;
     wait (rst_n);
-    wait (booked == PACKETS + STREAM && delivered + lost == PACKETS + STREAM);
+    wait (total_packets != 0 && booked == total_packets && delivered + lost == total_packets);
     repeat (20) @(posedge clk);
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (xbar_sched_rows_free[port] != 5'(stage_of(port))) begin
@@ -413,16 +534,18 @@ module pza_xbar_bench
       if (!active(port) && arriving[port].size() != 0) fail("inactive port used");
     end
     if (cut_short == 0) fail("no packet was cut short");
-    if (most_writers < ((MODE == LANE_MODE_X16) ? 2 : 3))
-      fail($sformatf("at most %0d packets crossed to one output at once", most_writers));
+    if (most_writers != 1)
+      fail($sformatf("up to %0d packets crossed to one output at once, expected 1", most_writers));
+    if (followed != 8) fail($sformatf("%0d of 8 back-to-back bookings crossed", followed));
+    if (held_waits == 0) fail("no booking waited on a held path");
 
     // Stored 256-byte packets keep port 0 busy in at least 90% of its ready cycles
     if (stream_busy * 10 < stream_ready * 9) begin
       fail($sformatf("port 0 carried data in %0d of %0d ready cycles", stream_busy, stream_ready));
     end
     $display(
-        "[xbar mode %0d] %0d packets delivered, port 0 busy in %0d of %0d ready cycles, up to %0d packets crossing to one output, %0d errors",
-        MODE, delivered, stream_busy, stream_ready, most_writers, error_count);
+        "[xbar mode %0d] %0d packets delivered, port 0 busy in %0d of %0d ready cycles, %0d back-to-back crossings, %0d cycles waiting on a held path, %0d errors",
+        MODE, delivered, stream_busy, stream_ready, followed, held_waits, error_count);
     if (RESET_AT != 0)
       $display(
           "[xbar mode %0d] reset at cycle %0d dropped %0d packets in flight", MODE, RESET_AT, lost
