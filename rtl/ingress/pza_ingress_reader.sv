@@ -676,7 +676,7 @@ module pza_ingress_reader
   );
 
   // Count transfers taken and not yet crossed, and remember the last one
-  logic [2:0] crossing_q;
+  logic [3:0] crossing_q;
   logic [HEADER_INDEX_W-1:0] tail_index_q;
   logic tail_synthesized_q;
   logic transfer_take;
@@ -712,7 +712,7 @@ module pza_ingress_reader
     end else begin
       ingress_queue_xfer_lead <= !queue_ingress_xfer_valid &&
           (crossing_q == '0 || tail_stored) &&
-          (crossing_q + 3'(transfer_take) - 3'(output_moved_last) <= 3'd1);
+          (crossing_q + 4'(transfer_take) - 4'(output_moved_last) <= 4'd1);
     end
   end
 

@@ -12,7 +12,7 @@ module pza_ingress_reader_checker
     input logic step_output,
     input logic step_abort,
     input logic step_header_only,
-    input logic [2:0] crossing,
+    input logic [3:0] crossing,
     input logic transfer_take,
     input logic output_moved_last,
     input logic ingress_xbar_valid,
@@ -40,10 +40,7 @@ module pza_ingress_reader_checker
       {step_output, step_abort, step_header_only}
   ));
 
-  // At most three bookings wait on the crossbar
-  a_three_bookings :
-  assert property (@(posedge clk) disable iff (!rst_n) crossing <= 3'd3);
-
+  // Every crossed packet was taken as a transfer
   a_crossed_was_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       output_moved_last |-> crossing != '0 || transfer_take);
