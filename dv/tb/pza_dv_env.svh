@@ -282,28 +282,26 @@ class pza_env;
     end
   endtask
 
-  // InitFC of the switch must advertise the floors of the port width, never infinite
+  // InitFC of the switch advertises each class's whole allocation for the
+  // port width, capped at 127 headers and 2,047 data credits without Scaled
+  // Flow Control (per quad: P and CPL 80 and 592, NP 32 and 16)
   function void check_initfc();
     for (int p = 0; p < 9; p++) begin
-      int width;
-      int floor_hdr, floor_data[3];
+      int quads;
+      int expect_hdr[3], expect_data[3];
       if (!model.active(p) || !partners[p].active()) continue;
-      width = model.port_width(p);
-      floor_hdr = 2 * width;
-      floor_data = '{8 * width, 2 * width, 8 * width};
-      for (int c = 0; c < 3; c++)
-      if (partners[p].peer_init_hdr[c] != floor_hdr || partners[p].peer_init_data[c] != floor_data[c])
-        fail($sformatf(
-             "port %0d InitFC %s advertises %0d headers and %0d data credits, the floors are %0d and %0d",
-             p,
-             fc_name(
-                 fc_class_e'(c)
-             ),
-             partners[p].peer_init_hdr[c],
-             partners[p].peer_init_data[c],
-             floor_hdr,
-             floor_data[c]
-             ));
+      quads = model.port_width(p) / 4;
+      expect_hdr = '{80 * quads, 32 * quads, 80 * quads};
+      expect_data = '{592 * quads, 16 * quads, 592 * quads};
+      for (int c = 0; c < 3; c++) begin
+        if (!partners[p].scaled && expect_hdr[c] > 127) expect_hdr[c] = 127;
+        if (!partners[p].scaled && expect_data[c] > 2047) expect_data[c] = 2047;
+        if (partners[p].peer_init_hdr[c] != expect_hdr[c] ||
+            partners[p].peer_init_data[c] != expect_data[c])
+          fail($sformatf("port %0d InitFC %s advertises %0d headers and %0d data credits, expected %0d and %0d",
+                         p, fc_name(fc_class_e'(c)), partners[p].peer_init_hdr[c],
+                         partners[p].peer_init_data[c], expect_hdr[c], expect_data[c]));
+      end
     end
   endfunction
 
