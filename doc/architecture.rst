@@ -142,7 +142,11 @@ over nine requesters, the eight other ports and its own local queue. The
 grant goes to one ingress and the others see not-clear-to-send in the same
 cycle. Each ingress accepts one grant with its own tree and
 releases the rest in that cycle, so an egress never waits on a grant it cannot
-use. An accepted grant books the packet to follow the one now crossing.
+use. An accepted grant adds the packet to the tail of the ingress's and the
+egress's booking lists in the same cycle, so both serve bookings in accept
+order and no two packets wait on each other. An ingress keeps up to three
+bookings and reads each as soon as it is booked, so its packets cross back to
+back.
 
 The trees are built from two-input cells. A cell's preference flag moves only
 when the level above grants it, and only when the side it granted has finished
@@ -156,14 +160,19 @@ Crossbar (``pza_xbar``)
 -----------------------
 
 Nine inputs by nine outputs of 1,024 data bits, with the header on a sideband
-in a packet's first cycle and registers at input and output. The path is set by
-the booking and held for the whole packet. A packet takes max(1,
-ceil(payload/128 bytes)) cycles. Each output stages 12 rows (slots 0 to 2), 6
-rows (slots 3 and 4) or 4 rows (slots 5 to 8) of 1,024 bits in a two-port RAM
-with two write banks, so two packets to one egress can arrive at once. Rows
-booked but not yet arrived count against the space, and a packet is booked only
-when its rows fit. The output converts to 512 or 256 bits for x8 and x4 ports.
-The smallest staging sets the largest payload, 512 bytes.
+in a packet's first cycle and registers at input and output. A packet takes
+max(1, ceil(payload/128 bytes)) cycles. Each output serves its bookings in
+accept order through one nine-to-one select, held from a packet's first row to
+its last. A stall of a cut-through source holds the path, and the next booked
+packet crosses in the cycle after the last row. The crossbar raises
+``xbar_ingress_ready`` for a source when the output of its oldest booking holds
+the path for it, and the ingress reader keeps a presented row until then. Each
+output stages 12 rows (slots 0 to 2), 6 rows (slots 3 and 4) or 4 rows (slots 5
+to 8) of 1,024 bits in a two-port RAM with one write and one read per cycle.
+Rows booked but not yet arrived count against the space, and a packet is
+booked only when its rows fit. The width converter after the RAM read gives 512
+or 256 bits for x8 and x4 ports, and a row is freed when the converter takes
+it. The smallest staging sets the largest payload, 512 bytes.
 
 Egress transaction layer (``pza_egress``, one per slot)
 -------------------------------------------------------
