@@ -108,12 +108,19 @@ is held at this stage until its good end and committed, and the next header of
 the upstream port waits for the commit. The descriptor (``desc_t``) then joins
 the ordering queue of its egress and class.
 
-Credits are one pool per port with a floor per class. The pool lends to the
-consuming class up to the pool less the other classes' floors, and the credits
-advertised are also bounded by eight times the free rows of the fullest
-sub-bank, so a sub-bank never overflows while the partner holds valid credits.
-Header banks follow the same rule. A TLP that finds no room anyway has its
-writes suppressed and is dropped as a Receiver Overflow.
+Credits are dedicated per class with no lending, because advertised credits
+cannot be taken back. Per x16, posted and completion data get 2,368 credits
+each (600 ns at full rate), non-posted data 64, posted and completion headers
+320 each and non-posted headers 128, pro-rated by quads. Without Scaled Flow
+Control each class is capped at 127 headers and 2,047 data credits, and the
+ingress takes the negotiated state from its link layer when each session
+starts. The credits advertised are also bounded by eight times the free rows
+of the fullest sub-bank, so a sub-bank never overflows while the partner holds
+valid credits. Each header goes to the header bank with the most free entries
+among those not yet written in its beat, ranked from counts registered a cycle
+earlier, and each bank keeps four spare entries per quad. A TLP that finds no
+room anyway has its writes suppressed and is dropped as a Receiver Overflow.
+When port-down rises in the middle of a TLP, the ingress ends that TLP bad.
 
 Ordering queues (``pza_queue``, one per slot)
 ---------------------------------------------
@@ -285,17 +292,17 @@ each quad owns one bank of each per-quad kind.
      - one read or write
      - 256 bits by 256 rows, striped across the port's quads
    * - Receive payload
-     - 10 KiB per quad
+     - 20 KiB per quad
      - one read, one write each
-     - eight sub-banks of 80 rows of 128 bits, the quads adding depth
+     - eight sub-banks of 160 rows of 128 bits, the quads adding depth
    * - Receive group table
-     - 128 rows per quad
+     - 256 rows per quad
      - one read, one write
      - addresses of eight granules per row, 80 bits
    * - Receive headers
-     - 2 KiB per quad
+     - 224 entries per quad
      - one read, one write each
-     - eight interleaved banks of 16 rows of 128 bits
+     - eight banks of 28 rows of 128 bits
    * - Output staging
      - 12, 6 or 4 rows per slot
      - one read, one write
