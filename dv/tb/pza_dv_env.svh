@@ -41,19 +41,22 @@ class pza_model_switch;
       links[p].max_dllp_starts = 2;
       links[p].pass_blocked = 1;
       links[p].offer_scaled_fc = 1;
+      links[p].cap_unscaled = 1;
+      // Advertise the specification's allocation per quad: P and CPL 80 headers
+      // and 592 data credits, NP 32 and 16
       links[p].adv_hdr = '{
-          2 * model.port_width(p),
-          2 * model.port_width(p),
-          2 * model.port_width(p)
+          20 * model.port_width(p),
+          8 * model.port_width(p),
+          20 * model.port_width(p)
       };
       links[p].adv_data = '{
-          8 * model.port_width(p),
-          2 * model.port_width(p),
-          8 * model.port_width(p)
+          148 * model.port_width(p),
+          4 * model.port_width(p),
+          148 * model.port_width(p)
       };
       links[p].ack_delay_min = 1;
       links[p].ack_delay_max = 8;
-      // Return credits at once, because the behavioral switch advertises only the floors
+      // Return credits at once
       links[p].release_delay_min = 1;
       links[p].release_delay_max = 1;
     end

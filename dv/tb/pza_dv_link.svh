@@ -84,6 +84,7 @@ class pza_link_partner;
   bit link_up;
   int dl_state;  // 0 inactive, 4 DL_Feature, 1 FC_INIT1, 2 FC_INIT2, 3 active
   bit offer_scaled_fc;  // take part in the Data Link Feature exchange offering Scaled Flow Control
+  bit cap_unscaled;  // cap the advertisement at 127 headers and 2,047 data credits without scaling
   bit scaled;  // both sides support Scaled Flow Control
   bit remote_feature_valid;
   bit [22:0] remote_features;
@@ -392,6 +393,12 @@ class pza_link_partner;
         if (adv_data[c] != 0 && adv_data[c] % 4 != 0) adv_data[c] += 4 - adv_data[c] % 4;
         rx_alloc_hdr[c]  = adv_hdr[c];
         rx_alloc_data[c] = adv_data[c];
+      end
+    // Cap each class at the unscaled limits when the peer does not scale
+    if (!scaled && cap_unscaled)
+      for (int c = 0; c < 3; c++) begin
+        if (rx_alloc_hdr[c] > 127) rx_alloc_hdr[c] = 127;
+        if (rx_alloc_data[c] > 2047) rx_alloc_data[c] = 2047;
       end
     dl_state = 1;
     next_init_send = cycle;

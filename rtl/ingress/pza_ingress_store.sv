@@ -85,6 +85,16 @@ module pza_ingress_store
     output count_event_t store_count
 );
 
+  // Row of a header within its bank, the quads adding depth. The dense row has
+  // room for the widest slot, so its high bits stay unused in narrower ones.
+  function automatic logic [$clog2(HDR_BANK_ROWS)-1:0] bank_address(hdr_row_t row);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [HDR_DENSE_ROW_W-1:0] dense;
+    /* verilator lint_on UNUSEDSIGNAL */
+    dense = hdr_row_dense(row);
+    return dense[$clog2(HDR_BANK_ROWS)-1:0];
+  endfunction
+
   localparam int unsigned CONTINUING = MAX_BEAT_HEADERS;
 
   // Header free lists, one per bank
@@ -541,10 +551,10 @@ module pza_ingress_store
     ) u_start (
         .clk          (clk),
         .read_enable  (reader_start_read[bank]),
-        .read_address ($clog2(HDR_BANK_ROWS)'(hdr_row_dense(reader_start_row[bank]))),
+        .read_address (bank_address(reader_start_row[bank])),
         .read_data    (store_reader_start_info[bank]),
         .write_enable (start_write[bank]),
-        .write_address($clog2(HDR_BANK_ROWS)'(hdr_row_dense(start_row[bank]))),
+        .write_address(bank_address(start_row[bank])),
         .write_data   (start_data[bank])
     );
   end

@@ -63,6 +63,16 @@ module pza_ingress_store_end
     output count_event_t store_count
 );
 
+  // Row of a header within its bank, the quads adding depth. The dense row has
+  // room for the widest slot, so its high bits stay unused in narrower ones.
+  function automatic logic [$clog2(HDR_BANK_ROWS)-1:0] bank_address(hdr_row_t row);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [HDR_DENSE_ROW_W-1:0] dense;
+    /* verilator lint_on UNUSEDSIGNAL */
+    dense = hdr_row_dense(row);
+    return dense[$clog2(HDR_BANK_ROWS)-1:0];
+  endfunction
+
   localparam int unsigned CONTINUING = MAX_BEAT_HEADERS;
 
   logic beat;
@@ -171,10 +181,10 @@ module pza_ingress_store_end
     ) u_count (
         .clk          (clk),
         .read_enable  (reader_count_read[bank]),
-        .read_address ($clog2(HDR_BANK_ROWS)'(hdr_row_dense(reader_count_row[bank]))),
+        .read_address (bank_address(reader_count_row[bank])),
         .read_data    (store_reader_count[bank]),
         .write_enable (count_write[bank]),
-        .write_address($clog2(HDR_BANK_ROWS)'(hdr_row_dense(count_row[bank]))),
+        .write_address(bank_address(count_row[bank])),
         .write_data   (count_data[bank])
     );
   end
@@ -213,10 +223,10 @@ module pza_ingress_store_end
     ) u_first (
         .clk          (clk),
         .read_enable  (check_first_read[bank]),
-        .read_address ($clog2(HDR_BANK_ROWS)'(hdr_row_dense(check_first_row[bank]))),
+        .read_address (bank_address(check_first_row[bank])),
         .read_data    (store_check_first_dw[bank]),
         .write_enable (dw0_write[bank]),
-        .write_address($clog2(HDR_BANK_ROWS)'(hdr_row_dense(dw0_row[bank]))),
+        .write_address(bank_address(dw0_row[bank])),
         .write_data   (dw0_data[bank])
     );
   end
