@@ -6,10 +6,11 @@ The architecture was reviewed twice before design work by working concrete
 cases through it: operations that meet on the same state, full queues, and
 errors and resets in mid-operation, with its budgets recomputed. Every fault
 below was shown with a failing case and holds for the plan as it stood before
-the fix. R1 to R14 come from the first review and R15 to R19 from the second.
-Each was fixed in the architecture as the table says, except R19, which remains
-open. The interface specification and the architecture document describe the
-design as fixed.
+the fix. R1 to R14 come from the first review, R15 to R19 from the second, and
+R20 to R23 from a review of the changed receive buffer credits, crossbar
+staging and transmit packing. Each was fixed in the architecture as the table
+says, and the interface specification describes the RTL as built. The tests
+of R19, R20 and R22 still fail on their rates and are listed as known issues.
 
 .. list-table::
    :header-rows: 1
@@ -29,7 +30,7 @@ design as fixed.
      - Broadcast TLPs sit on one broadcast list with a mask of the ports
        served, ordered against each downstream posted queue by enqueue
        stamps in both directions. A header belongs to one list only.
-     - ``tb_broadcast`` (listed as a known issue, not yet passing)
+     - ``tb_broadcast``
    * - R2
      - In x4 mode ports 1 and 5 share an upstream INTx wire. Port 5's Assert
        is booked and takes a posted credit, but the wire does not change and
@@ -38,7 +39,7 @@ design as fixed.
      - serious, hang
      - The INTx aggregation decides at booking. A message that changes no
        wire is consumed without a credit and is not sent.
-     - ``egress_unit``; ``tb_intx`` (listed as a known issue)
+     - ``egress_unit``, ``tb_intx``
    * - R3
      - A configuration write reaches route lookup while the configuration
        unit is busy and stalls a receive stream that cannot stall, so the
@@ -69,7 +70,8 @@ design as fixed.
      - Output staging of 12, 6 and 4 rows by slot width in a two-port RAM,
        with booked rows counted. An ingress requests only when its current
        transfer ends within the booking lead.
-     - ``xbar_unit``, ``pza_queue_tb``; the throughput target is not measured yet
+     - ``xbar_unit``, ``pza_queue_tb``; ``tb_throughput`` (known issue: 65% to 79%
+       of egress beats against 90%)
    * - R6
      - Port 6's tracker frees an entry when the completion's header is
        routed. The completion then fails its LCRC and the port goes down
@@ -154,7 +156,7 @@ design as fixed.
      - The completer-abort completions enter the down port's own ordering
        queues toward each requester's port, so they use that port's leaf in
        every egress tree.
-     - ``hotplug_unit_x16``, ``pza_queue_tb``; the 4,000-cycle target is not measured yet (``tb_containment`` is a known issue)
+     - ``hotplug_unit_x16``, ``pza_queue_tb``, ``tb_containment``
    * - R15
      - An x16 port has 320 granules per sub-bank. The partner alternates a
        16-byte write to a stalled port with a 112-byte write to a draining
@@ -191,7 +193,7 @@ design as fixed.
      - Containment requests Link Disable and Secondary Bus Reset requests a
        hot reset from the PHY. Port-down is held until the link has been
        DL_Inactive and the down handling has finished.
-     - ``hotplug_unit_x16``; ``tb_containment`` (listed as a known issue)
+     - ``hotplug_unit_x16``, ``tb_containment``
    * - R18
      - Three reads to an x4 port wait in its output staging when the port
        goes down. They are no longer queued, so they get no Unsupported
@@ -212,10 +214,47 @@ design as fixed.
        Express cannot withdraw. Completions that follow have only what is
        left.
      - moderate, throughput
-     - The lending pool keeps a cap: a class never holds more than the pool
-       less the other classes' floors, so a class that stops leaves the
-       others their floors. A class alone after another class has stopped is
-       still limited to the pool less the stranded credits (128 data
-       credits, 2 KiB, for completions at x16 after posted stopped at 2,400,
-       about 5% of the x16 rate over a 600 ns loop). This remains open.
-     - none, open
+     - Replaced by the dedicated class credits of R20: no class lends, so
+       none strands another's credits.
+     - ``tb_credit_rate_scaled`` (known issue: posted writes reach 38.9% of
+       the link against 95%)
+   * - R20
+     - Credits lent from a shared pool to a class that then stops are
+       stranded. After posted writes at full x16 rate stop, completions get
+       about 6.4 KB of credit, 18% of full rate, until posted traffic returns.
+     - serious, throughput
+     - Credits are dedicated per class with no lending. Posted and completion
+       data each cover 600 ns at full rate (2,368 credits per x16), the
+       payload memory grows to 20 KiB per quad, and Scaled Flow Control is
+       taken from the link layer.
+     - ``ingress_unit`` (allocations, unscaled session),
+       ``tb_credit_rate_unscaled``; ``tb_credit_rate_scaled`` (known issue)
+   * - R21
+     - With the path held for the whole packet, an ingress that books only the
+       packet after the one crossing leaves the upstream ingress idle one to
+       two cycles per 2-row packet, so each x4 egress gets about 87% against
+       90%.
+     - serious, target missed
+     - Each ingress keeps up to three bookings and reads each as soon as it is
+       booked. Bookings join the ingress's and the egress's lists in the same
+       accept cycle.
+     - ``xbar_unit`` (two and three sources booked back to back to one
+       output); ``tb_throughput`` (known issue)
+   * - R22
+     - Headers placed in rotation: an x4 partner repeats one held read and
+       seven draining writes, every read lands in one header bank, and the
+       fullest-bank rule stops posted header credits while 181 of 192 entries
+       are empty.
+     - serious, throughput
+     - Each header goes to a bank with the most free entries among those not
+       written in its beat, and each bank has four spare entries per quad.
+     - ``ingress_unit`` (held read); ``tb_header_banks`` (known issue: writes
+       fall to about 57% of the link while reads are held)
+   * - R23
+     - Software contains port 5 while its 512-byte write crosses cut-through to
+       port 6. Port 5 takes nothing more from its link, the write never ends,
+       and the held path blocks port 6 and every ingress booked to it.
+     - serious, hang
+     - When port-down rises in the middle of a TLP, the ingress ends that TLP
+       bad, so the crossing is nullified and the path freed.
+     - ``ingress_unit`` (port-down inside a TLP), ``tb_containment``

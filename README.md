@@ -27,26 +27,27 @@ What is built, and what the tests show of it:
 
 | Unit | RTL | Shown by |
 |---|---|---|
-| Lane map and memory bank pool, per strap | `rtl/pza_lane_map.sv`, `rtl/pza_bank_pool.sv` | top-level tests at x16 |
-| Data link layer: sequence numbers, LCRC lanes, Ack/Nak with coalescing, replay buffer, replay timer and REPLAY_NUM rollover, InitFC/UpdateFC, Scaled Flow Control, PM_Enter_L1 | `rtl/link/` | 49 tests of its own (`dv/link`), Ack/Nak models (`model/`) |
-| Ingress: wire-rate header and payload store in 16-byte granules, header checks, routing, configuration write commit, credit pool with floors and lending | `rtl/ingress/` | `ingress_unit`, top-level main path |
+| Lane map and memory bank pool, per strap | `rtl/pza_lane_map.sv`, `rtl/pza_bank_pool.sv` | top-level tests at x16, x8 and x4 |
+| Receive marker alignment on the strapped lanes | `rtl/pza_rx_align.sv` | top-level tests at every strap, bound checker |
+| Data link layer: sequence numbers, LCRC lanes, Ack/Nak with coalescing, replay buffer, replay timer and REPLAY_NUM rollover, InitFC/UpdateFC, Scaled Flow Control, PM_Enter_L1, transmit packing with a TLP starting in the beat where the previous one ends | `rtl/link/` | 55 tests of its own (`dv/link`), Ack/Nak models (`model/`) |
+| Ingress: wire-rate header and payload store in 16-byte granules (20 KiB and 224 headers per quad), header placement in the bank with the most free entries, header checks, routing, configuration write commit, dedicated credits per class with the link's Scaled Flow Control state | `rtl/ingress/` | `ingress_unit`, top-level tests at every strap, `tb_credit_rate_unscaled` |
 | Ordering queues: linked queues per egress and class, posted stamps, RO, IDO, broadcast list, UR answers, drain | `rtl/queue/` | `pza_queue_tb` |
 | Fabric scheduler: RTS/CTS trees of two-input round-robin cells, accept trees, pipelined credit eligibility, class hold | `rtl/sched/` | `pza_sched_tb`, proofs in `formal/sched` |
-| Crossbar with output staging and width conversion | `rtl/xbar/` | `xbar_unit` |
-| Egress: partner credits, local TLP queue, INTx aggregation, tracker allocation, port-down stop | `rtl/egress/` | `egress_unit` |
-| Configuration: nine Type 1 bridges with PM, MSI, PCI Express with Slot registers and AER, routing table | `rtl/cfg/` | `pza_cfg_tb`, top-level enumeration |
-| Hot-plug and containment: port-down causes, drain, 256-entry trackers with completer-abort sweep and age-out | `rtl/hotplug/` | `hotplug_unit_x16`, `hotplug_unit_x4`, proofs in `formal/tracker` |
-| Management: APB with crossing into `clk`, containment controls, counters | `rtl/mgmt/` | `mgmt_unit_x16`, `mgmt_unit_x4`, `mgmt_unit_fast_pclk` |
+| Crossbar: one held nine-to-one select per output, back-pressure to the ingress reader, up to three bookings per ingress, staging in a two-port RAM, width conversion | `rtl/xbar/`, `rtl/ingress/pza_ingress_reader*.sv` | `xbar_unit`, top-level tests |
+| Egress: partner credits, local TLP queue, INTx aggregation, tracker allocation, port-down stop | `rtl/egress/` | `egress_unit`, `tb_intx` |
+| Configuration: nine Type 1 bridges with PM, MSI, PCI Express with Slot registers and AER, routing table; VGA and ISA decode hardwired off | `rtl/cfg/` | `pza_cfg_tb`, `tb_config` |
+| Hot-plug and containment: port-down causes, drain, 256-entry trackers with completer-abort sweep and age-out | `rtl/hotplug/` | `hotplug_unit_x16`, `hotplug_unit_x4`, `tb_surprise_down`, `tb_hotplug`, proofs in `formal/tracker` |
+| Management: APB with crossing into `clk`, containment controls, counters | `rtl/mgmt/` | `mgmt_unit_x16`, `mgmt_unit_x4`, `mgmt_unit_fast_pclk`, `tb_config` |
 
-The whole switch runs end to end at the x16 strap. In `tb_main_x16` the root
-enumerates it through Type 0 and Type 1 configuration requests, then memory
-writes, reads and completions cross between the upstream port and both
-downstream ports, peer to peer, with unsupported, poisoned and malformed
-requests, small partner credits and random Ack delays, all checked by the
-scoreboard against the reference model. `tb_ordering`, `tb_link_faults`,
-`tb_window_move`, `tb_surprise_down`, `tb_hotplug` and `tb_main_x16_scaled`
-pass as well. The other top-level tests
-are known issues.
+The whole switch runs end to end at every strap. In `tb_main_x16`,
+`tb_main_x8` and `tb_main_x4` the root enumerates it through Type 0 and Type 1
+configuration requests, then memory writes, reads and completions cross
+between the upstream port and the downstream ports, peer to peer, with
+unsupported, poisoned and malformed requests, small partner credits and random
+Ack delays, all checked by the scoreboard against the reference model.
+`tb_main_x16_scaled`, `tb_latency`, `tb_ordering`, `tb_link_faults`,
+`tb_window_move`, `tb_surprise_down`, `tb_hotplug`, `tb_intx`, `tb_broadcast`,
+`tb_config` and `tb_credit_rate_unscaled` pass as well. The other top-level tests are known issues.
 
 ## Using it
 
@@ -57,20 +58,31 @@ are known issues.
 | `make lint` | Verilator `-Wall` and slang on every shipped build (`rtl/lib.f`, `rtl/link.f`, `rtl/pza.f`) |
 | `make test` | Every registered test, on fixed seeds, assertions on, random initial state |
 | `make test.NAME` | One test, for example `make test.tb_main_x16` |
+| `make test-full` | The full-length runs that CI shortens, for example the 200,000-cycle throughput run (outside CI) |
 | `make elab` | Yosys elaboration of every build, failing on latches, loops and undriven or multiply driven nets |
 | `make mutants` | The deliberate test bugs of `dv/mutants.tsv`, each applied to a copy of the RTL |
 | `make model` | The Ack/Nak models with rumur (outside CI) |
 | `make vectors` | Regenerates the cocotbext-pcie reference vectors in `dv/tests/cases` |
-| `make synth DESIGN=pza_queue` | OpenROAD flow synthesis and OpenSTA timing of one unit or of `pza_top` (outside CI) |
+| `make synth DESIGN=pza_queue` | OpenROAD flow synthesis and OpenSTA timing of one unit, with cells and worst slack per submodule (outside CI) |
+| `make synth-all` | Every unit in turn at its widest slot with the same constraints, because the whole switch does not fit the build machine's memory (outside CI) |
+| `make equiv` | Proves the mutant rows of `formal/mutants.txt` equivalent to the original from reset (outside CI) |
 
 ## Measured results
 
 | Figure | Value | Target | Make target |
 |---|---|---|---|
-| Idle latency, 64-byte write x16 to x16, first beat in to first beat out | 36 cycles | 40 cycles | `make test.tb_latency` |
+| Idle latency, 64-byte write x16 to x16, first beat in to first beat out | 37 cycles (cut-through 16, queuing 1, fabric 20) | 40 cycles | `make test.tb_latency` |
+| Egress beats carrying TLP data, x4 strap, 95% offered, 40,000 cycles | 65% to 79% per egress | 90% | `make test.tb_throughput` |
+| Containment under 95% load: port quiet, every tracked read answered | 334 and 434 cycles after the trigger | 4,000 cycles | `make test.tb_containment` |
+| Containment under 95% load: traffic between the other ports, 4,000 cycles before and after | 9.39 and 10.80 DW per cycle, no dip | dip at most 10% | `make test.tb_containment` |
+| Transmit beats per back-to-back TLP at x16, 64, 132 and 256 bytes | 1.000, 1.850, 2.775 | 1.000, 1.219, 2.188 (wire) | `make test.link_x16_packing` |
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, two TLP ends per beat | 656,678 states, no error | | `make model` |
 | Scheduler tree, wait of a held request | at most 9 grants, proved unbounded (abc pdr) | 9 grants | `sby` in `formal/sched` |
+
+The containment figures come from a run of `tb_containment` that fails on a
+later check (see the known issues). The throughput figure is the CI form of the
+test; `make test-full` runs the 200,000-cycle form, which has not been run.
 
 Pre-placement timing of single units at 533 MHz, ASAP7 slow corner (WC), from
 `make synth DESIGN=<unit>`. Each unit alone gets half the cycle on each side of
@@ -80,46 +92,44 @@ register-to-register figure is the one that counts.
 | Unit | Cells | Worst slack, all paths | Worst slack, register to register |
 |---|---|---|---|
 | `pza_ingress` (slot 0) | 794,600 | -23,740 ps | -1,737 ps |
+| `pza_link` (slot 0) | 289,871 | -1,169 ps | -348 ps |
+| `pza_hotplug` | 437,940 | -2,132 ps | -2,132 ps |
+| `pza_xbar` | 263,473 | | -850 ps |
 | `pza_queue` (slot 0) | 41,714 | -851 ps | -134 ps |
 | `pza_sched` | 67,459 | -576 ps | +242 ps |
 | `pza_egress` (slot 0) | 19,905 | -463 ps | +215 ps |
 | `pza_cfg` | 40,223 | -191 ps | +935 ps |
 | `pza_mgmt` | 49,382 | +648 ps | +1,134 ps |
 
-The crossbar, link layer and hot-plug units and the whole switch have no
-timing figure yet.
+The ingress figure predates the receive buffer change. The hot-plug figure was taken before each tracker got its own copy of the
+epoch counter, which removed the fan-out of the 20 worst paths; it has not
+been synthesized since. The scheduler figure predates the crossbar change, which
+left the scheduler's RTL as it was. The whole switch was not synthesized.
 
 ## Known issues
 
 Failing tests are listed with their reasons in `dv/known_issues.txt`; they run
 in CI and their failures do not fail it. Beyond those:
 
-- The throughput and containment targets have not been measured on the RTL yet
-  (`tb_throughput` and `tb_containment` fail earlier).
-- The link layer starts each transmitted TLP in a new beat, so a 256-byte write
-  takes 3 beats where the wire needs 2.19. The throughput target is at risk.
-- The idle latency split into cut-through, queuing and fabric delay is not
-  visible at the ports and is not reported.
-- Credits: a class is held to 127 headers and 2,047 data credits outstanding,
-  below the 600 ns round trip at x16. That is the limit without Scaled Flow
-  Control, and the ingress applies it with Scaled Flow Control too, because it
-  cannot see the outcome of the Data Link Feature exchange yet.
-  A class that stops while holding its largest share strands those credits
-  (design review R19).
-- The crossbar output staging is built from flops, not a two-port RAM, because
-  several packets can land rows in one output in the same cycle. Synthesis of
-  the crossbar infers memories over 4,096 bits and stops.
-- Timing at 533 MHz is missed. The ingress misses by 1,737 ps register to
-  register (header allocation over the eight banks in one cycle) and is far
-  larger than planned (794,600 cells for one x16 slot); a reset net reaches
-  data pins because a parse register is only partly reset. `pza_queue` misses
-  by 134 ps. The crossbar, link layer, hot-plug unit and whole switch have not
-  been synthesized.
-- Compiling the whole-switch simulation model takes 10 to 20 minutes, so CI
-  takes far longer than ten minutes.
+- Transmit packing is limited by the egress, which hands the link one beat a
+  cycle with each TLP starting at DW 0; reaching the wire rate at x16 and x8
+  needs a packed egress-to-link stream and a link pipeline that takes two TLP
+  pieces in one beat.
+- The throughput target is missed (65% to 79% per egress in the CI form), and
+  against a root with a 600 ns credit round trip posted writes reach 38.9% of
+  the x16 link (`tb_credit_rate_scaled`).
+- Timing at 533 MHz is missed by the ingress, link layer, hot-plug unit,
+  crossbar and ordering queues (table above). The ingress figure was taken
+  before the receive buffer change, and the changed ingress has not been
+  synthesized; a plain Yosys pass counts 524,642 generic cells for one x16
+  slot, most of them in the end-status flop table of `pza_ingress_store_end.sv`
+  and in the parser, which belong behind the RAM wrapper or need a narrower
+  design. `pza_ingress_reader.sv` exceeds 600 lines of logic.
+- The bound checkers in `rtl/checkers.f` run in the unit tests and in lint,
+  but the whole-switch model (`dv/pza_tb.f`) does not include them.
+- Hierarchical Verilator builds fail with the testbench's `--timing`, so the
+  whole-switch model compiles as one and CI takes longer than ten minutes.
 - Coverage, formal proofs in CI and `make pnr` are not built yet.
-- The ingress has no VGA or ISA decode, and I/O routing is untested.
-  `pza_ingress_reader.sv` and `pza_ingress_store.sv` exceed 600 lines.
 - The configuration unit does not set Master Data Parity Error for a poisoned
   request it sends.
 - The link layer's Ack latency against the AckNak limit is not tested.
