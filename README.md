@@ -73,15 +73,15 @@ Ack delays, all checked by the scoreboard against the reference model.
 |---|---|---|---|
 | Idle latency, 64-byte write x16 to x16, first beat in to first beat out | 37 cycles (cut-through 16, queuing 1, fabric 20) | 40 cycles | `make test.tb_latency` |
 | Egress beats carrying TLP data, x4 strap, 95% offered, 40,000 cycles | 65% to 79% per egress | 90% | `make test.tb_throughput` |
-| Containment under 95% load: port quiet, every tracked read answered | 334 and 434 cycles after the trigger | 4,000 cycles | `make test.tb_containment` |
-| Containment under 95% load: traffic between the other ports, 4,000 cycles before and after | 9.39 and 10.80 DW per cycle, no dip | dip at most 10% | `make test.tb_containment` |
+| Containment under 95% load: port quiet after the trigger | 12,013 cycles, tracked reads not all answered within 4,000 | 4,000 cycles | `make test.tb_containment` |
+| Containment under 95% load: traffic between the other ports, 4,000 cycles before and after | 9.39 and 8.99 DW per cycle, a 4.3% dip | dip at most 10% | `make test.tb_containment` |
 | Transmit beats per back-to-back TLP at x16, 64, 132 and 256 bytes | 1.000, 1.850, 2.775 | 1.000, 1.219, 2.188 (wire) | `make test.link_x16_packing` |
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, two TLP ends per beat | 656,678 states, no error | | `make model` |
 | Scheduler tree, wait of a held request | at most 9 grants, proved unbounded (abc pdr) | 9 grants | `sby` in `formal/sched` |
 
-The containment figures come from a run of `tb_containment` that fails on a
-later check (see the known issues). The throughput figure is the CI form of the
+The containment figures come from `tb_containment`, which fails (see the
+known issues). The throughput figure is the CI form of the
 test; `make test-full` runs the 200,000-cycle form, which has not been run.
 
 Pre-placement timing of single units at 533 MHz, ASAP7 slow corner (WC), from
@@ -115,6 +115,8 @@ in CI and their failures do not fail it. Beyond those:
   cycle with each TLP starting at DW 0; reaching the wire rate at x16 and x8
   needs a packed egress-to-link stream and a link pipeline that takes two TLP
   pieces in one beat.
+- The containment target is missed: with the larger receive buffer the
+  contained port has far more to drain and is quiet only after 12,013 cycles.
 - The throughput target is missed (65% to 79% per egress in the CI form), and
   against a root with a 600 ns credit round trip posted writes reach 38.9% of
   the x16 link (`tb_credit_rate_scaled`).
