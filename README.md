@@ -115,8 +115,9 @@ in CI and their failures do not fail it. Beyond those:
   cycle with each TLP starting at DW 0; reaching the wire rate at x16 and x8
   needs a packed egress-to-link stream and a link pipeline that takes two TLP
   pieces in one beat.
-- The containment target is missed: with the larger receive buffer the
-  contained port has far more to drain and is quiet only after 12,013 cycles.
+- The containment target is missed: under 95% load the contained port is
+  quiet only 12,013 cycles after the trigger. The same test measured 334 cycles
+  before the receive buffer change; the cause has not been found.
 - The throughput target is missed (65% to 79% per egress in the CI form), and
   against a root with a 600 ns credit round trip posted writes reach 38.9% of
   the x16 link (`tb_credit_rate_scaled`).
