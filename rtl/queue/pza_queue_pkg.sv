@@ -9,8 +9,9 @@ package pza_queue_pkg;
   localparam int unsigned LIST_W = 5;
   localparam int unsigned BROADCAST_LIST = NUM_PORTS * NUM_CLASSES;
 
-  // Header indices per quad, and indices of switch-built entries
-  localparam int unsigned HDR_PER_QUAD = 128;
+  // Header indices per quad, one per receive header entry, and indices of
+  // switch-built entries
+  localparam int unsigned HDR_PER_QUAD = RX_HDR_ROWS * RX_HDR_BANKS;
   localparam int unsigned SYNTH_ENTRIES = 16;
   localparam int unsigned SYNTH_W = 4;
 

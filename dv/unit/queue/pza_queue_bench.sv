@@ -2,6 +2,7 @@
 
 module pza_queue_bench
   import pza_pkg::*;
+  import pza_queue_pkg::HDR_PER_QUAD;
 #(
     parameter int unsigned SLOT = 0,
     parameter lane_mode_e LANE_MODE = LANE_MODE_X4,
@@ -13,7 +14,7 @@ module pza_queue_bench
     output int   error_count
 );
 
-  localparam int unsigned HdrEntries = 128 * slot_quads(SLOT);
+  localparam int unsigned HdrEntries = HDR_PER_QUAD * slot_quads(SLOT);
   localparam int WatchdogCycles = 20000;
 
   typedef enum int {
