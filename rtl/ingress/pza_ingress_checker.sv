@@ -26,6 +26,7 @@ module pza_ingress_checker
     input logic ingress_xbar_first,
     input logic ingress_xbar_last,
     input logic ingress_xbar_bad_end,
+    input logic xbar_ingress_ready,
     input fc_credit_set_t ingress_link_fc_allocated,
     input logic link_down,
 
@@ -86,7 +87,7 @@ module pza_ingress_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_packet_q <= 1'b0;
-    end else if (ingress_xbar_valid) begin
+    end else if (ingress_xbar_valid && xbar_ingress_ready) begin
       in_packet_q <= !ingress_xbar_last;
     end
   end
@@ -271,6 +272,7 @@ bind pza_ingress pza_ingress_checker #(
     .ingress_xbar_first       (ingress_xbar_first),
     .ingress_xbar_last        (ingress_xbar_last),
     .ingress_xbar_bad_end     (ingress_xbar_bad_end),
+    .xbar_ingress_ready       (xbar_ingress_ready),
     .ingress_link_fc_allocated(ingress_link_fc_allocated),
     .link_down                (link_down),
     .store_hdr_write          (store_hdr_write),

@@ -2,6 +2,7 @@
 
 module pza_ingress_bench
   import pza_pkg::*;
+  import pza_queue_pkg::HDR_PER_QUAD;
 #(
     parameter int unsigned SLOT = 0,
     parameter lane_mode_e MODE = LANE_MODE_X16,
@@ -56,6 +57,9 @@ module pza_ingress_bench
   desc_t free_desc;
   logic free_ready;
   logic xbar_valid;
+  logic xbar_ready;
+  logic xbar_stall;
+  logic [15:0] xbar_lfsr_q;
   logic [MAX_BITS-1:0] xbar_data;
   logic xbar_first;
   logic xbar_last;
@@ -116,7 +120,7 @@ module pza_ingress_bench
       .ingress_xbar_last               (xbar_last),
       .ingress_xbar_bad_end            (xbar_bad_end),
       .ingress_xbar_side               (xbar_side),
-      .xbar_ingress_ready              (1'b1),
+      .xbar_ingress_ready              (xbar_ready),
       .ingress_tracker_cpl_valid       (tracker_valid),
       .ingress_tracker_cpl_requester_id(tracker_requester_id),
       .ingress_tracker_cpl_tag         (tracker_tag),
@@ -848,6 +852,11 @@ module pza_ingress_bench
 
   task automatic check_output(out_e kind);
     tlp_t tlp;
+    // Check the header index against the ordering queue's tables of this slot
+    if (kind == OUT_QUEUE && int'(queue_desc.hdr_index) >= int'(HDR_PER_QUAD * QUADS)) begin
+      fail($sformatf("header index %0d outside the %0d entries of the ordering queue",
+                     queue_desc.hdr_index, HDR_PER_QUAD * QUADS));
+    end
     // Nullified TLPs are the only writes of three DWs and may leave cut-through
     if (kind == OUT_QUEUE && queue_desc.route == ROUTE_PORT &&
         (queue_desc.payload_dw == 11'd3 || queue_desc.payload_dw == 11'd127)) begin
@@ -1013,12 +1022,26 @@ module pza_ingress_bench
     end
   end
 
+  // Let the crossbar take rows on about five cycles in eight while stalling.
+  // The stalls come from their own LFSR, so they leave the stimulus of the
+  // other phases unchanged.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xbar_lfsr_q <= 16'hace1 ^ 16'(SEED);
+    end else begin
+      xbar_lfsr_q <= {xbar_lfsr_q[14:0], xbar_lfsr_q[15] ^ xbar_lfsr_q[13] ^ xbar_lfsr_q[12] ^
+                                         xbar_lfsr_q[10]};
+    end
+  end
+
+  assign xbar_ready = !xbar_stall || (xbar_lfsr_q[2:0] > 3'd2);
+
   // Check crossbar packets against the sent TLPs
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       transfer_busy  <= 1'b0;
       transfers_done <= 0;
-    end else if (xbar_valid) begin
+    end else if (xbar_valid && xbar_ready) begin
       tlp_t tlp;
       int   row;
       if (xbar_first) begin
@@ -1359,6 +1382,20 @@ module pza_ingress_bench
     drain("synthesized", 20000);
   endtask
 
+  // The crossbar takes rows on random cycles, which holds rows in the reader
+  // and keeps several bookings open against cut-through sources
+  task automatic phase_xbar_stall(int count);
+    $display("ingress slot %0d: %0d random TLPs with random crossbar back-pressure", SLOT, count);
+    xbar_stall = 1'b1;
+    for (int n = 0; n < count; n++) begin
+      queue_tlp(random_tlp());
+      if (n % 100 == 99) $display("ingress slot %0d: %0d TLPs sent", SLOT, n + 1);
+    end
+    drain("crossbar back-pressure", 40000);
+    xbar_stall = 1'b0;
+    check_credits_returned("crossbar back-pressure");
+  endtask
+
   // Store and forward when the egress link is faster
   task automatic phase_store_forward(int count);
     $display("ingress slot %0d: %0d random TLPs stored and forwarded", SLOT, count);
@@ -1655,6 +1692,7 @@ module pza_ingress_bench
     next_id = 0;
     outputs_seen = 0;
     port_down = 1'b0;
+    xbar_stall = 1'b0;
     fc_scaled = 1'b1;
     hold_mask = '0;
     credits_live = 1'b0;
@@ -1691,6 +1729,7 @@ module pza_ingress_bench
     phase_unscaled(200);
     // More writes than the 224 header entries of each quad
     phase_overrun(int'(QUADS) * 300);
+    phase_xbar_stall(TLPS);
     if (counted_tlps != driven_tlps || counted_dws != driven_dws) begin
       fail($sformatf(
            "counted %0d TLPs and %0d DWs in, %0d and %0d were sent with a good end",

@@ -1,4 +1,5 @@
 rtl/pza_pkg.sv
+rtl/queue/pza_queue_pkg.sv
 -f rtl/lib.f
 -f rtl/lib/checkers.f
 -f rtl/ingress/ingress.f
