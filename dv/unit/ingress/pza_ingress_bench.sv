@@ -854,8 +854,11 @@ module pza_ingress_bench
     tlp_t tlp;
     // Check the header index against the ordering queue's tables of this slot
     if (kind == OUT_QUEUE && int'(queue_desc.hdr_index) >= int'(HDR_PER_QUAD * QUADS)) begin
-      fail($sformatf("header index %0d outside the %0d entries of the ordering queue",
-                     queue_desc.hdr_index, HDR_PER_QUAD * QUADS));
+      fail($sformatf(
+           "header index %0d outside the %0d entries of the ordering queue",
+           queue_desc.hdr_index,
+           HDR_PER_QUAD * QUADS
+           ));
     end
     // Nullified TLPs are the only writes of three DWs and may leave cut-through
     if (kind == OUT_QUEUE && queue_desc.route == ROUTE_PORT &&
@@ -1029,8 +1032,9 @@ module pza_ingress_bench
     if (!rst_n) begin
       xbar_lfsr_q <= 16'hace1 ^ 16'(SEED);
     end else begin
-      xbar_lfsr_q <= {xbar_lfsr_q[14:0], xbar_lfsr_q[15] ^ xbar_lfsr_q[13] ^ xbar_lfsr_q[12] ^
-                                         xbar_lfsr_q[10]};
+      xbar_lfsr_q <= {
+        xbar_lfsr_q[14:0], xbar_lfsr_q[15] ^ xbar_lfsr_q[13] ^ xbar_lfsr_q[12] ^ xbar_lfsr_q[10]
+      };
     end
   end
 
