@@ -128,6 +128,8 @@ in CI and their failures do not fail it. Beyond those:
   slot, most of them in the end-status flop table of `pza_ingress_store_end.sv`
   and in the parser, which belong behind the RAM wrapper or need a narrower
   design. `pza_ingress_reader.sv` exceeds 600 lines of logic.
+- An ingress reader was seen holding four bookings not yet crossed in
+  `tb_main_x16`, one more than the architecture's three; no check bounds it.
 - The bound checkers in `rtl/checkers.f` run in the unit tests and in lint,
   but the whole-switch model (`dv/pza_tb.f`) does not include them.
 - Hierarchical Verilator builds fail with the testbench's `--timing`, so the
