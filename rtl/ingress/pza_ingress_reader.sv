@@ -267,8 +267,13 @@ module pza_ingress_reader
   assign head_job = walk_q[walk_head_q];
   assign fetch_valid = (fetch_pending_q != '0);
   assign head_valid = (walk_count_q != '0);
-  assign fetch_status = store_end_status[HEADER_INDEX_W'(fetch_job.job.desc.hdr_index)];
-  assign head_status = store_end_status[HEADER_INDEX_W'(head_job.job.desc.hdr_index)];
+  // Pad the end status to the whole index range, so an index never reads outside it
+  end_status_t [2**HEADER_INDEX_W-1:0] end_status;
+
+  assign end_status = (2 ** HEADER_INDEX_W * $bits(end_status_t))'(store_end_status);
+
+  assign fetch_status = end_status[HEADER_INDEX_W'(fetch_job.job.desc.hdr_index)];
+  assign head_status = end_status[HEADER_INDEX_W'(head_job.job.desc.hdr_index)];
 
   function automatic logic status_bad(end_status_t status);
     return status.done && !(status.link_good && status.length_ok && !status.overflow);
@@ -702,7 +707,7 @@ module pza_ingress_reader
     end
   end
 
-  assign tail_stored = tail_synthesized_q || store_end_status[tail_index_q].done;
+  assign tail_stored = tail_synthesized_q || end_status[tail_index_q].done;
 
   // Request only while the last booked transfer is stored, so no booking ahead
   // waits on a cut-through source, and keep at most three bookings

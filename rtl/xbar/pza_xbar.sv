@@ -86,8 +86,15 @@ module pza_xbar
     );
 
     // Let a row move when its packet holds the path of its output
-    assign xbar_ingress_ready[source] = route_valid[source] &&
-        path_valid[route_head[source]] && path_source[route_head[source]] == port_t'(source);
+    always_comb begin
+      xbar_ingress_ready[source] = 1'b0;
+      for (int egress = 0; egress < NUM_PORTS; egress++) begin
+        if (route_head[source] == port_t'(egress)) begin
+          xbar_ingress_ready[source] = route_valid[source] && path_valid[egress] &&
+              path_source[egress] == port_t'(source);
+        end
+      end
+    end
     assign input_move[source] = ingress_xbar_valid[source] && xbar_ingress_ready[source];
   end
 

@@ -55,7 +55,8 @@ module pza_xbar_output
   port_t write_source_q;
   row_t write_row_q;
   xbar_row_t write_data;
-  logic [ROWS-1:0] row_last_q;
+  // Sized to the whole index range, so a row index never reads outside it
+  logic [2**RowW-1:0] row_last_q;
   logic [RowW:0] staged_q;
   logic [ROWS_FREE_W-1:0] rows_free_q;
   row_t read_row_q;
@@ -115,7 +116,13 @@ module pza_xbar_output
     end
   end
 
-  assign write_data = input_row[write_source_q];
+  // Select the moved row of the path's source
+  always_comb begin
+    write_data = '0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (write_source_q == port_t'(source)) write_data = input_row[source];
+    end
+  end
 
   // Stage rows in ring order
   always_ff @(posedge clk or negedge rst_n) begin
