@@ -133,7 +133,9 @@ in CI and their failures do not fail it. Beyond those:
 - The bound checkers in `rtl/checkers.f` run in the unit tests and in lint,
   but the whole-switch model (`dv/pza_tb.f`) does not include them.
 - Hierarchical Verilator builds fail with the testbench's `--timing`, so the
-  whole-switch model compiles as one and CI takes longer than ten minutes.
+  whole-switch model compiles as one. The last full run of `.ci/run`, on an
+  8-core build machine with a clean clone, took about 32 minutes against the
+  ten that CI aims at.
 - Coverage, formal proofs in CI and `make pnr` are not built yet.
 - The configuration unit does not set Master Data Parity Error for a poisoned
   request it sends.
