@@ -34,6 +34,49 @@ ASAP7_SHAPES := pza_ram_1p:1024:64 pza_ram_1p:128:2048 pza_ram_1p:512:100 \
 ASAP7_LIBERTY := $(foreach macro,fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46 \
                    fakeregfile_64x64 fakeregfile_128x64,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 shape_field = $(word $2,$(subst :, ,$1))
+shape_name = asap7_$(subst :,_,$1)
+
+# Lint and elaboration jobs: every build, every build with its checkers, and
+# every RAM shape, each one on its own so that they run side by side
+LINT_JOBS := $(foreach build,$(BUILDS),lint.$(call top_of,$(build)) \
+               $(if $(CHECKERS.$(call list_of,$(build))),lint.$(call top_of,$(build)).checkers)) \
+             $(foreach shape,$(ASAP7_SHAPES),lint.$(call shape_name,$(shape)))
+ELAB_JOBS := $(foreach build,$(BUILDS),elab.$(call top_of,$(build))) \
+             $(foreach shape,$(ASAP7_SHAPES),elab.$(call shape_name,$(shape)))
+
+define build_rules
+.PHONY: lint.$2 lint.$2.checkers elab.$2
+lint.$2: check-lists
+	@$$(call require,verilator)
+	@$$(call require,slang)
+	@scripts/lint.sh $1 $2 ""
+
+lint.$2.checkers: check-lists
+	@$$(call require,verilator)
+	@$$(call require,slang)
+	@scripts/lint.sh $1 $2 $(CHECKERS.$1)
+
+elab.$2: check-lists
+	@$$(call require,yosys)
+	@scripts/elab.sh $1 $2 $(BUILD)/elab/$2.log
+endef
+
+define shape_rules
+.PHONY: lint.$(call shape_name,$1) elab.$(call shape_name,$1)
+lint.$(call shape_name,$1): check-lists
+	@$$(call require,verilator)
+	@$$(call require,slang)
+	@scripts/lint.sh rtl/lib.f $(call shape_field,$1,1) "" $(ASAP7_DEFINES) \
+	  -GWIDTH=$(call shape_field,$1,2) -GDEPTH=$(call shape_field,$1,3)
+
+elab.$(call shape_name,$1): check-lists
+	@$$(call require,yosys)
+	@scripts/elab.sh rtl/lib.f $(call shape_field,$1,1) $(BUILD)/elab/$(call shape_name,$1).log \
+	  -DPZA_ASAP7 -G WIDTH=$(call shape_field,$1,2) -G DEPTH=$(call shape_field,$1,3) $(ASAP7_LIBERTY)
+endef
+
+$(foreach build,$(BUILDS),$(eval $(call build_rules,$(call list_of,$(build)),$(call top_of,$(build)))))
+$(foreach shape,$(ASAP7_SHAPES),$(eval $(call shape_rules,$(shape))))
 
 # Test registry: each tests.mk adds TESTS += name:top:file_list, and optionally
 # name_ARGS := +plusargs. Tests with the same top and file list share one model.
@@ -51,11 +94,29 @@ model_key = $(call test_field,$1,2)-$(subst /,_,$(call test_field,$1,3))
 MODEL_KEYS := $(sort $(foreach name,$(ALL_TEST_NAMES),$(call model_key,$(name))))
 first_test_of = $(firstword $(foreach name,$(ALL_TEST_NAMES),$(if $(filter $1,$(call model_key,$(name))),$(name))))
 
+# Start the longest runs first. They set the critical path of make test and
+# make ci, so each begins as soon as its model is built. Run times in seconds
+# from make ci on 8 cores: 310, 305, 305, 165, 90, 80, 70, 50, 40.
+LONG_TESTS := tb_containment tb_resets tb_fabric_x8 tb_fabric_x4 tb_routing tb_intx \
+              tb_throughput tb_config tb_link_faults
+longest_first = $(foreach name,$(LONG_TESTS),$(filter $(name),$1)) $(filter-out $(LONG_TESTS),$1)
+
+# Compiler cache for the models, kept in the build folder so that it works
+# from an empty HOME and is shared by the mutant copies
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_DIR
+
+# The whole-switch model compiles its evaluation code at -O1, because its
+# runs take minutes. The unit models compile at -O0, which builds them three to
+# six times faster while each run stays under a minute.
+OPTIMIZED_TOPS := pza_tb
+
 # A model build shares this make's job slots with the C++ compile it starts
 define model_rule
 .PHONY: sim.$1
 sim.$1:
-	+@scripts/test.sh build $1 $(call test_field,$2,2) $(call test_field,$2,3)
+	+@scripts/test.sh build $1 $(call test_field,$2,2) $(call test_field,$2,3) \
+	  $(if $(filter $(call test_field,$2,2),$(OPTIMIZED_TOPS)),-O1,-O0)
 endef
 
 define test_rule
@@ -69,11 +130,22 @@ $(foreach name,$(ALL_TEST_NAMES),$(eval $(call test_rule,$(name))))
 
 require = command -v $1 >/dev/null || { echo "$@: $1 is not installed" >&2; exit 1; }
 
+# Start time of the outermost make, for the stage summaries
+ifeq ($(origin START_TIME),undefined)
+START_TIME := $(shell date +%s)
+endif
+export START_TIME
+elapsed = $$(($$(date +%s) - $(START_TIME))) s
+
+# Every job of a stage runs in one job server of JOBS slots. make ci puts the
+# jobs of all its stages in the same one, so a stage never waits for another.
+STAGE_MAKE = $(MAKE) --no-print-directory -k -j$(JOBS)
+
 .PHONY: help ci lint elab test test-full model format format-check venv vectors vectors-check mutants equiv \
-        clean check-lists
+        clean check-lists stage.lint stage.elab stage.test stage.test-full stage.mutants
 
 help:
-	@echo "make ci            vectors check, lint, test and elab, as CI runs them"
+	@echo "make ci            vectors check, lint, test, elab and mutants, as CI runs them"
 	@echo "make lint          Verilator -Wall and slang on every shipped build"
 	@echo "make elab          Yosys elaboration without latches, loops or bad drivers"
 	@echo "make test          every registered test (SEED=$(SEED), JOBS=$(JOBS))"
@@ -84,54 +156,49 @@ help:
 	@echo "make venv          Python environment with cocotbext-pcie in $(VENV)"
 	@echo "make vectors       regenerate the reference vectors in dv/tests/cases"
 	@echo "make vectors-check compare a fresh run of the vector generator with them"
-	@echo "make mutants       run every assigned mutant of dv/mutants.tsv against its test"
+	@echo "make mutants       run the mutants of dv/mutants_ci.txt against their tests"
 	@echo "make equiv         prove the mutants of formal/mutants.txt equivalent (outside CI)"
 	@echo "make synth         synthesis and timing of DESIGN=$(DESIGN) on ASAP7 (outside CI)"
 	@echo "make synth-all     synthesis and timing of every unit in turn (outside CI)"
 
-ci: vectors-check lint test elab mutants
+# The whole-switch model and the Yosys and Verilator reads of pza_top take the
+# longest, so their jobs are named first and start first
+SWITCH_MODELS := $(addprefix sim.,$(filter pza_tb-%,$(MODEL_KEYS)))
+CI_FIRST := $(SWITCH_MODELS) $(filter %.pza_top,$(ELAB_JOBS)) $(filter lint.pza_top%,$(LINT_JOBS))
+
+ci:
+	+@$(STAGE_MAKE) MUTANTS_AFTER="$(SWITCH_MODELS)" $(CI_FIRST) stage.test stage.lint stage.elab \
+	  stage.mutants vectors-check
+
+lint elab test test-full mutants:
+	+@$(STAGE_MAKE) stage.$@
 
 check-lists:
 	@[[ -n "$(RTL_LISTS)" ]] || { echo "$@: no file list rtl/*.f" >&2; exit 1; }
 	@[[ -z "$(UNLISTED)" ]] || { echo "$@: $(UNLISTED) has no top in BUILDS" >&2; exit 1; }
 
-lint: check-lists
-	@$(call require,verilator)
-	@$(call require,slang)
-	@$(foreach build,$(BUILDS),scripts/lint.sh $(call list_of,$(build)) \
-	  $(call top_of,$(build)) "$(CHECKERS.$(call list_of,$(build)))" &&) true
-	@$(foreach shape,$(ASAP7_SHAPES),scripts/lint.sh rtl/lib.f $(call shape_field,$(shape),1) "" \
-	  $(ASAP7_DEFINES) -GWIDTH=$(call shape_field,$(shape),2) \
-	  -GDEPTH=$(call shape_field,$(shape),3) &&) true
-	@echo "lint: clean"
+stage.lint: $(LINT_JOBS)
+	@echo "lint: clean, $(elapsed) after the start"
 
-elab: check-lists
-	@$(call require,yosys)
-	@$(foreach build,$(BUILDS),scripts/elab.sh $(call list_of,$(build)) $(call top_of,$(build)) \
-	  $(BUILD)/elab/$(call top_of,$(build)).log &&) true
-	@$(foreach shape,$(ASAP7_SHAPES),scripts/elab.sh rtl/lib.f $(call shape_field,$(shape),1) \
-	  $(BUILD)/elab/asap7_$(subst :,_,$(shape)).log -DPZA_ASAP7 \
-	  -G WIDTH=$(call shape_field,$(shape),2) -G DEPTH=$(call shape_field,$(shape),3) \
-	  $(ASAP7_LIBERTY) &&) true
-	@echo "elab: clean"
+stage.elab: $(ELAB_JOBS)
+	@echo "elab: clean, $(elapsed) after the start"
 
-# Run a set of tests and summarize them against the known issues
-define run_tests
-	@$(call require,verilator)
+# Summarize a set of tests against the known issues. A test job never fails,
+# so the summary always runs and decides.
+define summarize_tests
 	@[[ $(words $(ALL_TEST_NAMES)) == $(words $(sort $(ALL_TEST_NAMES))) ]] || \
 	  { echo "$@: a test name is registered twice" >&2; exit 1; }
 	@[[ -n "$1" ]] || { echo "$@: no test is registered" >&2; exit 1; }
-	@echo "$@: $(words $1) tests, seed $(SEED)"
-	@rm -rf $(addprefix $(BUILD)/test/,$1)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test.,$1)
+	@echo "test: $(words $1) tests on seed $(SEED), every run ended $(elapsed) after the start"
 	@scripts/test.sh summary $1
 endef
 
-test:
-	$(call run_tests,$(TEST_NAMES))
+stage.test: $(addprefix test.,$(call longest_first,$(TEST_NAMES)))
+	$(call summarize_tests,$(TEST_NAMES))
 
-test-full:
-	$(call run_tests,$(FULL_TEST_NAMES))
+stage.test-full: export TEST_TIMEOUT ?= 3600
+stage.test-full: $(addprefix test.,$(FULL_TEST_NAMES))
+	$(call summarize_tests,$(FULL_TEST_NAMES))
 
 # Each model must finish within five minutes on $(JOBS) threads.
 model:
@@ -184,12 +251,34 @@ vectors-check:
 	  diff -q $$file $(VECTOR_CASES)/$$(basename $$file) >/dev/null || \
 	    { echo "$@: $(VECTOR_CASES)/$$(basename $$file) differs from a fresh run, run make vectors" >&2; exit 1; }; \
 	done
-	@echo "vectors: $$(ls $(BUILD)/vectors | wc -l) files match $(VECTOR_CASES)"
+	@echo "vectors: $$(ls $(BUILD)/vectors | wc -l) files match $(VECTOR_CASES), $(elapsed) after the start"
 
-# Apply every assigned mutant in dv/mutants.tsv to a copy and run its test
-mutants:
-	@[[ -f dv/mutants.tsv ]] || { echo "$@: dv/mutants.tsv is missing" >&2; exit 1; }
-	python3 scripts/mutants.py all
+# Mutant jobs: each row of dv/mutants_ci.txt is applied to its own copy of the
+# RTL and run against its test. A row waits for its test's model in this tree,
+# so that the copy finds every unchanged object file in the compiler cache.
+MUTANT_ROWS := $(shell sed 's/\#.*//' dv/mutants_ci.txt 2>/dev/null)
+MUTANT_TESTS := $(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ {print $$1 ":" $$6}' dv/mutants.tsv 2>/dev/null)
+mutant_test = $(patsubst $1:%,%,$(filter $1:%,$(MUTANT_TESTS)))
+
+MUTANTS_AFTER ?=
+
+# make ci also holds the mutants back until the whole-switch model is built
+# (MUTANTS_AFTER). Make starts the jobs that are ready in the order of its
+# goals, so the long top-level runs then take the free job slots first.
+define mutant_rule
+.PHONY: mutant.$1
+mutant.$1: $(if $(call test_field,$(call mutant_test,$1),2),sim.$(call model_key,$(call mutant_test,$1))) \
+  | $(MUTANTS_AFTER)
+	+@scripts/mutants.py job $1
+endef
+
+$(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_rule,$(row))))
+
+stage.mutants: $(addprefix mutant.,$(MUTANT_ROWS))
+	@[[ -f dv/mutants.tsv ]] || { echo "mutants: dv/mutants.tsv is missing" >&2; exit 1; }
+	@[[ -n "$(MUTANT_ROWS)" ]] || { echo "mutants: dv/mutants_ci.txt lists no row" >&2; exit 1; }
+	@echo "mutants: every run ended $(elapsed) after the start"
+	@scripts/mutants.py summary
 
 # Prove the surviving mutants of formal/mutants.txt equivalent from reset
 equiv:

@@ -46,4 +46,4 @@ if grep -nE "^ +connect .* [0-9]+'[01z]*x" "${log%.log}.rtlil" | grep -vE 'conne
   echo "elab: $top has undriven bits (or an explicit x) driving the wires above" >&2
   exit 1
 fi
-echo "elab: $top clean, log in $log"
+echo "elab: $top clean in $SECONDS s, log in $log"

@@ -11,6 +11,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 from known_issues import KnownIssuesError, read_known_issues
 
@@ -189,22 +190,32 @@ def run(arguments):
     if not apply_row(row, row["file"], os.path.join(copy, row["file"])):
         record(arguments.table, row["id"], "gone")
         return "gone"
+    start = time.monotonic()
 
-    # A build error or time-out is no kill; a failing test, watchdog included, is
+    # Share the compiler cache of this tree, so only the changed files compile.
+    # A build error or time-out is no kill; a failing test, watchdog included, is.
+    os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(build, "ccache")))
     subprocess.run(["make", "--no-print-directory", "-C", copy, "BUILD=build", f"test.{row['test']}"],
                    check=False)
     result_file = os.path.join(copy, "build", "test", row["test"], "result")
     result = open(result_file).read().strip() if os.path.exists(result_file) else "NOBUILD"
     verdict = RESULTS.get(result, result)
     record(arguments.table, row["id"], verdict)
-    print(f"mutants: {row['id']} {verdict}")
+    print(f"mutants: {row['id']} {verdict} in {time.monotonic() - start:.0f} s")
     return verdict
 
 
-# Write one verdict into the result column; parallel runs share the table, so it is locked
+def verdict_file(row_id):
+    return os.path.join(os.environ.get("BUILD", "build"), "mutants", f"{row_id}.verdict")
+
+
+# Write one verdict into the result column and beside the copy. Parallel runs
+# share the table, so it is locked.
 def record(path, row_id, verdict):
     folder = os.path.join(os.environ.get("BUILD", "build"), "mutants")
     os.makedirs(folder, exist_ok=True)
+    with open(verdict_file(row_id), "w") as handle:
+        handle.write(verdict + "\n")
     with open(os.path.join(folder, "table.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         rows = read_table(path)
@@ -214,8 +225,7 @@ def record(path, row_id, verdict):
         write_table(path, rows)
 
 
-# Run the listed rows, or every assigned one, and fail on a survivor without a waiver
-def run_all(arguments):
+def listed_rows(arguments):
     rows = [row for row in read_table(arguments.table) if row["test"] != "unassigned"]
     if arguments.list:
         listed = [word for line in open(arguments.list) if not line.startswith("#")
@@ -223,18 +233,43 @@ def run_all(arguments):
         rows = [row for row in rows if row["id"] in listed]
         if len(rows) != len(listed):
             sys.exit(f"mutants: {arguments.list} names a row that is missing or unassigned")
+    return rows
+
+
+# Run one row for make, whose summary decides: only a run that ends without a
+# verdict fails here
+def job(arguments):
+    try:
+        os.unlink(verdict_file(arguments.id))
+    except FileNotFoundError:
+        pass
+    run(arguments)
+
+
+# Run the listed rows, or every assigned one, then summarize them
+def run_all(arguments):
+    rows = listed_rows(arguments)
     print(f"mutants: {len(rows)} rows on {arguments.jobs} jobs")
     with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
-        verdicts = list(pool.map(lambda row: run(argparse.Namespace(table=arguments.table,
-                                                                      id=row["id"])), rows))
+        list(pool.map(lambda row: job(argparse.Namespace(table=arguments.table, id=row["id"])),
+                      rows))
+    summary(arguments)
+
+
+# Print each row's verdict from its last run, and fail on a row that was not
+# run or not killed, unless it is waived or listed as a known issue
+def summary(arguments):
+    rows = listed_rows(arguments)
     try:
         known = read_known_issues(os.environ.get("KNOWN_ISSUES", "dv/known_issues.txt"))
     except KnownIssuesError as error:
         sys.exit(f"mutants: {error}")
     failed = 0
-    for row, verdict in zip(rows, verdicts):
+    for row in rows:
+        path = verdict_file(row["id"])
+        verdict = open(path).read().strip() if os.path.exists(path) else "not run"
         waived = verdict == "survived" and row["waiver"] != "-"
-        listed = verdict != "killed" and not waived and f"mutant-{row['id']}" in known
+        listed = verdict not in ("killed", "not run") and not waived and f"mutant-{row['id']}" in known
         failed += verdict != "killed" and not waived and not listed
         note = " (waived)" if waived else " (known issue)" if listed else ""
         print(f"  {verdict + note:18} {row['id']:>3} {row['test']:22} "
@@ -256,10 +291,14 @@ def main():
     apply_parser = commands.add_parser("apply", help="write the row's file with the row applied")
     apply_parser.add_argument("id")
     apply_parser.add_argument("output")
+    job_parser = commands.add_parser("job", help="run one row and record its verdict for summary")
+    job_parser.add_argument("id")
     all_parser = commands.add_parser("all", help="run every row with a test, or those listed")
-    all_parser.add_argument("--list", default="dv/mutants_ci.txt",
-                            help="file of the row ids that CI runs, or '' for every row")
     all_parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "2")))
+    summary_parser = commands.add_parser("summary", help="report the verdicts of the last runs")
+    for listing_parser in (all_parser, summary_parser):
+        listing_parser.add_argument("--list", default="dv/mutants_ci.txt",
+                                    help="file of the row ids that CI runs, or '' for every row")
     arguments = parser.parse_args()
 
     if arguments.command == "draw":
@@ -268,6 +307,10 @@ def main():
         apply(arguments)
     elif arguments.command == "run":
         sys.exit(0 if run(arguments) == "killed" else 1)
+    elif arguments.command == "job":
+        job(arguments)
+    elif arguments.command == "summary":
+        summary(arguments)
     else:
         run_all(arguments)
 

@@ -10,29 +10,43 @@ shift
 
 case $mode in
   build)
-    # Build one model from random initial state with assertions on. The C++ is
-    # compiled at -O1 because the switch models are large and compile time dominates.
+    # Build one model from random initial state with assertions on
     key=$1
     top=$2
     list=$3
+    optimization=${4:--O1}
     directory=$build/sim/$key
+
+    # Start afresh when the optimization level changes, because the generated
+    # makefile does not track it
+    if [[ -f $directory/optimization && $(cat "$directory/optimization") != "$optimization" ]]; then
+      rm -rf "$directory"
+    fi
     mkdir -p "$directory"
+    echo "$optimization" > "$directory/optimization"
     echo NOBUILD > "$directory/status"
     [[ -f $list ]] || { echo "[$key] FAIL: file list $list is missing"; exit 0; }
-    echo "[$key] building $top from $list"
+    echo "[$key] building $top from $list at $optimization"
 
     # Compile in the calling make's job slots when it shares them, so one large
     # model gets every core that the other builds leave idle; else on BUILD_JOBS
     compile_jobs=(-j "${BUILD_JOBS:-1}")
     [[ ${MAKEFLAGS:-} == *jobserver-auth* ]] && compile_jobs=()
+
+    # Run-once code is never optimized, because compile time dominates for the
+    # large models. ccache lets a mutant copy reuse every object file that its
+    # one changed line leaves alone.
+    compile_options=("OPT_FAST=$optimization" OPT_SLOW=-O0)
+    command -v ccache >/dev/null && compile_options+=(OBJCACHE=ccache)
+
     start=$(date +%s)
     if verilator --cc --exe --main --assert --timing -Wno-fatal --x-assign unique \
-      --x-initial unique -CFLAGS -O1 --Mdir "$directory" --top-module "$top" \
+      --x-initial unique --Mdir "$directory" --top-module "$top" \
       -f "$list" >"$directory/build.log" 2>&1; then
       verilated=$(date +%s)
       echo "[$key] verilated in $((verilated - start)) s, compiling"
       if make --no-print-directory "${compile_jobs[@]}" -C "$directory" -f "V$top.mk" \
-        >>"$directory/build.log" 2>&1; then
+        "${compile_options[@]}" >>"$directory/build.log" 2>&1; then
         echo OK > "$directory/status"
         echo "[$key] built in $(($(date +%s) - start)) s (C++ $(($(date +%s) - verilated)) s)"
       else
@@ -62,18 +76,21 @@ case $mode in
     echo FAIL > "$directory/result"
     echo "[$name] running $top with seed $seed $*"
     status=0
+    start=$(date +%s)
     timeout "${TEST_TIMEOUT:-900}" "$build/sim/$key/V$top" +verilator+rand+reset+2 \
       "+verilator+seed+$seed" "$@" 2>&1 | tee "$directory/run.log" | sed "s/^/[$name] /" ||
       status=$?
+    seconds=$(($(date +%s) - start))
+    echo "$seconds" > "$directory/seconds"
     if [[ $status -eq 0 ]] && grep -q '^PASS' "$directory/run.log" &&
       ! grep -qE '^FAIL|%Error|%Fatal' "$directory/run.log"; then
       echo PASS > "$directory/result"
-      echo "[$name] PASS"
+      echo "[$name] PASS in $seconds s"
     elif [[ $status -eq 124 ]]; then
       echo TIMEOUT > "$directory/result"
-      echo "[$name] FAIL: wall-clock time-out, log in $directory/run.log"
+      echo "[$name] FAIL: wall-clock time-out after $seconds s, log in $directory/run.log"
     else
-      echo "[$name] FAIL (exit $status), log in $directory/run.log"
+      echo "[$name] FAIL (exit $status) in $seconds s, log in $directory/run.log"
     fi
     ;;
 
@@ -116,7 +133,7 @@ case $mode in
     ;;
 
   *)
-    echo "usage: test.sh build KEY TOP LIST | run NAME KEY TOP [ARGS] | summary NAMES" >&2
+    echo "usage: test.sh build KEY TOP LIST [OPTIMIZATION] | run NAME KEY TOP [ARGS] | summary NAMES" >&2
     exit 2
     ;;
 esac
