@@ -54,18 +54,33 @@ Ack delays, all checked by the scoreboard against the reference model.
 | Command | What it does |
 |---|---|
 | `make ci` | The test command: vectors check, lint, test, elab and mutants, as CI runs them |
-| `bash .ci/run` | Installs what is missing (Debian packages, a Python environment with cocotbext-pcie) and runs `make ci` |
+| `bash .ci/run` | Installs what is missing (Debian packages with ccache, a Python environment with cocotbext-pcie) and runs `make ci` on every core |
 | `make lint` | Verilator `-Wall` and slang on every shipped build (`rtl/lib.f`, `rtl/link.f`, `rtl/pza.f`) |
-| `make test` | Every registered test, on fixed seeds, assertions on, random initial state |
+| `make test` | Every registered test, on fixed seeds, assertions on, random initial state (`JOBS=2` by default) |
 | `make test.NAME` | One test, for example `make test.tb_main_x16` |
 | `make test-full` | The full-length runs that CI shortens, for example the 200,000-cycle throughput run (outside CI) |
 | `make elab` | Yosys elaboration of every build, failing on latches, loops and undriven or multiply driven nets |
-| `make mutants` | The deliberate test bugs of `dv/mutants.tsv`, each applied to a copy of the RTL |
+| `make mutants` | The deliberate test bugs of `dv/mutants.tsv` listed in `dv/mutants_ci.txt`, each applied to a copy of the RTL |
 | `make model` | The Ack/Nak models with rumur (outside CI) |
 | `make vectors` | Regenerates the cocotbext-pcie reference vectors in `dv/tests/cases` |
 | `make synth DESIGN=pza_queue` | OpenROAD flow synthesis and OpenSTA timing of one unit, with cells and worst slack per submodule (outside CI) |
 | `make synth-all` | Every unit in turn at its widest slot with the same constraints, because the whole switch does not fit the build machine's memory (outside CI) |
 | `make equiv` | Proves the mutant rows of `formal/mutants.txt` equivalent to the original from reset (outside CI) |
+
+Each stage splits into jobs: one per model build, test run, lint or
+elaboration of a build, and mutant. `make ci` runs the jobs of all five stages
+in one make job server of `JOBS` slots, so the stages overlap and a model's C++
+compile takes every slot that the other jobs leave free. The whole-switch
+model, the Yosys read of `pza_top` and its two Verilator lint runs start first,
+and the longest top-level runs (`LONG_TESTS` in the Makefile) start as soon as
+the model is built. Each stage ends with a summary line that gives the seconds
+since the start.
+
+The whole-switch model compiles its evaluation code at `-O1`, and the unit
+models compile at `-O0` because their runs are short. Every model compiles
+through ccache with its cache in `build/ccache`, so a mutant's copy of a unit
+model recompiles only the files that its changed line touches. A mutant waits
+for its test's model in the main tree, which fills the cache for it.
 
 ## Measured results
 
