@@ -166,12 +166,30 @@ help:
 SWITCH_MODELS := $(addprefix sim.,$(filter pza_tb-%,$(MODEL_KEYS)))
 CI_FIRST := $(SWITCH_MODELS) $(filter %.pza_top,$(ELAB_JOBS)) $(filter lint.pza_top%,$(LINT_JOBS))
 
+# Results of earlier runs are removed first, so that a job that never ran
+# cannot pass in the summary
+test_results = $(addprefix $(BUILD)/test/,$1)
+MUTANT_VERDICTS = $(foreach row,$(MUTANT_ROWS),$(BUILD)/mutants/$(row).verdict)
+
 ci:
+	@rm -rf $(call test_results,$(TEST_NAMES)) $(MUTANT_VERDICTS)
 	+@$(STAGE_MAKE) MUTANTS_AFTER="$(SWITCH_MODELS)" $(CI_FIRST) stage.test stage.lint stage.elab \
 	  stage.mutants vectors-check
 
-lint elab test test-full mutants:
+lint elab:
 	+@$(STAGE_MAKE) stage.$@
+
+test:
+	@rm -rf $(call test_results,$(TEST_NAMES))
+	+@$(STAGE_MAKE) stage.test
+
+test-full:
+	@rm -rf $(call test_results,$(FULL_TEST_NAMES))
+	+@$(STAGE_MAKE) stage.test-full
+
+mutants:
+	@rm -f $(MUTANT_VERDICTS)
+	+@$(STAGE_MAKE) stage.mutants
 
 check-lists:
 	@[[ -n "$(RTL_LISTS)" ]] || { echo "$@: no file list rtl/*.f" >&2; exit 1; }
