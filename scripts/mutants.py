@@ -237,8 +237,13 @@ def listed_rows(arguments):
 
 
 # Run one row for make, whose summary decides: only a run that ends without a
-# verdict fails here
+# verdict fails here. Make runs this recipe under make -n too, because it
+# passes the job server on, so a dry run only names the row.
 def job(arguments):
+    flags = os.environ.get("MAKEFLAGS", "").split()
+    if flags and not flags[0].startswith("-") and "n" in flags[0]:
+        print(f"mutants: would run {arguments.id}")
+        return
     try:
         os.unlink(verdict_file(arguments.id))
     except FileNotFoundError:
