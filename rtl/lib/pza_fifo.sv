@@ -16,7 +16,8 @@ module pza_fifo #(
     output logic [WIDTH-1:0] pop_data
 );
 
-  logic [WIDTH-1:0] entry_data[DEPTH];
+  // Packed, so synthesis keeps the entries in flops instead of inferring a memory
+  logic [DEPTH-1:0][WIDTH-1:0] entry_data;
   logic [PointerWidth-1:0] write_pointer_q;
   logic [PointerWidth-1:0] read_pointer_q;
   logic [CountWidth-1:0] fill_count_q;
