@@ -313,8 +313,11 @@ Receive
 -------
 
 A receive beat is taken in every cycle in which ``phy_rx_valid`` is high, and
-the receive stream cannot be stalled. A packet can continue across a cycle with
-``phy_rx_valid`` low. The stream is packed as on the wire, so an x16 beat can
+the receive stream cannot be stalled. Inside a TLP, ``phy_rx_valid`` is low for
+at most one cycle at a time and in at most one cycle of every 13, because the
+PHY delivers a data stream without gaps apart from its rate-matching slots. A
+longer gap inside a TLP happens only when the link goes down, and the TLP then
+ends bad. The stream is packed as on the wire, so an x16 beat can
 hold up to 7 TLP starts and 16 DLLPs (4 and 8 for x8, 2 and 4 for x4), and the
 switch takes every one of them. The PHY model delivers beats in 12 of 13
 cycles, which is the Gen5 rate after 128b/130b coding.
@@ -763,8 +766,9 @@ Otherwise it is requested after its good end. If a cut-through TLP ends bad at
 the ingress, or its ingress link drops before its end, the egress ends it with
 a bad end and inverted LCRC. The nullified TLP consumes no sequence number, and
 the partner credits it was given are returned. The egress starts to send a cut-
-through TLP only when two crossbar rows or the whole packet are present, so an
-ingress gap never starves the transmit stream.
+through TLP only when two crossbar rows or the whole packet are present. With
+the receive gaps bounded as in Receive, that lead keeps the transmit stream fed
+until the TLP's end.
 
 Ordering
 ========
