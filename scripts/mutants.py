@@ -24,6 +24,7 @@ HEADER = [
 COLUMNS = ["id", "file", "line", "old", "new", "test", "result", "waiver"]
 UNITS = ["rtl/link", "rtl/ingress", "rtl/queue", "rtl/sched", "rtl/xbar", "rtl/egress", "rtl/cfg",
          "rtl/hotplug", "rtl/mgmt"]
+PROOFS = "formal/mutants.txt"
 RESULTS = {"PASS": "survived", "FAIL": "killed", "NOBUILD": "no build", "TIMEOUT": "timeout"}
 CONTROL = re.compile(r"\bif\b|\bcase\b|state|valid|ready|enable")
 SKIP = re.compile(r"^\s*(//|/\*|\*|module|endmodule|import|input|output|inout|logic|wire|"
@@ -261,25 +262,53 @@ def run_all(arguments):
     summary(arguments)
 
 
+# Rows that make equiv proves equivalent to the original: the first word of
+# each unindented line of the proof list
+def proved_rows(path):
+    if not os.path.exists(path):
+        return set()
+    return {line.split()[0] for line in open(path)
+            if line.strip() and not line[0].isspace() and not line.startswith("#")}
+
+
 # Print each row's verdict from its last run, and fail on a row that was not
-# run or not killed, unless it is waived or listed as a known issue
+# run or not killed, unless it is proved equivalent, waived or listed as a
+# known issue. The proofs run in make equiv, outside CI.
 def summary(arguments):
     rows = listed_rows(arguments)
     try:
         known = read_known_issues(os.environ.get("KNOWN_ISSUES", "dv/known_issues.txt"))
     except KnownIssuesError as error:
         sys.exit(f"mutants: {error}")
-    failed = 0
+    waivers = [row["id"] for row in read_table(arguments.table) if row["waiver"] != "-"]
+    proved = proved_rows(PROOFS)
+    passed = failed = known_issues = 0
     for row in rows:
         path = verdict_file(row["id"])
         verdict = open(path).read().strip() if os.path.exists(path) else "not run"
-        waived = verdict == "survived" and row["waiver"] != "-"
-        listed = verdict not in ("killed", "not run") and not waived and f"mutant-{row['id']}" in known
-        failed += verdict != "killed" and not waived and not listed
-        note = " (waived)" if waived else " (known issue)" if listed else ""
-        print(f"  {verdict + note:18} {row['id']:>3} {row['test']:22} "
-              f"{row['file']}:{row['line']}")
-    print(f"{len(rows) - failed} passed, {failed} failed")
+        equivalent = verdict == "survived" and row["id"] in proved
+        waived = verdict == "survived" and not equivalent and row["waiver"] != "-"
+        accepted = verdict == "killed" or equivalent or waived
+        listed = f"mutant-{row['id']}" in known
+        passed += accepted
+        known_issues += not accepted and listed and verdict != "not run"
+        failed += not accepted and (verdict == "not run" or not listed)
+        if equivalent:
+            verdict = f"equivalent (proved by make equiv, outside CI, from {PROOFS})"
+        elif waived:
+            verdict += " (waived)"
+        elif not accepted and listed and verdict != "not run":
+            verdict += " (known issue)"
+        if accepted and listed:
+            verdict += f", listed as a known issue: remove mutant-{row['id']}"
+        print(f"  {row['id']:>3} {row['test']:22} {row['file']}:{row['line']}  {verdict}")
+
+    # At most two survivors may be waived in the whole table
+    if len(waivers) > 2:
+        print(f"mutants: rows {', '.join(waivers)} are waived, at most two may be")
+        failed += 1
+    print(f"known issues: {known_issues}")
+    print(f"{passed} passed, {failed} failed")
     sys.exit(0 if rows and failed == 0 else 1)
 
 
