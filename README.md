@@ -150,7 +150,11 @@ in CI and their failures do not fail it. Beyond those:
 - Hierarchical Verilator builds fail with the testbench's `--timing`, so the
   whole-switch model compiles as one. The last full run of `.ci/run`, on an
   8-core build machine with a clean clone, took about 32 minutes against the
-  ten that CI aims at.
+  ten that CI aims at. That run predates the shared job server, the `-O0` unit
+  models and ccache, and `.ci/run` has not been timed on a clean clone since.
+  Four failing top-level tests (`tb_containment`, `tb_resets`, `tb_fabric_x8`
+  and `tb_fabric_x4`) took 160 to 310 s each in it, two of them until the
+  400,000-cycle watchdog.
 - Coverage, formal proofs in CI and `make pnr` are not built yet.
 - The configuration unit does not set Master Data Parity Error for a poisoned
   request it sends.
