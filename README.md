@@ -82,6 +82,11 @@ through ccache with its cache in `build/ccache`, so a mutant's copy of a unit
 model recompiles only the files that its changed line touches. A mutant waits
 for its test's model in the main tree, which fills the cache for it.
 
+A mutant passes when its test fails. A survivor passes only if `make equiv`
+proves it equivalent (its row is listed in `formal/mutants.txt`, and the proof
+runs outside CI) or its row carries a waiver with the reason. At most two rows
+of `dv/mutants.tsv` may be waived, and the stage fails on a third.
+
 ## Measured results
 
 | Figure | Value | Target | Make target |
