@@ -70,7 +70,7 @@ $(foreach name,$(ALL_TEST_NAMES),$(eval $(call test_rule,$(name))))
 require = command -v $1 >/dev/null || { echo "$@: $1 is not installed" >&2; exit 1; }
 
 .PHONY: help ci lint elab test test-full model format format-check venv vectors vectors-check mutants equiv \
-        clean check-lists
+        formal coverage clean check-lists
 
 help:
 	@echo "make ci            vectors check, lint, test and elab, as CI runs them"
@@ -86,6 +86,8 @@ help:
 	@echo "make vectors-check compare a fresh run of the vector generator with them"
 	@echo "make mutants       run every assigned mutant of dv/mutants.tsv against its test"
 	@echo "make equiv         prove the mutants of formal/mutants.txt equivalent (outside CI)"
+	@echo "make formal        every SymbiYosys harness in formal/, and its simulation checkers"
+	@echo "make coverage      line and branch coverage of the unit tests (outside CI)"
 	@echo "make synth         synthesis and timing of DESIGN=$(DESIGN) on ASAP7 (outside CI)"
 	@echo "make synth-all     synthesis and timing of every unit in turn (outside CI)"
 
@@ -195,15 +197,30 @@ mutants:
 equiv:
 	@$(call require,yosys)
 	@$(call require,sby)
-	@rows=0; failed=0; \
-	while read -r row top arguments; do \
-	  [[ -z $$row || $$row == \#* ]] && continue; \
-	  rows=$$((rows + 1)); \
-	  scripts/equiv.py $$row $$top $$arguments </dev/null || failed=$$((failed + 1)); \
-	done < formal/mutants.txt; \
-	[[ $$rows -gt 0 ]] || { echo "$@: formal/mutants.txt lists no row" >&2; exit 1; }; \
-	[[ $$failed -eq 0 ]] || { echo "$@: $$failed of $$rows rows not proved" >&2; exit 1; }; \
-	echo "$@: $$rows rows proved"
+	@[[ -f formal/mutants.txt ]] || { echo "$@: formal/mutants.txt is missing" >&2; exit 1; }
+	scripts/equiv.py --rows formal/mutants.txt
+
+# Every harness must pass; a listed one that is gone fails
+FORMAL_HARNESSES := formal/sched/pza_sched_fair.sby formal/sched/pza_sched_credit.sby \
+                    formal/tracker/pza_hotplug_tracker.sby
+
+formal:
+	@$(call require,yosys)
+	@$(call require,sby)
+	formal/prove.py --jobs $(JOBS) $(sort $(FORMAL_HARNESSES) $(wildcard formal/*/*.sby))
+
+# Line and branch coverage of the unit tests; COVERAGE_TESTS may name switch tests too
+COVERAGE_TESTS ?= $(foreach name,$(TEST_NAMES),$(if $(filter dv/pza_tb.f,$(call test_field,$(name),3)),,$(name)))
+define newline
+
+
+endef
+
+coverage:
+	@$(call require,verilator)
+	@$(call require,verilator_coverage)
+	@: $(shell mkdir -p $(BUILD)/coverage)$(file >$(BUILD)/coverage/tests.txt,$(foreach name,$(COVERAGE_TESTS),$(name) $(call test_field,$(name),2) $(call test_field,$(name),3) $($(name)_ARGS)$(newline)))
+	scripts/coverage.py --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --seed $(SEED) $(BUILD)/coverage/tests.txt
 
 clean:
 	rm -rf $(BUILD)

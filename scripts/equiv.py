@@ -1,11 +1,15 @@
 #!/usr/bin/env python3
-"""Prove a mutant row equivalent to the original module from reset"""
+"""Prove mutant rows equivalent to the original module from reset"""
 
 import argparse
 import json
 import os
+import re
+import shlex
+import signal
 import subprocess
 import sys
+import time
 
 from mutants import apply_row, read_table
 
@@ -37,6 +41,7 @@ endmodule
 SBY = """\
 [options]
 mode prove
+depth {depth}
 
 [engines]
 {engine}
@@ -44,26 +49,69 @@ mode prove
 [script]
 {gold}
 {gate}
-read_verilog -formal harness.v
+read_verilog -formal -sv harness.sv
 prep -top equiv_top
 flatten
 async2sync
 setundef -undriven -anyseq
 setundef -zero -init
+simplemap t:$*ff*
+opt -full
 
 [files]
-harness.v
+harness.sv
 """
 
 
-def read_design(sources, top, name, parameters):
-    lines = [f"read_slang {' '.join(sources)} --top {top} "
-             + " ".join(f"-G {parameter}" for parameter in parameters),
-             f"prep -top {top}", "flatten", f"rename {top} {name}", f"design -stash {name}"]
+def escaped(name):
+    return name if re.fullmatch(r"[A-Za-z_]\w*", name) else f"\\{name} "
+
+
+def plain(name):
+    return re.sub(r"\W+", "_", name).strip("_")
+
+
+def read_design(sources, top, name, arguments):
+    """Yosys commands that read one copy, flatten it and stash it under name"""
+    hierarchy = " --keep-hierarchy" if arguments.cut else ""
+    lines = [f"read_slang {' '.join(sources)} --top {top}{hierarchy} "
+             + " ".join(f"-G {parameter}" for parameter in arguments.parameter),
+             f"prep -top {top}"]
+
+    # Turn each cut instance into ports, so both copies share what it returns
+    for module in arguments.cut:
+        lines += [f"setattr -mod -set keep_hierarchy 1 {module}*", "flatten",
+                  f"expose -evert -sep __ {top}/t:{module}*", f"delete {module}*",
+                  f"hierarchy -top {top}"]
+    lines.append("flatten")
+
+    # Let an undefined value take any value in each copy apart, for a mutant that
+    # reads outside an array. Elsewhere both copies read undefined values as zero.
+    if arguments.undefined_free:
+        lines.append("setundef -anyseq")
+    # Map memories to flops, so that both copies start from the same contents
+    lines += ["memory_map", "opt_clean"]
+
+    # Bits of a flop word that no flop drives read as zero in both copies
+    if arguments.same_state:
+        lines += ["setundef -undriven -zero", f"expose -dff {top}"]
+    lines += [f"rename {top} {name}", f"design -stash {name}"]
     return lines
 
 
-def main():
+def read_ports(folder, sources, arguments, stem):
+    """Ports of one copy as read by read_design, before and after the cuts and exposed flops"""
+    json_file = os.path.join(folder, f"{stem}.json")
+    script = read_design(sources, arguments.top, "equiv_ports", arguments)[:-2]
+    result = subprocess.run(["yosys", "-q", "-l", os.path.join(folder, f"{stem}.log"), "-p",
+                             "; ".join(script + [f"write_json {json_file}"])])
+    if result.returncode != 0:
+        sys.exit(f"equiv: yosys cannot read {arguments.top}, log in {folder}/{stem}.log")
+    ports = json.load(open(json_file))["modules"][arguments.top]["ports"]
+    return {name: (port["direction"], len(port["bits"])) for name, port in ports.items()}
+
+
+def parse(argv):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("id")
     parser.add_argument("top")
@@ -72,92 +120,162 @@ def main():
     parser.add_argument("--parameter", action="append", default=[])
     parser.add_argument("--invert", action="append", default=[],
                         help="a one-bit port whose encoding the mutant inverts")
+    parser.add_argument("--cut", action="append", default=[],
+                        help="a submodule whose instances the copies share")
+    parser.add_argument("--same-state", action="store_true",
+                        help="also require every flop to match between the copies")
+    parser.add_argument("--differ", action="append", default=[],
+                        help="a flop that may differ, which an invariant must cover")
+    parser.add_argument("--invariant", action="append", default=[],
+                        help="an expression over gold_ and gate_ signals that must hold")
+    parser.add_argument("--undefined-free", action="store_true",
+                        help="give each undefined value its own free value in each copy")
     parser.add_argument("--engine", default="abc pdr")
+    parser.add_argument("--depth", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1800)
-    arguments = parser.parse_args()
+    return parser.parse_args(argv)
 
+
+def prove(arguments):
     build = os.environ.get("BUILD", "build")
     folder = os.path.abspath(os.path.join(build, "equiv", arguments.id))
     os.makedirs(folder, exist_ok=True)
     row = next((row for row in read_table(arguments.table) if row["id"] == arguments.id), None)
     if row is None:
-        sys.exit(f"equiv: row {arguments.id} is missing from {arguments.table}")
+        print(f"equiv: FAIL row {arguments.id} is missing from {arguments.table}")
+        return False
     if row["file"] not in arguments.sources:
-        sys.exit(f"equiv: row {arguments.id} changes {row['file']}, which is not among the sources")
-    print(f"equiv: row {row['id']}, {row['old']} -> {row['new']} in {row['file']}, top {arguments.top}")
+        print(f"equiv: FAIL row {arguments.id} changes {row['file']}, not among the sources")
+        return False
+    print(f"equiv: row {row['id']}, {row['old']} -> {row['new']} in {row['file']}, "
+          f"top {arguments.top}")
 
     # Write the mutated copy of the row's file
     mutated = os.path.join(folder, os.path.basename(row["file"]))
     if not apply_row(row, row["file"], mutated):
-        sys.exit(f"equiv: row {arguments.id} no longer applies")
+        print(f"equiv: FAIL row {arguments.id} no longer applies")
+        return False
     gold_sources = [os.path.abspath(source) for source in arguments.sources]
     gate_sources = [mutated if source == row["file"] else os.path.abspath(source)
                     for source in arguments.sources]
 
-    # Read the ports of the original
-    ports_json = os.path.join(folder, "ports.json")
-    subprocess.run(["yosys", "-q", "-l", os.path.join(folder, "ports.log"), "-p",
-                    "; ".join(read_design(gold_sources, arguments.top, "equiv_gold",
-                                          arguments.parameter)[:2]
-                              + [f"write_json {ports_json}"])], check=True)
-    ports = json.load(open(ports_json))["modules"][arguments.top]["ports"]
-    inputs = {name: len(port["bits"]) for name, port in ports.items() if port["direction"] == "input"}
-    outputs = {name: len(port["bits"]) for name, port in ports.items()
-               if port["direction"] == "output"}
+    # Sort the ports into design ports, shared cut outputs and flops to match
+    plain_arguments = argparse.Namespace(**{**vars(arguments), "cut": [], "same_state": False})
+    design_ports = read_ports(folder, gold_sources, plain_arguments, "ports")
+    ports = read_ports(folder, gold_sources, arguments, "ports_exposed")
+    gate_ports = read_ports(folder, gate_sources, arguments, "ports_gate")
+    if gate_ports != ports:
+        print(f"equiv: FAIL row {arguments.id} changes the ports or flops of {arguments.top}")
+        return False
+    inputs = {name: width for name, (direction, width) in ports.items() if direction == "input"}
+    outputs = {name: width for name, (direction, width) in ports.items()
+               if direction == "output"}
+    flops = {name for name in outputs if name not in design_ports}
     for name in arguments.invert:
-        if ports.get(name, {}).get("bits") is None or len(ports[name]["bits"]) != 1:
-            sys.exit(f"equiv: {name} is not a one-bit port of {arguments.top}")
+        if design_ports.get(name, ("", 0))[1] != 1:
+            print(f"equiv: FAIL {name} is not a one-bit port of {arguments.top}")
+            return False
+    for name in arguments.differ:
+        if name not in flops:
+            print(f"equiv: FAIL {name} is not a flop of {arguments.top}")
+            return False
+    if arguments.differ and not arguments.invariant:
+        print("equiv: FAIL flops may differ but no invariant covers them")
+        return False
     if "clk" not in inputs or "rst_n" not in inputs:
-        sys.exit(f"equiv: {arguments.top} has no clk and rst_n")
+        print(f"equiv: FAIL {arguments.top} has no clk and rst_n")
+        return False
 
     # Hold both copies in reset in the first cycle, then compare every output.
-    # Registers without a reset start at zero in both copies, because two copies
-    # that power up with different contents differ without any mutant.
+    # Registers and memories without a reset start at zero in both copies, because
+    # two copies that power up with different contents differ without any mutant.
     def vector(width):
         return f"[{width - 1}:0] " if width > 1 else ""
 
-    port_lines = [f"  input {vector(width)}{name}" for name, width in inputs.items()]
+    port_lines = [f"  input {vector(width)}{plain(name)}" for name, width in inputs.items()]
     wire_lines = ["  wire rst_n_run = rst_n & started;"]
     gold_lines = []
     gate_lines = []
     assert_lines = []
-    for name, width in inputs.items():
-        source = "rst_n_run" if name == "rst_n" else name
-        gold_lines.append(f"    .{name}({source})")
-        gate_lines.append(f"    .{name}({'~' if name in arguments.invert else ''}{source})")
+    for name in inputs:
+        source = "rst_n_run" if name == "rst_n" else plain(name)
+        gold_lines.append(f"    .{escaped(name)}({source})")
+        gate_lines.append(f"    .{escaped(name)}({'~' if name in arguments.invert else ''}{source})")
     for name, width in outputs.items():
-        wire_lines.append(f"  wire {vector(width)}gold_{name};")
-        wire_lines.append(f"  wire {vector(width)}gate_{name};")
-        gold_lines.append(f"    .{name}(gold_{name})")
-        gate_lines.append(f"    .{name}(gate_{name})")
+        wire_lines.append(f"  wire {vector(width)}gold_{plain(name)};")
+        wire_lines.append(f"  wire {vector(width)}gate_{plain(name)};")
+        gold_lines.append(f"    .{escaped(name)}(gold_{plain(name)})")
+        gate_lines.append(f"    .{escaped(name)}(gate_{plain(name)})")
+        if name in arguments.differ:
+            continue
         flip = "~" if name in arguments.invert else ""
-        assert_lines.append(f"      assert (gold_{name} == {flip}gate_{name});")
-    open(os.path.join(folder, "harness.v"), "w").write(HARNESS.format(
+        assert_lines.append(f"      assert (gold_{plain(name)} == {flip}gate_{plain(name)});")
+    for invariant in arguments.invariant:
+        assert_lines.append(f"      assert ({invariant});")
+    open(os.path.join(folder, "harness.sv"), "w").write(HARNESS.format(
         ports=",\n".join(port_lines), wires="\n".join(wire_lines),
         gold=",\n".join(gold_lines), gate=",\n".join(gate_lines),
         asserts="\n".join(assert_lines)))
 
-    # Prove it with unbounded induction; anything but PASS fails
-    script = (read_design(gold_sources, arguments.top, "equiv_gold", arguments.parameter)
-              + read_design(gate_sources, arguments.top, "equiv_gate", arguments.parameter)
+    # Prove it unbounded; anything but PASS fails
+    script = (read_design(gold_sources, arguments.top, "equiv_gold", arguments)
+              + read_design(gate_sources, arguments.top, "equiv_gate", arguments)
               + ["design -reset", "design -copy-from equiv_gold -as equiv_gold equiv_gold",
                  "design -copy-from equiv_gate -as equiv_gate equiv_gate"])
+    half = len(script) // 2 - 1
     open(os.path.join(folder, "equiv.sby"), "w").write(SBY.format(
-        engine=arguments.engine, gold="\n".join(script[:5]), gate="\n".join(script[5:])))
-    print(f"equiv: proving with {arguments.engine} in {folder}, {len(outputs)} outputs compared")
+        engine=arguments.engine, depth=arguments.depth, gold="\n".join(script[:half]),
+        gate="\n".join(script[half:])))
+    compared = len(outputs) - len(flops)
+    matched = f", {len(flops) - len(arguments.differ)} flops matched" if flops else ""
+    print(f"equiv: proving with {arguments.engine} in {folder}, {compared} outputs compared"
+          f"{matched}, {len(arguments.invariant)} invariants")
+    start = time.time()
+    process = subprocess.Popen(["sby", "-f", "equiv.sby"], cwd=folder,
+                               stdout=open(os.path.join(folder, "sby.log"), "w"),
+                               stderr=subprocess.STDOUT, start_new_session=True)
     try:
-        subprocess.run(["sby", "-f", "equiv.sby"], cwd=folder, timeout=arguments.timeout,
-                       stdout=open(os.path.join(folder, "sby.log"), "w"), stderr=subprocess.STDOUT)
+        process.wait(timeout=arguments.timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGTERM)
+        process.wait()
         print(f"equiv: FAIL row {arguments.id}, no result within {arguments.timeout} s")
-        sys.exit(1)
+        return False
+    elapsed = time.time() - start
     status_file = os.path.join(folder, "equiv", "status")
     status = open(status_file).read().split()[0] if os.path.exists(status_file) else "ERROR"
     if status != "PASS":
-        print(f"equiv: FAIL row {arguments.id}, the proof ended {status}, log in {folder}/sby.log")
-        sys.exit(1)
+        print(f"equiv: FAIL row {arguments.id}, the proof ended {status} after {elapsed:.0f} s, "
+              f"log in {folder}/sby.log")
+        return False
+    how = ("by PDR, unbounded" if "pdr" in arguments.engine
+           else f"by k-induction of depth {arguments.depth}")
     inverted = f", with {' and '.join(arguments.invert)} inverted" if arguments.invert else ""
-    print(f"equiv: PASS row {arguments.id} is equivalent to {arguments.top} from reset{inverted}")
+    print(f"equiv: PASS row {arguments.id} is equivalent to {arguments.top} from reset{inverted}, "
+          f"proved {how} in {elapsed:.0f} s")
+    return True
+
+
+# Run every row of a list, one line each: row, top, options and sources
+def prove_rows(path):
+    rows = []
+    for line in open(path):
+        words = shlex.split(line, comments=True)
+        if words:
+            rows.append(words)
+    if not rows:
+        sys.exit(f"equiv: {path} lists no row")
+    failed = [words[0] for words in rows if not prove(parse(words))]
+    if failed:
+        sys.exit(f"equiv: {len(failed)} of {len(rows)} rows not proved ({' '.join(failed)})")
+    print(f"equiv: {len(rows)} rows proved")
+
+
+def main():
+    if len(sys.argv) == 3 and sys.argv[1] == "--rows":
+        prove_rows(sys.argv[2])
+    else:
+        sys.exit(0 if prove(parse(sys.argv[1:])) else 1)
 
 
 if __name__ == "__main__":
