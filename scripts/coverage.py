@@ -15,20 +15,47 @@ import time
 TARGET = 90.0
 
 
+def sources_of(file_list, seen=None):
+    """Every file that a Verilator file list names, through its -f includes"""
+    seen = set() if seen is None else seen
+    if file_list in seen or not os.path.exists(file_list):
+        return {file_list}
+    seen.add(file_list)
+    files = {file_list}
+    for line in open(file_list):
+        words = line.split("//", 1)[0].split()
+        if len(words) == 2 and words[0] == "-f":
+            files |= sources_of(words[1], seen)
+        elif len(words) == 1 and not words[0].startswith(("-", "+")):
+            files.add(words[0])
+    return files
+
+
 def build(key, top, file_list, folder, jobs):
     directory = os.path.join(folder, "sim", key)
     os.makedirs(directory, exist_ok=True)
+
+    # Keep a model that is newer than every source it was built from
+    marker = os.path.join(directory, "built")
+    newest = max(os.path.getmtime(path) if os.path.exists(path) else time.time()
+                 for path in sources_of(file_list))
+    if os.path.exists(marker) and os.path.getmtime(marker) > newest:
+        print(f"coverage: {key} is up to date", flush=True)
+        return True
     log = open(os.path.join(directory, "build.log"), "w")
     print(f"coverage: building {key}", flush=True)
     start = time.time()
+    # Compile the C++ unoptimized, because the build takes far longer than the runs
     command = ["verilator", "--cc", "--exe", "--main", "--assert", "--timing", "--coverage-line",
-               "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O1",
+               "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O0",
                "--Mdir", directory, "--top-module", top, "-f", file_list]
     ok = (subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode == 0
           and subprocess.run(["make", "-j", str(jobs), "-C", directory, "-f", f"V{top}.mk"],
                              stdout=log, stderr=subprocess.STDOUT).returncode == 0)
     print(f"coverage: {key} {'built' if ok else 'FAIL: build error'} in {time.time() - start:.0f} s"
           f", log in {directory}/build.log", flush=True)
+    if ok:
+        open(marker, "w").close()
     return ok
 
 
@@ -109,8 +136,9 @@ def summarize(merged, report):
             totals[2] += count > 0
             totals[3] += 1
 
+    # A unit or file without points of a kind counts as fully covered in that kind
     def percent(hit, total):
-        return 100.0 * hit / total if total else 0.0
+        return 100.0 * hit / total if total else 100.0
 
     with open(report, "w") as handle:
         for path in sorted(files):
@@ -138,12 +166,15 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=1)
     parser.add_argument("--seed", default="1")
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--report-only", action="store_true",
+                        help="summarize the data of an earlier run, naming the tests it lacks")
     arguments = parser.parse_args()
     folder = os.path.join(os.environ.get("BUILD", "build"), "coverage")
     for sub in ("data", "logs"):
         os.makedirs(os.path.join(folder, sub), exist_ok=True)
-    for old in glob.glob(os.path.join(folder, "data", "*.dat")):
-        os.remove(old)
+    if not arguments.report_only:
+        for old in glob.glob(os.path.join(folder, "data", "*.dat")):
+            os.remove(old)
 
     tests = []
     models = {}
@@ -158,14 +189,29 @@ def main():
         sys.exit("coverage: no test is listed")
     print(f"coverage: {len(tests)} tests on {len(models)} models")
 
-    # Build the models, then run every test whose model built
-    with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
-        built = dict(zip(models, pool.map(
-            lambda key: build(key, *models[key], folder, arguments.build_jobs),
-            models)))
-        runnable = [test for test in tests if built[test[1]]]
-        verdicts = dict(zip([test[0] for test in runnable], pool.map(
-            lambda test: run(test, folder, arguments.seed, arguments.timeout), runnable)))
+    # Build each model and run its tests as soon as it is built
+    built = {}
+    verdicts = {}
+
+    def cover_model(key):
+        built[key] = build(key, *models[key], folder, arguments.build_jobs)
+        for test in tests:
+            if test[1] == key and built[key]:
+                verdicts[test[0]] = run(test, folder, arguments.seed, arguments.timeout)
+
+    if arguments.report_only:
+        for name, _, _, _ in tests:
+            log_file = os.path.join(folder, "logs", f"{name}.log")
+            text = open(log_file).read() if os.path.exists(log_file) else ""
+            passed = re.search(r"^PASS", text, re.M) and not re.search(r"^FAIL|%Error|%Fatal",
+                                                                        text, re.M)
+            verdict = "PASS" if passed else "FAIL" if text else "NOT RUN"
+            if not os.path.exists(os.path.join(folder, "data", f"{name}.dat")):
+                verdict += ", no coverage data"
+            verdicts[name] = verdict
+    else:
+        with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
+            list(pool.map(cover_model, models))
     failures = [key for key, ok in built.items() if not ok]
 
     data = sorted(glob.glob(os.path.join(folder, "data", "*.dat")))
