@@ -2,6 +2,7 @@
 """Prove mutant rows equivalent to the original module from reset"""
 
 import argparse
+import fnmatch
 import json
 import os
 import re
@@ -89,6 +90,7 @@ def read_design(sources, top, name, arguments):
     # reads outside an array. Elsewhere both copies read undefined values as zero.
     if arguments.undefined_free:
         lines.append("setundef -anyseq")
+
     # Map memories to flops, so that both copies start from the same contents
     lines += ["memory_map", "opt_clean"]
 
@@ -106,7 +108,8 @@ def read_ports(folder, sources, arguments, stem):
     result = subprocess.run(["yosys", "-q", "-l", os.path.join(folder, f"{stem}.log"), "-p",
                              "; ".join(script + [f"write_json {json_file}"])])
     if result.returncode != 0:
-        sys.exit(f"equiv: yosys cannot read {arguments.top}, log in {folder}/{stem}.log")
+        print(f"equiv: FAIL yosys cannot read {arguments.top}, log in {folder}/{stem}.log")
+        return None
     ports = json.load(open(json_file))["modules"][arguments.top]["ports"]
     return {name: (port["direction"], len(port["bits"])) for name, port in ports.items()}
 
@@ -128,6 +131,10 @@ def parse(argv):
                         help="a flop that may differ, which an invariant must cover")
     parser.add_argument("--invariant", action="append", default=[],
                         help="an expression over gold_ and gate_ signals that must hold")
+    parser.add_argument("--invariant-each", nargs=2, action="append", default=[],
+                        metavar=("FLOPS", "EXPRESSION"),
+                        help="an invariant for every flop that matches FLOPS, naming it $flop, "
+                        "its first index $first and its last index $index")
     parser.add_argument("--undefined-free", action="store_true",
                         help="give each undefined value its own free value in each copy")
     parser.add_argument("--engine", default="abc pdr")
@@ -138,7 +145,8 @@ def parse(argv):
 
 def prove(arguments):
     build = os.environ.get("BUILD", "build")
-    folder = os.path.abspath(os.path.join(build, "equiv", arguments.id))
+    name = arguments.id + "".join(f"_{plain(parameter)}" for parameter in arguments.parameter)
+    folder = os.path.abspath(os.path.join(build, "equiv", name))
     os.makedirs(folder, exist_ok=True)
     row = next((row for row in read_table(arguments.table) if row["id"] == arguments.id), None)
     if row is None:
@@ -164,6 +172,8 @@ def prove(arguments):
     design_ports = read_ports(folder, gold_sources, plain_arguments, "ports")
     ports = read_ports(folder, gold_sources, arguments, "ports_exposed")
     gate_ports = read_ports(folder, gate_sources, arguments, "ports_gate")
+    if None in (design_ports, ports, gate_ports):
+        return False
     if gate_ports != ports:
         print(f"equiv: FAIL row {arguments.id} changes the ports or flops of {arguments.top}")
         return False
@@ -175,11 +185,25 @@ def prove(arguments):
         if design_ports.get(name, ("", 0))[1] != 1:
             print(f"equiv: FAIL {name} is not a one-bit port of {arguments.top}")
             return False
-    for name in arguments.differ:
-        if name not in flops:
-            print(f"equiv: FAIL {name} is not a flop of {arguments.top}")
+
+    # Expand the patterns of flops that may differ and of their invariants
+    differ = set()
+    for pattern in arguments.differ:
+        matched = fnmatch.filter(flops, pattern)
+        if not matched:
+            print(f"equiv: FAIL {pattern} names no flop of {arguments.top}")
             return False
-    if arguments.differ and not arguments.invariant:
+        differ.update(matched)
+    invariants = list(arguments.invariant)
+    for pattern, expression in arguments.invariant_each:
+        if not fnmatch.filter(flops, pattern):
+            print(f"equiv: FAIL {pattern} names no flop of {arguments.top}")
+            return False
+        for name in sorted(fnmatch.filter(flops, pattern)):
+            index = re.findall(r"\[(\d+)\]", name) or ["0"]
+            invariants.append(expression.replace("$flop", plain(name))
+                              .replace("$first", index[0]).replace("$index", index[-1]))
+    if differ and not invariants:
         print("equiv: FAIL flops may differ but no invariant covers them")
         return False
     if "clk" not in inputs or "rst_n" not in inputs:
@@ -206,11 +230,11 @@ def prove(arguments):
         wire_lines.append(f"  wire {vector(width)}gate_{plain(name)};")
         gold_lines.append(f"    .{escaped(name)}(gold_{plain(name)})")
         gate_lines.append(f"    .{escaped(name)}(gate_{plain(name)})")
-        if name in arguments.differ:
+        if name in differ:
             continue
         flip = "~" if name in arguments.invert else ""
         assert_lines.append(f"      assert (gold_{plain(name)} == {flip}gate_{plain(name)});")
-    for invariant in arguments.invariant:
+    for invariant in invariants:
         assert_lines.append(f"      assert ({invariant});")
     open(os.path.join(folder, "harness.sv"), "w").write(HARNESS.format(
         ports=",\n".join(port_lines), wires="\n".join(wire_lines),
@@ -227,9 +251,9 @@ def prove(arguments):
         engine=arguments.engine, depth=arguments.depth, gold="\n".join(script[:half]),
         gate="\n".join(script[half:])))
     compared = len(outputs) - len(flops)
-    matched = f", {len(flops) - len(arguments.differ)} flops matched" if flops else ""
+    matched = f", {len(flops) - len(differ)} flops and cut inputs matched" if flops else ""
     print(f"equiv: proving with {arguments.engine} in {folder}, {compared} outputs compared"
-          f"{matched}, {len(arguments.invariant)} invariants")
+          f"{matched}, {len(invariants)} invariants")
     start = time.time()
     process = subprocess.Popen(["sby", "-f", "equiv.sby"], cwd=folder,
                                stdout=open(os.path.join(folder, "sby.log"), "w"),
@@ -251,24 +275,28 @@ def prove(arguments):
     how = ("by PDR, unbounded" if "pdr" in arguments.engine
            else f"by k-induction of depth {arguments.depth}")
     inverted = f", with {' and '.join(arguments.invert)} inverted" if arguments.invert else ""
-    print(f"equiv: PASS row {arguments.id} is equivalent to {arguments.top} from reset{inverted}, "
-          f"proved {how} in {elapsed:.0f} s")
+    sized = f" ({', '.join(arguments.parameter)})" if arguments.parameter else ""
+    print(f"equiv: PASS row {arguments.id} is equivalent to {arguments.top}{sized} from reset"
+          f"{inverted}, proved {how} in {elapsed:.0f} s")
     return True
 
 
-# Run every row of a list, one line each: row, top, options and sources
+# Run every row of a list: row, top, options and sources, with indented lines continuing it
 def prove_rows(path):
     rows = []
     for line in open(path):
         words = shlex.split(line, comments=True)
-        if words:
+        if words and line[0].isspace() and rows:
+            rows[-1] += words
+        elif words:
             rows.append(words)
     if not rows:
         sys.exit(f"equiv: {path} lists no row")
     failed = [words[0] for words in rows if not prove(parse(words))]
+    names = sorted({words[0] for words in rows}, key=int)
     if failed:
-        sys.exit(f"equiv: {len(failed)} of {len(rows)} rows not proved ({' '.join(failed)})")
-    print(f"equiv: {len(rows)} rows proved")
+        sys.exit(f"equiv: {len(failed)} of {len(rows)} proofs failed, rows {' '.join(failed)}")
+    print(f"equiv: {len(rows)} proofs passed, rows {' '.join(names)} are equivalent")
 
 
 def main():
