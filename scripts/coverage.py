@@ -14,6 +14,20 @@ import time
 
 TARGET = 90.0
 
+# Excluded functions: file, function and reason. Nothing else is excluded.
+EXCLUDED = [
+    ("rtl/link/pza_link_rx.sv", "position_matrices",
+     "constant function, run only at elaboration for the localparam DW_MATRIX"),
+    ("rtl/link/pza_link_rx.sv", "position_seeds",
+     "constant function, run only at elaboration for the localparam START_SEED"),
+    ("rtl/link/pza_link_rx.sv", "position_residues",
+     "constant function, run only at elaboration for the END_RESIDUE localparams"),
+    ("rtl/link/pza_link_tx.sv", "position_matrices",
+     "constant function, run only at elaboration for the localparam DW_MATRIX"),
+    ("rtl/sched/pza_sched.sv", "staging_rows",
+     "constant function, run only at elaboration for the ROWS_CAPACITY parameter"),
+]
+
 
 def sources_of(file_list, seen=None):
     """Every file that a Verilator file list names, through its -f includes"""
@@ -97,8 +111,25 @@ def unit_of(path):
     return "rtl" if len(parts) == 2 else f"{parts[0]}/{parts[1]}"
 
 
+def excluded_lines():
+    """Line ranges of the excluded functions, found in the current sources"""
+    ranges = collections.defaultdict(list)
+    for path, function, reason in EXCLUDED:
+        lines = open(path).read().split("\n") if os.path.exists(path) else []
+        start = next((number for number, text in enumerate(lines, 1)
+                      if re.search(rf"\bfunction\b.*\b{function}\s*\(", text)), None)
+        end = next((number for number, text in enumerate(lines, 1)
+                    if start and number > start and re.search(r"\bendfunction\b", text)), None)
+        if start is None or end is None:
+            sys.exit(f"coverage: FAIL the excluded function {function} is not in {path}")
+        ranges[path].append((start, end))
+        print(f"coverage: excluded {path}:{start}-{end} {function}: {reason}")
+    return ranges
+
+
 # Merge the instances of a module: a point counts as hit if any instance hit it
 def summarize(merged, report):
+    excluded = excluded_lines()
     branches = collections.defaultdict(int)
     blocks = collections.defaultdict(int)
     block_lines = {}
@@ -111,6 +142,9 @@ def summarize(merged, report):
         # Checkers, testbenches and cell models are not part of the RTL
         if (not path.startswith("rtl/") or path.endswith("_checker.sv") or "/tests/" in path
                 or "/asap7/" in path):
+            continue
+        line_number = int(fields.get("l", 0))
+        if any(start <= line_number <= end for start, end in excluded.get(path, [])):
             continue
         page = fields.get("page", "").split("/")[0]
         point = (path, fields.get("l"), fields.get("n"), fields.get("o"), fields.get("S", ""))
@@ -145,6 +179,11 @@ def summarize(merged, report):
             hit, total, branch_hit, branch_total = files[path]
             handle.write(f"{path} lines {hit}/{total} {percent(hit, total):.1f}% branches "
                          f"{branch_hit}/{branch_total} {percent(branch_hit, branch_total):.1f}%\n")
+    # A unit whose files no test compiled is reported, never skipped
+    sources = [path for path in glob.glob("rtl/**/*.sv", recursive=True)
+               if not path.endswith(("_checker.sv", "_pkg.sv")) and "/tests/" not in path
+               and "/asap7/" not in path]
+    unmeasured = sorted({unit_of(path) for path in sources} - set(units))
     print(f"coverage: per unit, target {TARGET:.0f}% of lines and branches (files in {report})")
     print(f"  {'unit':14} {'lines':>16} {'branches':>16}")
     below = []
@@ -156,7 +195,9 @@ def summarize(merged, report):
               f"{branch_hit:6}/{branch_total:<6} {branch_percent:5.1f}%")
         if line_percent < TARGET or branch_percent < TARGET:
             below.append(unit)
-    return units, below
+    for unit in unmeasured:
+        print(f"  {unit:14} {'not compiled into any test run':>34}")
+    return units, below, unmeasured
 
 
 def main():
@@ -225,18 +266,20 @@ def main():
     print("coverage: tests")
     for name, verdict in sorted(verdicts.items()):
         print(f"  {verdict:8} {name}")
-    units, below = summarize(merged, os.path.join(folder, "files.txt"))
+    units, below, unmeasured = summarize(merged, os.path.join(folder, "files.txt"))
 
     # Missing data or a unit under the target fails; a failing test still counts its coverage
     problems = [f"model {key} did not build" for key in failures]
     problems += [f"{name} wrote no coverage data" for name, verdict in verdicts.items()
                  if "no coverage data" in verdict]
     problems += [f"{unit} is below {TARGET:.0f}%" for unit in below]
+    problems += [f"{unit} is not measured, add a test that compiles it to COVERAGE_TESTS"
+                 for unit in unmeasured]
     for problem in problems:
         print(f"coverage: FAIL {problem}")
     failed_tests = sum(not verdict.startswith("PASS") for verdict in verdicts.values())
     print(f"coverage: {len(verdicts)} tests run, {failed_tests} failed, "
-          f"{len(units) - len(below)} of {len(units)} units at target")
+          f"{len(units) - len(below)} of {len(units) + len(unmeasured)} units at target")
     sys.exit(1 if problems else 0)
 
 
