@@ -209,8 +209,11 @@ formal:
 	@$(call require,sby)
 	formal/prove.py --jobs $(JOBS) $(sort $(FORMAL_HARNESSES) $(wildcard formal/*/*.sby))
 
-# Line and branch coverage of the unit tests; COVERAGE_TESTS may name switch tests too
-COVERAGE_TESTS ?= $(foreach name,$(TEST_NAMES),$(if $(filter dv/pza_tb.f,$(call test_field,$(name),3)),,$(name)))
+# Line and branch coverage of the unit tests, and of the switch tests named in
+# COVERAGE_SWITCH_TESTS, which build the whole-switch model
+COVERAGE_SWITCH_TESTS ?=
+COVERAGE_TESTS ?= $(foreach name,$(TEST_NAMES),$(if $(filter dv/pza_tb.f,$(call test_field,$(name),3)),,$(name))) \
+                  $(COVERAGE_SWITCH_TESTS)
 define newline
 
 

@@ -251,8 +251,11 @@ def main():
                 verdict += ", no coverage data"
             verdicts[name] = verdict
     else:
+        # Start the models that must be built first, so their builds overlap the other runs
+        order = sorted(models, key=lambda key: os.path.exists(
+            os.path.join(folder, "sim", key, "built")))
         with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
-            list(pool.map(cover_model, models))
+            list(pool.map(cover_model, order))
     failures = [key for key, ok in built.items() if not ok]
 
     data = sorted(glob.glob(os.path.join(folder, "data", "*.dat")))
