@@ -108,6 +108,9 @@ def check_properties(harnesses, table):
     simulated = set()
     for file_list in glob.glob("dv/**/*.f", recursive=True):
         simulated |= expand_list(file_list)
+    if not os.path.exists(table):
+        print(f"formal: FAIL {table} is missing")
+        return 1
     mapping = {}
     for number, line in enumerate(open(table), 1):
         words = line.split("#", 1)[0].split()

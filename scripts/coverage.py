@@ -276,7 +276,7 @@ def main():
     problems += [f"{name} wrote no coverage data" for name, verdict in verdicts.items()
                  if "no coverage data" in verdict]
     problems += [f"{unit} is below {TARGET:.0f}%" for unit in below]
-    problems += [f"{unit} is not measured, add a test that compiles it to COVERAGE_TESTS"
+    problems += [f"{unit} is not measured, name a switch test in COVERAGE_SWITCH_TESTS"
                  for unit in unmeasured]
     for problem in problems:
         print(f"coverage: FAIL {problem}")
