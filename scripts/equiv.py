@@ -3,6 +3,7 @@
 
 import argparse
 import fnmatch
+import itertools
 import json
 import os
 import re
@@ -137,6 +138,10 @@ def parse(argv):
                         "its first index $first and its last index $index")
     parser.add_argument("--undefined-free", action="store_true",
                         help="give each undefined value its own free value in each copy")
+    parser.add_argument("--invariant-for", nargs=2, action="append", default=[],
+                        metavar=("RANGES", "EXPRESSION"),
+                        help="an invariant for every combination of ranges such as "
+                        "'source=0:9,entry=0:4', each named $source and $entry")
     parser.add_argument("--engine", default="abc pdr")
     parser.add_argument("--depth", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1800)
@@ -203,6 +208,19 @@ def prove(arguments):
             index = re.findall(r"\[(\d+)\]", name) or ["0"]
             invariants.append(expression.replace("$flop", plain(name))
                               .replace("$first", index[0]).replace("$index", index[-1]))
+    for ranges, expression in arguments.invariant_for:
+        names = []
+        spans = []
+        for item in ranges.split(","):
+            variable, _, span = item.partition("=")
+            low, _, high = span.partition(":")
+            names.append(variable)
+            spans.append(range(int(low), int(high)))
+        for values in itertools.product(*spans):
+            text = expression
+            for variable, value in sorted(zip(names, values), key=lambda pair: -len(pair[0])):
+                text = text.replace(f"${variable}", str(value))
+            invariants.append(text)
     if differ and not invariants:
         print("equiv: FAIL flops may differ but no invariant covers them")
         return False
