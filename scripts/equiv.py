@@ -132,10 +132,6 @@ def parse(argv):
                         help="a flop that may differ, which an invariant must cover")
     parser.add_argument("--invariant", action="append", default=[],
                         help="an expression over gold_ and gate_ signals that must hold")
-    parser.add_argument("--invariant-each", nargs=2, action="append", default=[],
-                        metavar=("FLOPS", "EXPRESSION"),
-                        help="an invariant for every flop that matches FLOPS, naming it $flop, "
-                        "its first index $first and its last index $index")
     parser.add_argument("--undefined-free", action="store_true",
                         help="give each undefined value its own free value in each copy")
     parser.add_argument("--invariant-for", nargs=2, action="append", default=[],
@@ -191,7 +187,7 @@ def prove(arguments):
             print(f"equiv: FAIL {name} is not a one-bit port of {arguments.top}")
             return False
 
-    # Expand the patterns of flops that may differ and of their invariants
+    # Expand the patterns of flops that may differ and the ranged invariants
     differ = set()
     for pattern in arguments.differ:
         matched = fnmatch.filter(flops, pattern)
@@ -200,14 +196,6 @@ def prove(arguments):
             return False
         differ.update(matched)
     invariants = list(arguments.invariant)
-    for pattern, expression in arguments.invariant_each:
-        if not fnmatch.filter(flops, pattern):
-            print(f"equiv: FAIL {pattern} names no flop of {arguments.top}")
-            return False
-        for name in sorted(fnmatch.filter(flops, pattern)):
-            index = re.findall(r"\[(\d+)\]", name) or ["0"]
-            invariants.append(expression.replace("$flop", plain(name))
-                              .replace("$first", index[0]).replace("$index", index[-1]))
     for ranges, expression in arguments.invariant_for:
         names = []
         spans = []
