@@ -91,6 +91,8 @@ module pza_link_fc
 
   // Timer limits from the trained width and rate, in core cycles
   logic [15:0] ack_limit;
+  logic [ 9:0] ack_coalesce_cycles_d;
+  logic [15:0] replay_timer_limit_d;
   always_comb begin
     logic [4:0] rate_shift;
     logic [4:0] width_shift;
@@ -108,8 +110,24 @@ module pza_link_fc
       default: width_shift = 5'd3;
     endcase
     ack_limit = 16'd128 << (rate_shift + width_shift);
-    ack_coalesce_cycles = (ack_limit[15:1] > 15'd1023) ? 10'd1023 : ack_limit[10:1];
-    replay_timer_limit = 16'(ack_limit * 3) + 16'd64;
+    ack_coalesce_cycles_d = (ack_limit[15:1] > 15'd1023) ? 10'd1023 : ack_limit[10:1];
+    replay_timer_limit_d = 16'(ack_limit * 3) + 16'd64;
+  end
+
+  // Hold the limits while the link is active
+  // Width and rate are static while the link is up, and DL_Init lasts many cycles, so the
+  // registered limits have settled before any TLP or Ack is timed against them.
+  logic limit_load;
+  assign limit_load = (state_q != LINK_ACTIVE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_coalesce_cycles <= '0;
+      replay_timer_limit <= '0;
+    end else if (limit_load) begin
+      ack_coalesce_cycles <= ack_coalesce_cycles_d;
+      replay_timer_limit <= replay_timer_limit_d;
+    end
   end
 
   // Scale of an advertised count
