@@ -91,7 +91,7 @@ module pza_link_fc
 
   // Timer limits from the trained width and rate, in core cycles
   logic [15:0] ack_limit;
-  logic [ 9:0] ack_coalesce_cycles_d;
+  logic [9:0] ack_coalesce_cycles_d;
   logic [15:0] replay_timer_limit_d;
   always_comb begin
     logic [4:0] rate_shift;
@@ -123,10 +123,10 @@ module pza_link_fc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_coalesce_cycles <= '0;
-      replay_timer_limit <= '0;
+      replay_timer_limit  <= '0;
     end else if (limit_load) begin
       ack_coalesce_cycles <= ack_coalesce_cycles_d;
-      replay_timer_limit <= replay_timer_limit_d;
+      replay_timer_limit  <= replay_timer_limit_d;
     end
   end
 

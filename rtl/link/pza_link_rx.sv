@@ -296,6 +296,25 @@ module pza_link_rx
     end
   end
 
+  // First body DW of each TLP, and which TLPs have a body DW in the beat
+  // These depend only on framing, so the header marker in stage 4 needs no walk across the beat.
+  logic [DW-1:0] first_body_d3;
+  logic [EVENTS-1:0] has_body_d3;
+  always_comb begin
+    logic body;
+    first_body_d3 = '0;
+    has_body_d3   = '0;
+    for (int i = 0; i < DW; i++) begin
+      body = inside_q2[i] & !tlp_start_q2[i] & !tlp_end_q2[i];
+      for (int k = 0; k < EVENTS; k++) begin
+        if (owner_q2[i] == COUNT_W'(k)) begin
+          first_body_d3[i] = body & !has_body_d3[k];
+          if (body) has_body_d3[k] = 1'b1;
+        end
+      end
+    end
+  end
+
   logic valid_q3;
   seq_t [EVENTS-1:0][EVENTS-1:0] seq_less_q3;
   logic [DW-1:0][31:0] data_q3;
@@ -305,6 +324,8 @@ module pza_link_rx
   logic [DW-1:0] end_good_q3;
   logic [DW-1:0] end_nullified_q3;
   logic [DW-1:0][COUNT_W-1:0] owner_q3;
+  logic [DW-1:0] first_body_q3;
+  logic [EVENTS-1:0] has_body_q3;
   logic continued_q3;
   logic receiver_error_q3;
 
@@ -317,6 +338,8 @@ module pza_link_rx
       tlp_end_q3 <= '0;
       end_good_q3 <= '0;
       end_nullified_q3 <= '0;
+      first_body_q3 <= '0;
+      has_body_q3 <= '0;
       continued_q3 <= 1'b0;
       receiver_error_q3 <= 1'b0;
     end else begin
@@ -329,6 +352,8 @@ module pza_link_rx
       tlp_end_q3 <= tlp_end_q2;
       end_good_q3 <= tlp_end_q2 & ~bad_end_q2 & crc_good_d3;
       end_nullified_q3 <= tlp_end_q2 & bad_end_q2 & crc_nullified_d3;
+      first_body_q3 <= valid_q2 ? first_body_d3 : '0;
+      has_body_q3 <= valid_q2 ? has_body_d3 : '0;
       continued_q3 <= continued_q2;
       receiver_error_q3 <= receiver_error_q2;
     end
@@ -455,25 +480,30 @@ module pza_link_rx
   always_comb begin
     logic owner_pass;
     logic owner_good;
-    logic header_pending;
-    header_pending = header_next_q;
+    logic owner_header;
     for (int i = 0; i < DW; i++) begin
-      owner_pass = 1'b0;
-      owner_good = 1'b0;
+      owner_pass   = 1'b0;
+      owner_good   = 1'b0;
+      owner_header = 1'b0;
       for (int k = 0; k < EVENTS; k++) begin
         if (owner_q3[i] == COUNT_W'(k)) begin
-          owner_pass = pass_d4[k];
-          owner_good = good_d4[k];
+          owner_pass   = pass_d4[k];
+          owner_good   = good_d4[k];
+          owner_header = (k == 0) ? header_next_q : 1'b1;
         end
       end
       dw_valid_d4[i] = valid_q3 & inside_q3[i] & owner_pass & !tlp_start_q3[i] & !tlp_end_q3[i];
-      start_d4[i] = dw_valid_d4[i] & header_pending;
-      if (dw_valid_d4[i]) header_pending = 1'b0;
-      if (valid_q3 & tlp_start_q3[i] & owner_pass) header_pending = 1'b1;
+      start_d4[i] = dw_valid_d4[i] & first_body_q3[i] & owner_header;
       end_d4[i] = valid_q3 & tlp_end_q3[i] & owner_pass;
       end_good_d4[i] = end_d4[i] & owner_good;
     end
-    header_next_d4 = header_pending;
+
+    // Carry a header still owed by the last passed TLP into the next beat
+    header_next_d4 = header_next_q;
+    if (pass_d4[0] & has_body_q3[0]) header_next_d4 = 1'b0;
+    for (int k = 1; k < EVENTS; k++) begin
+      if (pass_d4[k]) header_next_d4 = !has_body_q3[k];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
