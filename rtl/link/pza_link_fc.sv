@@ -283,10 +283,17 @@ module pza_link_fc
     endcase
   end
 
-  // Pick the two most urgent DLLPs
+  // Offer the two most urgent DLLPs from a register
+  typedef logic [$clog2(SOURCES)-1:0] source_index_t;
+
+  typedef struct packed {
+    logic [1:0] valid;
+    logic [1:0][31:0] body;
+    source_index_t [1:0] source;
+  } dllp_offer_t;
+
   logic [SOURCES-1:0] source_valid;
   logic [SOURCES-1:0][31:0] source_body;
-  logic [1:0][$clog2(SOURCES)-1:0] pick;
 
   always_comb begin
     source_valid[SOURCE_ACKNAK] = rx_acknak_request & (state_q == LINK_ACTIVE);
@@ -300,27 +307,18 @@ module pza_link_fc
       source_body[SOURCE_UPDATE+c] = fc_body(DLLP_UPDATEFC_P + 4'(c), hdr_scale[c],
                                              hdr_field_now[c], data_scale[c], data_field_now[c]);
     end
-
-    dllp_valid = '0;
-    dllp_body = '0;
-    pick = '0;
-    for (int s = SOURCES - 1; s >= 0; s--) begin
-      if (source_valid[s]) begin
-        dllp_valid[1] = dllp_valid[0];
-        dllp_body[1] = dllp_body[0];
-        pick[1] = pick[0];
-        dllp_valid[0] = 1'b1;
-        dllp_body[0] = source_body[s];
-        pick[0] = 3'(s);
-      end
-    end
   end
 
+  dllp_offer_t offer_q;
+  logic [9:0] control_key;
+  logic [9:0] offer_control_key_q;
   logic [SOURCES-1:0] source_sent;
+
+  // Name the sources sent from the offer
   always_comb begin
     source_sent = '0;
     for (int d = 0; d < 2; d++) begin
-      if (dllp_sent[d]) source_sent[pick[d]] = 1'b1;
+      if (dllp_sent[d]) source_sent[offer_q.source[d]] = 1'b1;
     end
   end
   assign tx_acknak_sent = source_sent[SOURCE_ACKNAK];
@@ -435,6 +433,99 @@ module pza_link_fc
     end
   end
 
+  // Take the two most urgent sources, lowest index first
+  function automatic dllp_offer_t pick_two(logic [SOURCES-1:0] valid,
+                                           logic [SOURCES-1:0][31:0] body);
+    dllp_offer_t offer;
+    offer = '0;
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (valid[s]) begin
+        offer.valid[1]  = offer.valid[0];
+        offer.body[1]   = offer.body[0];
+        offer.source[1] = offer.source[0];
+        offer.valid[0]  = 1'b1;
+        offer.body[0]   = body[s];
+        offer.source[0] = source_index_t'(s);
+      end
+    end
+    return offer;
+  endfunction
+
+  // Next offer for each way the current one can be sent
+  // The sources being sent still look valid this cycle, so they are masked. The choice is
+  // prepared for every outcome and selected late, to keep the packer off the picker.
+  logic [1:0][SOURCES-1:0] offered_onehot;
+  dllp_offer_t offer_none_sent;
+  dllp_offer_t offer_first_sent;
+  dllp_offer_t offer_second_sent;
+  dllp_offer_t offer_both_sent;
+  dllp_offer_t offer_d;
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      offered_onehot[d] = offer_q.valid[d] ? (SOURCES'(1) << offer_q.source[d]) : '0;
+    end
+    offer_none_sent = pick_two(source_valid, source_body);
+    offer_first_sent = pick_two(source_valid & ~offered_onehot[0], source_body);
+    offer_second_sent = pick_two(source_valid & ~offered_onehot[1], source_body);
+    offer_both_sent = pick_two(source_valid & ~offered_onehot[0] & ~offered_onehot[1], source_body);
+    case (dllp_sent)
+      2'b01:   offer_d = offer_first_sent;
+      2'b10:   offer_d = offer_second_sent;
+      2'b11:   offer_d = offer_both_sent;
+      default: offer_d = offer_none_sent;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q <= '0;
+      offer_control_key_q <= '0;
+    end else if (!link_up) begin
+      offer_q <= '0;
+      offer_control_key_q <= '0;
+    end else begin
+      offer_q <= offer_d;
+      offer_control_key_q <= control_key;
+    end
+  end
+
+  // Withdraw an offer that its source no longer matches
+  // An Ack sent where a Nak has become due, or the reverse, would clear the wrong request,
+  // and a control DLLP is stale once the state it was built from moves on. An Ack or UpdateFC
+  // may carry values one cycle old, because TLPs accepted and credits freed since then are
+  // still owed and go in the next one.
+  logic [1:0] offer_current;
+  assign control_key = {state_q, pm_state_q, control_class_q, remote_feature_seen_q, scaled_q};
+
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      case (offer_q.source[d])
+        source_index_t'(SOURCE_ACKNAK):
+        offer_current[d] = ((offer_q.body[d][31:24] == DLLP_NAK) == rx_acknak_is_nak);
+        source_index_t'(SOURCE_CONTROL):
+        offer_current[d] = control_request & (offer_control_key_q == control_key);
+        default: offer_current[d] = 1'b1;
+      endcase
+    end
+  end
+
+  assign dllp_valid = offer_q.valid & offer_current;
+  assign dllp_body  = offer_q.body;
+
+  // Credit fields carried by the UpdateFC being sent
+  logic [NUM_CLASSES-1:0][ 7:0] update_hdr_sending;
+  logic [NUM_CLASSES-1:0][11:0] update_data_sending;
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      update_hdr_sending[c]  = offer_q.body[0][21:14];
+      update_data_sending[c] = offer_q.body[0][11:0];
+      if (!(dllp_sent[0] && offer_q.source[0] == source_index_t'(SOURCE_UPDATE + c))) begin
+        update_hdr_sending[c]  = offer_q.body[1][21:14];
+        update_data_sending[c] = offer_q.body[1][11:0];
+      end
+    end
+  end
+
   // UpdateFC coalescing and refresh
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -453,8 +544,8 @@ module pza_link_fc
       refresh_timer_q <= refresh_timer_q + 1'b1;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (source_sent[SOURCE_UPDATE+c]) begin
-          update_hdr_sent_q[c] <= hdr_field_now[c];
-          update_data_sent_q[c] <= data_field_now[c];
+          update_hdr_sent_q[c] <= update_hdr_sending[c];
+          update_data_sent_q[c] <= update_data_sending[c];
           update_timer_q[c] <= '0;
           update_force_q[c] <= 1'b0;
         end else begin

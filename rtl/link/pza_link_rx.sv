@@ -605,7 +605,9 @@ module pza_link_rx
       ack_pending = ack_pending_q;
       ahead = 1'b0;
 
-      // Sent this cycle: the DLLP carried the current NEXT_RCV_SEQ
+      // Clear what the DLLP sent this cycle answered
+      // It carried NEXT_RCV_SEQ of the cycle before. A TLP accepted since then has its event
+      // in this cycle and sets ack_pending again below.
       if (tx_acknak_sent) begin
         nak_request = 1'b0;
         ack_request = 1'b0;
