@@ -37,18 +37,25 @@ shape_field = $(word $2,$(subst :, ,$1))
 
 # Test registry: each tests.mk adds TESTS += name:top:file_list, and optionally
 # name_ARGS := +plusargs. Tests with the same top and file list share one model.
+# A test too long for CI keeps a shorter form in TESTS and registers its full
+# run in TESTS_FULL, which make test-full runs.
 TESTS :=
+TESTS_FULL :=
 include $(wildcard rtl/*/tests.mk dv/tests.mk dv/*/tests.mk)
-TEST_NAMES := $(foreach test,$(TESTS),$(word 1,$(subst :, ,$(test))))
-test_field = $(word $2,$(subst :, ,$(filter $1:%,$(TESTS))))
+test_names_of = $(foreach test,$1,$(word 1,$(subst :, ,$(test))))
+TEST_NAMES := $(call test_names_of,$(TESTS))
+FULL_TEST_NAMES := $(call test_names_of,$(TESTS_FULL))
+ALL_TEST_NAMES := $(TEST_NAMES) $(FULL_TEST_NAMES)
+test_field = $(word $2,$(subst :, ,$(filter $1:%,$(TESTS) $(TESTS_FULL))))
 model_key = $(call test_field,$1,2)-$(subst /,_,$(call test_field,$1,3))
-MODEL_KEYS := $(sort $(foreach name,$(TEST_NAMES),$(call model_key,$(name))))
-first_test_of = $(firstword $(foreach name,$(TEST_NAMES),$(if $(filter $1,$(call model_key,$(name))),$(name))))
+MODEL_KEYS := $(sort $(foreach name,$(ALL_TEST_NAMES),$(call model_key,$(name))))
+first_test_of = $(firstword $(foreach name,$(ALL_TEST_NAMES),$(if $(filter $1,$(call model_key,$(name))),$(name))))
 
+# A model build shares this make's job slots with the C++ compile it starts
 define model_rule
 .PHONY: sim.$1
 sim.$1:
-	@scripts/test.sh build $1 $(call test_field,$2,2) $(call test_field,$2,3)
+	+@scripts/test.sh build $1 $(call test_field,$2,2) $(call test_field,$2,3)
 endef
 
 define test_rule
@@ -58,11 +65,11 @@ test.$1: sim.$(call model_key,$1)
 endef
 
 $(foreach key,$(MODEL_KEYS),$(eval $(call model_rule,$(key),$(call first_test_of,$(key)))))
-$(foreach name,$(TEST_NAMES),$(eval $(call test_rule,$(name))))
+$(foreach name,$(ALL_TEST_NAMES),$(eval $(call test_rule,$(name))))
 
 require = command -v $1 >/dev/null || { echo "$@: $1 is not installed" >&2; exit 1; }
 
-.PHONY: help ci lint elab test model format format-check venv vectors vectors-check mutants \
+.PHONY: help ci lint elab test test-full model format format-check venv vectors vectors-check mutants equiv \
         clean check-lists
 
 help:
@@ -70,6 +77,7 @@ help:
 	@echo "make lint          Verilator -Wall and slang on every shipped build"
 	@echo "make elab          Yosys elaboration without latches, loops or bad drivers"
 	@echo "make test          every registered test (SEED=$(SEED), JOBS=$(JOBS))"
+	@echo "make test-full     the full runs of tests that CI runs in a shorter form"
 	@echo "make model         rumur on every model/*.m"
 	@echo "make format        verible-verilog-format in place over rtl/ and dv/"
 	@echo "make format-check  report files that need formatting"
@@ -77,6 +85,9 @@ help:
 	@echo "make vectors       regenerate the reference vectors in dv/tests/cases"
 	@echo "make vectors-check compare a fresh run of the vector generator with them"
 	@echo "make mutants       run every assigned mutant of dv/mutants.tsv against its test"
+	@echo "make equiv         prove the mutants of formal/mutants.txt equivalent (outside CI)"
+	@echo "make synth         synthesis and timing of DESIGN=$(DESIGN) on ASAP7 (outside CI)"
+	@echo "make synth-all     synthesis and timing of every unit in turn (outside CI)"
 
 ci: vectors-check lint test elab mutants
 
@@ -104,14 +115,23 @@ elab: check-lists
 	  $(ASAP7_LIBERTY) &&) true
 	@echo "elab: clean"
 
-test:
+# Run a set of tests and summarize them against the known issues
+define run_tests
 	@$(call require,verilator)
-	@[[ $(words $(TEST_NAMES)) == $(words $(sort $(TEST_NAMES))) ]] || \
+	@[[ $(words $(ALL_TEST_NAMES)) == $(words $(sort $(ALL_TEST_NAMES))) ]] || \
 	  { echo "$@: a test name is registered twice" >&2; exit 1; }
-	@echo "test: $(words $(TEST_NAMES)) tests on $(words $(MODEL_KEYS)) models, seed $(SEED)"
-	@rm -rf $(addprefix $(BUILD)/test/,$(TEST_NAMES))
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test.,$(TEST_NAMES))
-	@scripts/test.sh summary $(TEST_NAMES)
+	@[[ -n "$1" ]] || { echo "$@: no test is registered" >&2; exit 1; }
+	@echo "$@: $(words $1) tests, seed $(SEED)"
+	@rm -rf $(addprefix $(BUILD)/test/,$1)
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test.,$1)
+	@scripts/test.sh summary $1
+endef
+
+test:
+	$(call run_tests,$(TEST_NAMES))
+
+test-full:
+	$(call run_tests,$(FULL_TEST_NAMES))
 
 # Each model must finish within five minutes on $(JOBS) threads.
 model:
@@ -170,6 +190,20 @@ vectors-check:
 mutants:
 	@[[ -f dv/mutants.tsv ]] || { echo "$@: dv/mutants.tsv is missing" >&2; exit 1; }
 	python3 scripts/mutants.py all
+
+# Prove the surviving mutants of formal/mutants.txt equivalent from reset
+equiv:
+	@$(call require,yosys)
+	@$(call require,sby)
+	@rows=0; failed=0; \
+	while read -r row top arguments; do \
+	  [[ -z $$row || $$row == \#* ]] && continue; \
+	  rows=$$((rows + 1)); \
+	  scripts/equiv.py $$row $$top $$arguments </dev/null || failed=$$((failed + 1)); \
+	done < formal/mutants.txt; \
+	[[ $$rows -gt 0 ]] || { echo "$@: formal/mutants.txt lists no row" >&2; exit 1; }; \
+	[[ $$failed -eq 0 ]] || { echo "$@: $$failed of $$rows rows not proved" >&2; exit 1; }; \
+	echo "$@: $$rows rows proved"
 
 clean:
 	rm -rf $(BUILD)
@@ -236,6 +270,42 @@ foreach clock [all_clocks] {
 }
 puts $$summary "clocks $$clocks"
 
+# Count cells and find the worst register setup slack, in ps, under each submodule
+proc submodule_of {name} {
+  set name [string map {\\ {}} $$name]
+  set parts [split $$name /]
+  if {[llength $$parts] < 2} {
+    return (top)
+  }
+  return [lindex $$parts 0]
+}
+array set submodule_cells {}
+foreach instance $$instances {
+  set submodule [submodule_of [$$instance getName]]
+  if {![info exists submodule_cells($$submodule)]} {
+    set submodule_cells($$submodule) 0
+  }
+  incr submodule_cells($$submodule)
+}
+array set submodule_slack {}
+foreach pin [all_registers -edge_triggered -data_pins] {
+  set slack [get_property $$pin slack_max]
+  if {$$slack == "INF" || $$slack == ""} {
+    continue
+  }
+  set submodule [submodule_of [file dirname [get_full_name $$pin]]]
+  if {![info exists submodule_slack($$submodule)] || $$slack < $$submodule_slack($$submodule)} {
+    set submodule_slack($$submodule) $$slack
+  }
+}
+foreach submodule [lsort [array names submodule_cells]] {
+  set slack none
+  if {[info exists submodule_slack($$submodule)]} {
+    set slack [format %.1f $$submodule_slack($$submodule)]
+  }
+  puts $$summary "submodule $$submodule $$submodule_cells($$submodule) $$slack"
+}
+
 # List the worst setup paths per clock and corner. A search frees the path
 # ends of the one before it, so each list is used up before the next search.
 foreach corner $$::env(CORNERS) {
@@ -264,7 +334,30 @@ close $$summary
 file rename -force $$reports/sta_summary.rpt.part $$reports/sta_summary.rpt
 endef
 
-.PHONY: synth synth-report
+# Every unit at its widest slot, one after another. The whole switch does not
+# fit the build machine's memory, so this set stands in for it. The lane map
+# has no clock and is timed only inside the whole switch.
+SYNTH_UNITS ?= pza_link pza_hotplug pza_egress pza_queue pza_sched pza_cfg pza_mgmt pza_xbar \
+               pza_bank_pool pza_rx_align pza_ingress
+
+.PHONY: synth synth-report synth-all
+synth-all:
+	@mkdir -p $(BUILD)/syn
+	@failed=(); \
+	for unit in $(SYNTH_UNITS); do \
+	  echo "synth-all: $$unit, log in $(BUILD)/syn/$$unit.log"; \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory synth DESIGN=$$unit >$(BUILD)/syn/$$unit.log 2>&1; then \
+	    echo "synth-all: $$unit done in $$(($$(date +%s) - start)) s"; \
+	    grep -E '^design |^  clk ' $(BUILD)/syn/$$unit.log | sed 's/^/  /'; \
+	  else \
+	    echo "synth-all: $$unit FAIL after $$(($$(date +%s) - start)) s"; \
+	    tail -n 5 $(BUILD)/syn/$$unit.log | sed 's/^/  /'; \
+	    failed+=($$unit); \
+	  fi; \
+	done; \
+	[[ $${#failed[@]} -eq 0 ]] || { echo "synth-all: failed: $${failed[*]}" >&2; exit 1; }
+
 synth:
 	@$(call require,yosys)
 	@$(call require,openroad)

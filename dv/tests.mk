@@ -37,7 +37,7 @@ TESTS += tb_window_move:pza_tb:dv/pza_tb.f
 tb_window_move_ARGS := +test=tb_window_move +lane_mode=0
 
 TESTS += tb_surprise_down:pza_tb:dv/pza_tb.f
-tb_surprise_down_ARGS := +test=tb_surprise_down +lane_mode=0
+tb_surprise_down_ARGS := +test=tb_surprise_down +lane_mode=2
 
 TESTS += tb_intx:pza_tb:dv/pza_tb.f
 tb_intx_ARGS := +test=tb_intx +lane_mode=2
@@ -49,4 +49,28 @@ TESTS += tb_hotplug:pza_tb:dv/pza_tb.f
 tb_hotplug_ARGS := +test=tb_hotplug +lane_mode=1
 
 TESTS += tb_throughput:pza_tb:dv/pza_tb.f
-tb_throughput_ARGS := +test=tb_throughput +lane_mode=2 +max_cycles=1000000
+tb_throughput_ARGS := +test=tb_throughput +lane_mode=2 +max_cycles=400000
+
+TESTS_FULL += tb_throughput_full:pza_tb:dv/pza_tb.f
+tb_throughput_full_ARGS := +test=tb_throughput +lane_mode=2 +measure_cycles=200000 +max_cycles=1000000
+
+TESTS += tb_credit_rate_scaled:pza_tb:dv/pza_tb.f
+tb_credit_rate_scaled_ARGS := +test=tb_credit_rate +lane_mode=0 +scaled_fc
+
+TESTS += tb_credit_rate_unscaled:pza_tb:dv/pza_tb.f
+tb_credit_rate_unscaled_ARGS := +test=tb_credit_rate +lane_mode=0
+
+TESTS += tb_header_banks:pza_tb:dv/pza_tb.f
+tb_header_banks_ARGS := +test=tb_header_banks +lane_mode=2
+
+TESTS += tb_routing:pza_tb:dv/pza_tb.f
+tb_routing_ARGS := +test=tb_routing +lane_mode=0
+
+TESTS += tb_fabric_x4:pza_tb:dv/pza_tb.f
+tb_fabric_x4_ARGS := +test=tb_fabric +lane_mode=2
+
+TESTS += tb_fabric_x8:pza_tb:dv/pza_tb.f
+tb_fabric_x8_ARGS := +test=tb_fabric +lane_mode=1
+
+TESTS += tb_config:pza_tb:dv/pza_tb.f
+tb_config_ARGS := +test=tb_config +lane_mode=0

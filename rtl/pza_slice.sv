@@ -45,6 +45,7 @@ module pza_slice
   output logic ingress_xbar_last,
   output logic ingress_xbar_bad_end,
   output xbar_side_t ingress_xbar_side,
+  input  logic xbar_ingress_ready,
   input  logic xbar_egress_valid,
   input  logic [MAX_BITS-1:0] xbar_egress_data,
   input  logic xbar_egress_first,
@@ -113,6 +114,10 @@ module pza_slice
 );
 
   localparam int unsigned DW_INDEX_W = $clog2(DW);
+  localparam int unsigned LANE_DW_W = $clog2(DW + 1);
+
+  // DWs of each beat that the strapped lanes fill
+  logic [LANE_DW_W-1:0] strap_lane_dw;
 
   // Link layer to ingress, before and after marker alignment
   logic link_align_valid;
@@ -254,11 +259,14 @@ module pza_slice
     .link_error(link_error)
   );
 
+  assign strap_lane_dw = LANE_DW_W'(port_quads(strap_lane_mode, SLOT) * QUAD_DW);
+
   pza_rx_align #(
     .DW(DW)
   ) u_rx_align (
     .clk(clk),
     .rst_n(rst_n),
+    .strap_lane_dw(strap_lane_dw),
     .link_align_flush(link_dl_state != DL_ACTIVE),
     .link_align_valid(link_align_valid),
     .link_align_data(link_align_data),
@@ -287,6 +295,7 @@ module pza_slice
     .link_ingress_end(link_ingress_end),
     .link_ingress_end_good(link_ingress_end_good),
     .link_dl_state(link_dl_state),
+    .link_ingress_fc_scaled(link_ingress_fc_scaled),
     .ingress_link_fc_init(ingress_link_fc_init),
     .ingress_link_fc_allocated(ingress_link_fc_allocated),
     .ingress_rx_mem_req(ingress_rx_mem_req_used),
@@ -319,6 +328,7 @@ module pza_slice
     .ingress_xbar_last(ingress_xbar_last),
     .ingress_xbar_bad_end(ingress_xbar_bad_end),
     .ingress_xbar_side(ingress_xbar_side),
+    .xbar_ingress_ready(xbar_ingress_ready),
     .ingress_tracker_cpl_valid(ingress_tracker_cpl_valid),
     .ingress_tracker_cpl_requester_id(ingress_tracker_cpl_requester_id),
     .ingress_tracker_cpl_tag(ingress_tracker_cpl_tag),

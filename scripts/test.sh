@@ -20,11 +20,25 @@ case $mode in
     echo NOBUILD > "$directory/status"
     [[ -f $list ]] || { echo "[$key] FAIL: file list $list is missing"; exit 0; }
     echo "[$key] building $top from $list"
-    if verilator --binary --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
-      --build-jobs "${BUILD_JOBS:-1}" -CFLAGS -O1 --Mdir "$directory" --top-module "$top" \
+
+    # Compile in the calling make's job slots when it shares them, so one large
+    # model gets every core that the other builds leave idle; else on BUILD_JOBS
+    compile_jobs=(-j "${BUILD_JOBS:-1}")
+    [[ ${MAKEFLAGS:-} == *jobserver-auth* ]] && compile_jobs=()
+    start=$(date +%s)
+    if verilator --cc --exe --main --assert --timing -Wno-fatal --x-assign unique \
+      --x-initial unique -CFLAGS -O1 --Mdir "$directory" --top-module "$top" \
       -f "$list" >"$directory/build.log" 2>&1; then
-      echo OK > "$directory/status"
-      echo "[$key] built"
+      verilated=$(date +%s)
+      echo "[$key] verilated in $((verilated - start)) s, compiling"
+      if make --no-print-directory "${compile_jobs[@]}" -C "$directory" -f "V$top.mk" \
+        >>"$directory/build.log" 2>&1; then
+        echo OK > "$directory/status"
+        echo "[$key] built in $(($(date +%s) - start)) s (C++ $(($(date +%s) - verilated)) s)"
+      else
+        tail -n 20 "$directory/build.log" | sed "s/^/[$key] /"
+        echo "[$key] FAIL: C++ build error, log in $directory/build.log"
+      fi
     else
       tail -n 20 "$directory/build.log" | sed "s/^/[$key] /"
       echo "[$key] FAIL: build error, log in $directory/build.log"
@@ -66,14 +80,22 @@ case $mode in
   summary)
     # One line per test, then the closing count
     [[ $# -gt 0 ]] || { echo "test: no test is registered"; echo "0 passed, 1 failed"; exit 1; }
+    declare -A reasons
+    entries=$(python3 "$(dirname "$0")/known_issues.py" "$known_issues" "$@") || {
+      echo "test: $known_issues cannot be parsed"
+      echo "0 passed, $# failed"
+      exit 1
+    }
+    while IFS=$'\t' read -r name reason; do
+      [[ -n $name ]] && reasons[$name]=$reason
+    done <<<"$entries"
     passed=0
     failed=0
     known=0
     for name in "$@"; do
       result=$(cat "$build/test/$name/result" 2>/dev/null || echo MISSING)
-      listed=$(awk -v name="$name" '$1 == name { print "yes"; exit }' "$known_issues" 2>/dev/null || true)
-      reason=$(awk -v name="$name" '$1 == name { $1 = ""; sub(/^ /, ""); print; exit }' \
-        "$known_issues" 2>/dev/null || true)
+      listed=${reasons[$name]+yes}
+      reason=${reasons[$name]:-}
       if [[ $result == PASS && -n $listed ]]; then
         echo "  PASS         $name (listed as a known issue but passes: remove it from $known_issues)"
         passed=$((passed + 1))

@@ -41,19 +41,22 @@ class pza_model_switch;
       links[p].max_dllp_starts = 2;
       links[p].pass_blocked = 1;
       links[p].offer_scaled_fc = 1;
+      links[p].cap_unscaled = 1;
+      // Advertise the specification's allocation per quad: P and CPL 80 headers
+      // and 592 data credits, NP 32 and 16
       links[p].adv_hdr = '{
-          2 * model.port_width(p),
-          2 * model.port_width(p),
-          2 * model.port_width(p)
+          20 * model.port_width(p),
+          8 * model.port_width(p),
+          20 * model.port_width(p)
       };
       links[p].adv_data = '{
-          8 * model.port_width(p),
-          2 * model.port_width(p),
-          8 * model.port_width(p)
+          148 * model.port_width(p),
+          4 * model.port_width(p),
+          148 * model.port_width(p)
       };
       links[p].ack_delay_min = 1;
       links[p].ack_delay_max = 8;
-      // Return credits at once, because the behavioral switch advertises only the floors
+      // Return credits at once
       links[p].release_delay_min = 1;
       links[p].release_delay_max = 1;
     end
@@ -142,10 +145,18 @@ class pza_env;
   longint latency_egress_first[$];
   pza_tlp latency_tlp[$];
   bit record_latency;
+  pza_latency_split latency_split;
+
+  // Delivered TLPs kept per egress for tests that look at their order
+  bit keep_received[9];
+  pza_tlp kept[9][$];
 
   function new(int mode, string vector_dir, bit use_model_switch);
+    int widths[9];
     lane_mode = mode > 2 ? 2 : mode;
     model = new(lane_mode);
+    for (int p = 0; p < 9; p++) widths[p] = model.port_width(p);
+    latency_split = new(widths);
     scoreboard = new(model);
     vectors = new(vector_dir);
     for (int p = 0; p < 9; p++) begin
@@ -179,8 +190,15 @@ class pza_env;
           !partner_was_active[p])
         scoreboard.expect_switch_message(p, slot_power_limit(model, p));
       partner_was_active[p] = partners[p].link_up && partners[p].dl_state >= 2 && partners[p].dl_state != 4;
-      while (partners[p].sent_log.size() > 0)
-      void'(scoreboard.on_sent(p, partners[p].sent_log.pop_front()));
+      while (partners[p].sent_log.size() > 0) begin
+        pza_tlp   sent = partners[p].sent_log.pop_front();
+        pza_route route = scoreboard.on_sent(p, sent);
+        if (route.outcome == OUT_PORT)
+          latency_split.arrived(p, route.egress, int'(route.forwarded.fc_class()), sent);
+        else if (route.outcome == OUT_BROADCAST)
+          for (int e = 1; e < 9; e++)
+          if (model.active(e)) latency_split.arrived(p, e, int'(route.forwarded.fc_class()), sent);
+      end
       while (partners[p].received.size() > 0) begin
         pza_tlp tlp = partners[p].received.pop_front();
         longint start = partners[p].received_cycle.pop_front();
@@ -191,10 +209,12 @@ class pza_env;
           latency_tlp.push_back(tlp);
         end
         scoreboard.on_received(p, tlp);
+        if (keep_received[p]) kept[p].push_back(tlp);
         agents[p].handle(tlp);
       end
     end
     if (model_switch != null) model_switch.step(now);
+    latency_split.collect();
   endfunction
 
   // The PHY drops the link of port p: the scoreboard learns what may be lost and the device resets
@@ -265,28 +285,26 @@ class pza_env;
     end
   endtask
 
-  // InitFC of the switch must advertise the floors of the port width, never infinite
+  // InitFC of the switch advertises each class's whole allocation for the
+  // port width, capped at 127 headers and 2,047 data credits without Scaled
+  // Flow Control (per quad: P and CPL 80 and 592, NP 32 and 16)
   function void check_initfc();
     for (int p = 0; p < 9; p++) begin
-      int width;
-      int floor_hdr, floor_data[3];
+      int quads;
+      int expect_hdr[3], expect_data[3];
       if (!model.active(p) || !partners[p].active()) continue;
-      width = model.port_width(p);
-      floor_hdr = 2 * width;
-      floor_data = '{8 * width, 2 * width, 8 * width};
-      for (int c = 0; c < 3; c++)
-      if (partners[p].peer_init_hdr[c] != floor_hdr || partners[p].peer_init_data[c] != floor_data[c])
-        fail($sformatf(
-             "port %0d InitFC %s advertises %0d headers and %0d data credits, the floors are %0d and %0d",
-             p,
-             fc_name(
-                 fc_class_e'(c)
-             ),
-             partners[p].peer_init_hdr[c],
-             partners[p].peer_init_data[c],
-             floor_hdr,
-             floor_data[c]
-             ));
+      quads = model.port_width(p) / 4;
+      expect_hdr = '{80 * quads, 32 * quads, 80 * quads};
+      expect_data = '{592 * quads, 16 * quads, 592 * quads};
+      for (int c = 0; c < 3; c++) begin
+        if (!partners[p].scaled && expect_hdr[c] > 127) expect_hdr[c] = 127;
+        if (!partners[p].scaled && expect_data[c] > 2047) expect_data[c] = 2047;
+        if (partners[p].peer_init_hdr[c] != expect_hdr[c] ||
+            partners[p].peer_init_data[c] != expect_data[c])
+          fail($sformatf("port %0d InitFC %s advertises %0d headers and %0d data credits, expected %0d and %0d",
+                         p, fc_name(fc_class_e'(c)), partners[p].peer_init_hdr[c],
+                         partners[p].peer_init_data[c], expect_hdr[c], expect_data[c]));
+      end
     end
   endfunction
 

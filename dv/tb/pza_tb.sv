@@ -324,6 +324,31 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_credit_rate": begin
+        tb_credit_rate test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_routing": begin
+        tb_routing test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_fabric": begin
+        tb_fabric test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_header_banks": begin
+        tb_header_banks test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_config": begin
+        tb_config test;
+        test = new(env, apb);
+        test.run();
+      end
       default: env.fail($sformatf("unknown test %s", test_name));
     endcase
     env.errors += apb.errors;
@@ -343,7 +368,8 @@ module pza_tb;
 
       // Draw the ready the switch sees at the next edge, with the beat it shows now
       for (int p = 0; p < 9; p++) begin
-        next_tx_ready[p] = ((cycle + 5 * p + 1) % 13 != 12) && ($urandom_range(99) >= tx_stall_percent);
+        next_tx_ready[p] = ((cycle + 5 * p + 1) % 13 != 12) &&
+            ($urandom_range(99) >= tx_stall_percent);
       end
 
       for (int p = 0; p < 9; p++) begin
@@ -372,8 +398,10 @@ module pza_tb;
 
       // Drop a link while the switch requests link disable or hot reset, or the test holds it down
       for (int p = 1; p < 9; p++) begin
-        int quad = first_quad(mode_index, p);
+        int quad;
         bit down_request;
+        // Assign in the loop: an initializer of a static variable would run once
+        quad = first_quad(mode_index, p);
         if (!env.model.active(p)) continue;
         down_request = phy_link_disable_req[quad] === 1'b1 || phy_hot_reset_req[quad] === 1'b1 || env.hold_link_down[p];
         if (use_model_switch) down_request = env.hold_link_down[p];

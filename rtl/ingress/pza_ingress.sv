@@ -21,6 +21,7 @@ module pza_ingress
     input logic [DW-1:0] link_ingress_end,
     input logic [DW-1:0] link_ingress_end_good,
     input dl_state_e link_dl_state,
+    input logic link_ingress_fc_scaled,
 
     // Credits advertised to the partner
     output fc_credit_set_t ingress_link_fc_init,
@@ -71,6 +72,7 @@ module pza_ingress
     output logic ingress_xbar_last,
     output logic ingress_xbar_bad_end,
     output xbar_side_t ingress_xbar_side,
+    input logic xbar_ingress_ready,
 
     // Completions that passed the data link checks, for the tracker
     output logic ingress_tracker_cpl_valid,
@@ -113,6 +115,7 @@ module pza_ingress
   ) u_parse (
       .clk                         (clk),
       .rst_n                       (rst_n),
+      .active_quads                (active_quads),
       .link_ingress_valid          (link_ingress_valid),
       .link_ingress_data           (link_ingress_data),
       .link_ingress_dw_valid       (link_ingress_dw_valid),
@@ -366,7 +369,8 @@ module pza_ingress
       .ingress_xbar_first       (ingress_xbar_first),
       .ingress_xbar_last        (ingress_xbar_last),
       .ingress_xbar_bad_end     (ingress_xbar_bad_end),
-      .ingress_xbar_side        (ingress_xbar_side)
+      .ingress_xbar_side        (ingress_xbar_side),
+      .xbar_ingress_ready       (xbar_ingress_ready)
   );
 
   // Credits
@@ -377,6 +381,7 @@ module pza_ingress
       .rst_n                    (rst_n),
       .active_quads             (active_quads),
       .link_down                (link_down),
+      .link_ingress_fc_scaled   (link_ingress_fc_scaled),
       .store_overflow           (store_overflow),
       .store_consumed_hdr       (consumed_hdr),
       .store_consumed_data      (consumed_data),

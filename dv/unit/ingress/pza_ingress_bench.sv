@@ -2,6 +2,7 @@
 
 module pza_ingress_bench
   import pza_pkg::*;
+  import pza_queue_pkg::HDR_PER_QUAD;
 #(
     parameter int unsigned SLOT = 0,
     parameter lane_mode_e MODE = LANE_MODE_X16,
@@ -28,6 +29,7 @@ module pza_ingress_bench
   logic [DW-1:0] link_ingress_end;
   logic [DW-1:0] link_ingress_end_good;
   dl_state_e link_dl_state;
+  logic fc_scaled;
   fc_credit_set_t fc_init;
   fc_credit_set_t fc_allocated;
   rx_mem_req_t [QUADS-1:0] mem_req;
@@ -55,6 +57,9 @@ module pza_ingress_bench
   desc_t free_desc;
   logic free_ready;
   logic xbar_valid;
+  logic xbar_ready;
+  logic xbar_stall;
+  logic [15:0] xbar_lfsr_q;
   logic [MAX_BITS-1:0] xbar_data;
   logic xbar_first;
   logic xbar_last;
@@ -82,6 +87,7 @@ module pza_ingress_bench
       .link_ingress_end                (link_ingress_end),
       .link_ingress_end_good           (link_ingress_end_good),
       .link_dl_state                   (link_dl_state),
+      .link_ingress_fc_scaled          (fc_scaled),
       .ingress_link_fc_init            (fc_init),
       .ingress_link_fc_allocated       (fc_allocated),
       .ingress_rx_mem_req              (mem_req),
@@ -114,6 +120,7 @@ module pza_ingress_bench
       .ingress_xbar_last               (xbar_last),
       .ingress_xbar_bad_end            (xbar_bad_end),
       .ingress_xbar_side               (xbar_side),
+      .xbar_ingress_ready              (xbar_ready),
       .ingress_tracker_cpl_valid       (tracker_valid),
       .ingress_tracker_cpl_requester_id(tracker_requester_id),
       .ingress_tracker_cpl_tag         (tracker_tag),
@@ -124,10 +131,14 @@ module pza_ingress_bench
       .ingress_count                   (count)
   );
 
-  // Receive banks of the quads, one-cycle synchronous read
-  logic [QUADS-1:0][SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] payload_memory[128];
-  logic [QUADS-1:0][RX_GROUP_BITS-1:0] group_memory[128];
-  logic [QUADS-1:0][RX_HDR_BANKS-1:0][RX_HDR_BITS-1:0] hdr_memory[16];
+  // Receive banks of the quads, one-cycle synchronous read: 20 KiB of payload
+  // (160 rows of eight 16-byte sub-banks) and 224 headers (28 rows of eight banks) per quad
+  localparam int PayloadRows = 160;
+  localparam int HeaderRows = 28;
+
+  logic [QUADS-1:0][SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] payload_memory[1<<RX_SUB_ADDR_W];
+  logic [QUADS-1:0][RX_GROUP_BITS-1:0] group_memory[1<<RX_GROUP_ADDR_W];
+  logic [QUADS-1:0][RX_HDR_BANKS-1:0][RX_HDR_BITS-1:0] hdr_memory[1<<RX_HDR_ADDR_W];
 
   always_ff @(posedge clk) begin
     for (int quad = 0; quad < int'(QUADS); quad++) begin
@@ -163,8 +174,14 @@ module pza_ingress_bench
     if (rst_n) begin
       for (int quad = 0; quad < int'(QUADS); quad++) begin
         for (int bank = 0; bank < int'(SUB_BANKS); bank++) begin
-          if (mem_req[quad].payload[bank].write && mem_req[quad].payload[bank].write_addr >= 80) begin
-            fail($sformatf("payload write beyond row 79 in quad %0d", quad));
+          if (mem_req[quad].payload[bank].write &&
+              mem_req[quad].payload[bank].write_addr >= PayloadRows) begin
+            fail($sformatf("payload write beyond row %0d in quad %0d", PayloadRows - 1, quad));
+          end
+        end
+        for (int bank = 0; bank < int'(RX_HDR_BANKS); bank++) begin
+          if (mem_req[quad].hdr[bank].write && mem_req[quad].hdr[bank].write_addr >= HeaderRows) begin
+            fail($sformatf("header write beyond row %0d in quad %0d", HeaderRows - 1, quad));
           end
         end
       end
@@ -835,6 +852,14 @@ module pza_ingress_bench
 
   task automatic check_output(out_e kind);
     tlp_t tlp;
+    // Check the header index against the ordering queue's tables of this slot
+    if (kind == OUT_QUEUE && int'(queue_desc.hdr_index) >= int'(HDR_PER_QUAD * QUADS)) begin
+      fail($sformatf(
+           "header index %0d outside the %0d entries of the ordering queue",
+           queue_desc.hdr_index,
+           HDR_PER_QUAD * QUADS
+           ));
+    end
     // Nullified TLPs are the only writes of three DWs and may leave cut-through
     if (kind == OUT_QUEUE && queue_desc.route == ROUTE_PORT &&
         (queue_desc.payload_dw == 11'd3 || queue_desc.payload_dw == 11'd127)) begin
@@ -1000,12 +1025,27 @@ module pza_ingress_bench
     end
   end
 
+  // Let the crossbar take rows on about five cycles in eight while stalling.
+  // The stalls come from their own LFSR, so they leave the stimulus of the
+  // other phases unchanged.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xbar_lfsr_q <= 16'hace1 ^ 16'(SEED);
+    end else begin
+      xbar_lfsr_q <= {
+        xbar_lfsr_q[14:0], xbar_lfsr_q[15] ^ xbar_lfsr_q[13] ^ xbar_lfsr_q[12] ^ xbar_lfsr_q[10]
+      };
+    end
+  end
+
+  assign xbar_ready = !xbar_stall || (xbar_lfsr_q[2:0] > 3'd2);
+
   // Check crossbar packets against the sent TLPs
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       transfer_busy  <= 1'b0;
       transfers_done <= 0;
-    end else if (xbar_valid) begin
+    end else if (xbar_valid && xbar_ready) begin
       tlp_t tlp;
       int   row;
       if (xbar_first) begin
@@ -1104,9 +1144,6 @@ module pza_ingress_bench
     sent_count++;
   endtask
 
-  int fc_floor_hdr [NUM_CLASSES];
-  int fc_floor_data[NUM_CLASSES];
-
   // Wait until every expected output has been seen
   task automatic drain(string phase, int limit);
     fork
@@ -1137,34 +1174,84 @@ module pza_ingress_bench
       int data_room;
       hdr_room  = credit_room(int'(fc_allocated[c].hdr), consumed_hdr[c], 12);
       data_room = credit_room(int'(fc_allocated[c].data), consumed_data[c], 16);
-      if (hdr_room < fc_floor_hdr[c] || data_room < fc_floor_data[c]) begin
+      if (hdr_room != spec_share(
+              1'b0, c, fc_scaled
+          ) || data_room != spec_share(
+              1'b1, c, fc_scaled
+          )) begin
         fail($sformatf(
-             "%s: class %0d holds %0d header and %0d data credits, floors %0d and %0d",
+             "%s: class %0d holds %0d header and %0d data credits, allocation %0d and %0d",
              phase,
              c,
              hdr_room,
              data_room,
-             fc_floor_hdr[c],
-             fc_floor_data[c]
+             spec_share(
+                 1'b0, c, fc_scaled
+             ),
+             spec_share(
+                 1'b1, c, fc_scaled
+             )
              ));
       end
     end
   endtask
 
-  // Advertised credits never exceed the pool
-  always @(posedge clk) begin
-    if (rst_n && link_dl_state == DL_ACTIVE && credits_live && !ignore_credits) begin
-      int hdr_sum;
-      int data_sum;
-      hdr_sum  = 0;
-      data_sum = 0;
-      for (int c = 0; c < int'(NUM_CLASSES); c++) begin
-        hdr_sum += credit_room(int'(fc_allocated[c].hdr), consumed_hdr[c], 12);
-        data_sum += credit_room(int'(fc_allocated[c].data), consumed_data[c], 16);
-      end
-      if (hdr_sum > int'(QUADS) * 128 || data_sum > int'(QUADS) * 640) begin
+  // Class allocations of the specification: per x16, P and CPL 320 headers and
+  // 2,368 data credits, NP 128 and 64, pro-rated by quads; without Scaled Flow
+  // Control each is capped at 127 headers and 2,047 data credits
+  function automatic int spec_share(logic data, int tlp_class, logic scaled);
+    int share;
+    if (tlp_class == int'(CLASS_NP)) share = data ? 16 * int'(QUADS) : 32 * int'(QUADS);
+    else share = data ? 592 * int'(QUADS) : 80 * int'(QUADS);
+    if (!scaled && !data && share > 127) share = 127;
+    if (!scaled && data && share > 2047) share = 2047;
+    return share;
+  endfunction
+
+  task automatic check_init(string phase);
+    for (int c = 0; c < int'(NUM_CLASSES); c++) begin
+      if (int'(fc_init[c].hdr) != spec_share(
+              1'b0, c, fc_scaled
+          ) || int'(fc_init[c].data) != spec_share(
+              1'b1, c, fc_scaled
+          ) || fc_init[c].hdr_infinite || fc_init[c].data_infinite) begin
         fail($sformatf(
-             "advertised %0d headers and %0d data credits beyond the pool", hdr_sum, data_sum));
+             "%s: InitFC of class %0d is %0d headers and %0d data, expected %0d and %0d",
+             phase,
+             c,
+             fc_init[c].hdr,
+             fc_init[c].data,
+             spec_share(
+                 1'b0, c, fc_scaled
+             ),
+             spec_share(
+                 1'b1, c, fc_scaled
+             )
+             ));
+      end
+    end
+  endtask
+
+  // No class is ever advertised beyond its own allocation
+  always @(posedge clk) begin
+    if (rst_n && link_dl_state == DL_ACTIVE && !port_down && credits_live && !ignore_credits) begin
+      for (int c = 0; c < int'(NUM_CLASSES); c++) begin
+        int hdr_room;
+        int data_room;
+        hdr_room  = credit_room(int'(fc_allocated[c].hdr), consumed_hdr[c], 12);
+        data_room = credit_room(int'(fc_allocated[c].data), consumed_data[c], 16);
+        if (hdr_room > spec_share(
+                1'b0, c, fc_scaled
+            ) || data_room > spec_share(
+                1'b1, c, fc_scaled
+            )) begin
+          fail($sformatf(
+               "class %0d advertised %0d headers and %0d data credits beyond its allocation",
+               c,
+               hdr_room,
+               data_room
+               ));
+        end
       end
     end
   end
@@ -1225,6 +1312,10 @@ module pza_ingress_bench
       tlp.out = OUT_QUEUE;
       tlp.kind = ROUTE_BROADCAST;
       queue_tlp(tlp);
+      // The configuration unit also sees every PME_Turn_Off from the root
+      tlp.out = OUT_MSG;
+      tlp.id  = next_id - 1;
+      expect_out[OUT_MSG].push_back(tlp);
       queue_tlp(random_tlp());
     end
     drain("broadcast", 20000);
@@ -1267,7 +1358,46 @@ module pza_ingress_bench
       transfer_expect.push_back(tlp);
       repeat ($urandom_range(0, 5)) @(posedge clk);
     end
+    // INTx clear markers become Deassert_INTx of their wire from the bridge
+    for (int n = 0; n < 8; n++) begin
+      desc_t desc;
+      tlp_t  tlp;
+      desc = '0;
+      desc.route = ROUTE_PORT;
+      desc.egress = 0;
+      desc.tlp_class = CLASS_P;
+      desc.rows = 6'd1;
+      desc.synthesized = 1'b1;
+      desc.intx_op = INTX_CLEAR;
+      desc.intx_pin = 2'(n);
+      tlp = blank_tlp();
+      tlp.dws.push_back(dw0(FMT_4DW_NO_DATA, {2'b10, MSG_ROUTE_LOCAL}, 10'd0, 3'd0, 3'd0, 1'b0));
+      tlp.dws.push_back(
+          {route_table[0].secondary_bus, 5'(SLOT - 1), 3'd0, 8'h00, MSG_DEASSERT_INTA + 8'(n % 4)});
+      tlp.dws.push_back(32'h0);
+      tlp.dws.push_back(32'h0);
+      tlp.header_dws = 4;
+      tlp.intx_op = INTX_CLEAR;
+      tlp.id = next_id++;
+      transfer_list.push_back(desc);
+      transfer_expect.push_back(tlp);
+      repeat ($urandom_range(0, 5)) @(posedge clk);
+    end
     drain("synthesized", 20000);
+  endtask
+
+  // The crossbar takes rows on random cycles, which holds rows in the reader
+  // and keeps several bookings open against cut-through sources
+  task automatic phase_xbar_stall(int count);
+    $display("ingress slot %0d: %0d random TLPs with random crossbar back-pressure", SLOT, count);
+    xbar_stall = 1'b1;
+    for (int n = 0; n < count; n++) begin
+      queue_tlp(random_tlp());
+      if (n % 100 == 99) $display("ingress slot %0d: %0d TLPs sent", SLOT, n + 1);
+    end
+    drain("crossbar back-pressure", 40000);
+    xbar_stall = 1'b0;
+    check_credits_returned("crossbar back-pressure");
   endtask
 
   // Store and forward when the egress link is faster
@@ -1423,6 +1553,124 @@ module pza_ingress_bench
     check_credits_returned("after overrun");
   endtask
 
+  // Restart the link session, with or without Scaled Flow Control
+  task automatic restart_link(logic scaled);
+    link_dl_state = DL_INACTIVE;
+    wire_queue.delete();
+    repeat (20) @(posedge clk);
+    drain("link restart", 20000);
+    for (int c = 0; c < int'(NUM_CLASSES); c++) begin
+      consumed_hdr[c]  = 0;
+      consumed_data[c] = 0;
+    end
+    fc_scaled = scaled;
+    repeat (2) @(posedge clk);
+    check_init(scaled ? "scaled session" : "unscaled session");
+    link_dl_state = DL_ACTIVE;
+    repeat (5) @(posedge clk);
+  endtask
+
+  // Port-down rises inside a long TLP, which must end bad at once
+  task automatic phase_port_down(int rounds);
+    $display("ingress slot %0d: %0d port-down events inside a TLP", SLOT, rounds);
+    for (int n = 0; n < rounds; n++) begin
+      tlp_t garbage;
+      int   waited;
+      garbage = memory_tlp(1'b1, UPSTREAM ? window_address(1) : 64'h1000_0000, 127, 1'b0);
+      garbage.good = 1'b0;
+      nullified.push_back(garbage);
+      send(garbage, 1'b1);
+      wait (wire_queue.size() < 60);
+      port_down = 1'b1;
+      // The partner's link goes down with the port, so the rest never arrives
+      wire_queue.delete();
+      waited = 0;
+      // The cut-through crossing must close, with a bad end, while the port stays down
+      while ((expect_xfer.size() != 0 || transfer_list.size() != 0 || transfer_busy || xfer_valid ||
+              wire_queue.size() != 0) && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 200) fail("TLP open at port-down did not end within 200 cycles");
+      restart_link(1'b1);
+      port_down = 1'b0;
+      repeat (5) @(posedge clk);
+      for (int k = 0; k < 20; k++) queue_tlp(random_tlp());
+      drain("after port down", 20000);
+      check_credits_returned("after port down");
+    end
+  endtask
+
+  // One held read and seven draining writes, repeated: posted header credits keep
+  // flowing while the reads wait
+  task automatic phase_held_read(int rounds);
+    int   stuck;
+    int   flowing;
+    int   limit;
+    logic finished;
+    stuck   = UPSTREAM ? 1 : other_port();
+    flowing = UPSTREAM ? 2 : 0;
+    limit   = rounds * 400;
+    $display("ingress slot %0d: %0d rounds of a held read to port %0d and seven writes", SLOT,
+             rounds, stuck);
+    hold_mask = '0;
+    hold_mask[stuck] = 1'b1;
+    finished = 1'b0;
+    fork
+      begin
+        for (int n = 0; n < rounds; n++) begin
+          tlp_t tlp;
+          tlp = memory_tlp(1'b0, window_address(stuck), 1, 1'b0);
+          tlp.tlp_class = CLASS_NP;
+          expect_port(tlp, port_t'(stuck));
+          queue_tlp(tlp);
+          for (int k = 0; k < 7; k++) begin
+            tlp = memory_tlp(1'b1, UPSTREAM ? window_address(flowing) : 64'h1000_0000, 16, 1'b0);
+            tlp.tlp_class = CLASS_P;
+            expect_port(tlp, port_t'(flowing));
+            queue_tlp(tlp);
+          end
+        end
+        finished = 1'b1;
+      end
+      repeat (limit) @(posedge clk);
+    join_any
+    disable fork;
+    if (!finished) fail($sformatf("held reads stopped the writes for %0d cycles", limit));
+    wait (wire_queue.size() == 0);
+    repeat (2000) @(posedge clk);
+    // Every posted credit is back while the reads still wait
+    if (credit_room(
+            int'(fc_allocated[CLASS_P].hdr), consumed_hdr[CLASS_P], 12
+        ) != spec_share(
+            1'b0, int'(CLASS_P), fc_scaled
+        )) begin
+      fail($sformatf(
+           "posted header credits %0d of %0d while reads are held",
+           credit_room(
+               int'(fc_allocated[CLASS_P].hdr), consumed_hdr[CLASS_P], 12
+           ),
+           spec_share(
+               1'b0, int'(CLASS_P), fc_scaled
+           )
+           ));
+    end
+    hold_mask = '0;
+    drain("held read", 20000);
+    check_credits_returned("held read");
+  endtask
+
+  // A partner without Scaled Flow Control sees the capped allocations, and
+  // nothing overflows
+  task automatic phase_unscaled(int count);
+    $display("ingress slot %0d: %0d random TLPs without Scaled Flow Control", SLOT, count);
+    restart_link(1'b0);
+    for (int n = 0; n < count; n++) queue_tlp(random_tlp());
+    drain("unscaled", 20000);
+    check_credits_returned("unscaled");
+    restart_link(1'b1);
+  endtask
+
   // Idle latency of one 64-byte write, from its first beat at the input
   task automatic phase_latency();
     tlp_t tlp;
@@ -1448,6 +1696,8 @@ module pza_ingress_bench
     next_id = 0;
     outputs_seen = 0;
     port_down = 1'b0;
+    xbar_stall = 1'b0;
+    fc_scaled = 1'b1;
     hold_mask = '0;
     credits_live = 1'b0;
     ignore_credits = 1'b0;
@@ -1468,10 +1718,7 @@ module pza_ingress_bench
     link_dl_state = DL_ACTIVE;
     repeat (5) @(posedge clk);
     credits_live = 1'b1;
-    for (int c = 0; c < int'(NUM_CLASSES); c++) begin
-      fc_floor_hdr[c]  = int'(fc_init[c].hdr);
-      fc_floor_data[c] = int'(fc_init[c].data);
-    end
+    check_init("start");
     phase_latency();
     phase_random(TLPS);
     phase_skew(UPSTREAM ? 600 : 300);
@@ -1481,7 +1728,12 @@ module pza_ingress_bench
     phase_malformed(40);
     phase_refused(20);
     phase_link_down(3);
-    phase_overrun(int'(QUADS) * 200);
+    phase_port_down(2);
+    phase_held_read(UPSTREAM ? 40 : 24);
+    phase_unscaled(200);
+    // More writes than the 224 header entries of each quad
+    phase_overrun(int'(QUADS) * 300);
+    phase_xbar_stall(TLPS);
     if (counted_tlps != driven_tlps || counted_dws != driven_dws) begin
       fail($sformatf(
            "counted %0d TLPs and %0d DWs in, %0d and %0d were sent with a good end",
