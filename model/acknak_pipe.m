@@ -6,8 +6,9 @@
 const
   SEQ_SPACE: 4;
   HALF_SPACE: SEQ_SPACE / 2;
-  ROWS: 2;                     -- replay buffer rows
-  MAX_LEN: 1;                  -- rows per TLP (2 with CHANNEL_SIZE 1)
+  ROWS: 4;                     -- replay buffer rows
+  MAX_LEN: 2;                  -- rows per TLP, the first shared when packed
+  MARGIN: 2 * MAX_LEN;         -- free rows a new start needs, two TLPs
   DATA_SPACE: 8;
   CHANNEL_SIZE: 2;             -- TLPs in flight
   DLLP_CHANNEL_SIZE: 1;        -- DLLPs in flight
@@ -44,24 +45,32 @@ type
     seq: seq_t;
   end;
 
+  -- A row holds the end of one TLP and the start of the next at most
   row_entry_t: record
-    data: data_t;
-    last: boolean;
+    ends: boolean;
+    end_data: data_t;
+    starts: boolean;
+    start_data: data_t;
   end;
 
-  -- Transmit write stage: one row of a new TLP per cycle
+  -- Transmit write stage: one row per cycle. A TLP packed behind this one starts in its
+  -- last row.
   write_stage_t: record
     valid: boolean;
     data: data_t;
     rows_left: len_t;
     nullified: boolean;
-    start_row: row_t;
+    first: boolean;
+    packed_valid: boolean;
+    packed_data: data_t;
+    packed_nullified: boolean;
   end;
 
   -- Replay read data, one cycle after the RAM read
   read_stage_t: record
     valid: boolean;
-    entry: row_entry_t;
+    last: boolean;
+    data: data_t;
     seq: seq_t;
   end;
 
@@ -72,9 +81,12 @@ type
     head: row_t;
     tail: row_t;
     used: rows_t;
+    start_row: array [seq_t] of row_t; -- replay table indexed by sequence number
     end_row: array [seq_t] of row_t;   -- purge table indexed by sequence number
+    end_shared: array [seq_t] of boolean;
     ram: array [row_t] of row_entry_t;
     write: write_stage_t;
+    pack_offer: boolean;               -- registered start permission
     ack_valid: boolean;                -- received Ack or Nak register
     ack: dllp_t;
     replay: replay_state_t;
@@ -129,6 +141,11 @@ begin
   return (a + b) % ROWS;
 end;
 
+function row_distance(a: row_t; b: row_t): 0..ROWS-1;
+begin
+  return (b + ROWS - a) % ROWS;
+end;
+
 function data_distance(a: data_t; b: data_t): 0..DATA_SPACE-1;
 begin
   return (b + DATA_SPACE - a) % DATA_SPACE;
@@ -137,6 +154,34 @@ end;
 function outstanding(): 0..SEQ_SPACE-1;
 begin
   return seq_distance(tx.acked_seq, seq_add(tx.next_seq, SEQ_SPACE - 1));
+end;
+
+-- Purged rows and table entries keep their values in the RTL. A replay that passed its skip
+-- check in the cycle of a purge may still read them, so they are forgotten here only while no
+-- replay is under way.
+procedure forget_purged(var t: transmitter_t);
+var
+  left: 0..SEQ_SPACE-1;
+begin
+  left := seq_distance(t.acked_seq, seq_add(t.next_seq, SEQ_SPACE - 1));
+  for s: seq_t do
+    if s != t.next_seq & !(seq_distance(t.acked_seq, s) >= 1 & seq_distance(t.acked_seq, s) <= left) then
+      undefine t.start_row[s];
+      undefine t.end_row[s];
+      undefine t.end_shared[s];
+    endif;
+  endfor;
+  for r: row_t do
+    if row_distance(t.head, r) >= t.used then
+      undefine t.ram[r];
+    endif;
+  endfor;
+end;
+
+-- A new TLP needs room for itself and one packed behind it, and no replay under way
+function start_allowed(): boolean;
+begin
+  return tx.replay = REPLAY_IDLE & ROWS - tx.used >= MARGIN & outstanding() < HALF_SPACE;
 end;
 
 procedure tlp_push(kind: tlp_kind_t; seq: seq_t; data: data_t);
@@ -194,6 +239,7 @@ begin
   tx.tail := 0;
   tx.used := 0;
   tx.write.valid := false;
+  tx.pack_offer := false;
   tx.ack_valid := false;
   tx.replay := REPLAY_IDLE;
   tx.replay_again := false;
@@ -210,11 +256,15 @@ begin
   up.count := 0;
 end;
 
--- offer: 0 none, 1 and 2 a new TLP of that many rows, 3 a one-row TLP that ends bad
-ruleset offer: 0..3; deliver: boolean; timeout: boolean do
+-- offer: 0 none, 1 and 2 a new TLP of that many rows, 3 a one-row TLP that ends bad,
+-- 4 a two-row TLP packed into the last row of the one being written, 5 the same ending bad.
+-- A beat holds one TLP start, so a TLP is packed only behind one that started in an earlier row.
+ruleset offer: 0..5; deliver: boolean; timeout: boolean do
   rule "clock"
-    (offer = 0 | (!tx.write.valid & tx.replay = REPLAY_IDLE))
-    & (offer != 2 | MAX_LEN >= 2)
+    (offer = 0
+     | (offer <= 3 & !tx.write.valid & start_allowed())
+     | (offer >= 4 & tx.write.valid & tx.write.rows_left = 1 & !tx.write.first
+        & !tx.write.packed_valid & tx.pack_offer & outstanding() + 1 < HALF_SPACE))
     & (!timeout | (tx.replay = REPLAY_IDLE & outstanding() > 0))
   ==>
   var
@@ -228,6 +278,8 @@ ruleset offer: 0..3; deliver: boolean; timeout: boolean do
     next_rx: receiver_t;
     len: len_t;
     take: beat_count_t;
+    packed_seq: seq_t;
+    restart: seq_t;
   begin
     -- The channel delivers everything it holds, or nothing this cycle
     take := (deliver ? down.count : 0);
@@ -242,15 +294,13 @@ ruleset offer: 0..3; deliver: boolean; timeout: boolean do
         error "Ack or Nak outside the window";
       endif;
       if tx.ack.seq != tx.acked_seq then
+        -- The end row stays while the next TLP starts in it
         purge_seq := tx.ack.seq;
-        next_tx.head := row_add(tx.end_row[purge_seq], 1);
-        next_tx.used := tx.used - ((tx.end_row[purge_seq] + ROWS + 1 - tx.head) % ROWS = 0
-                                   ? ROWS : (tx.end_row[purge_seq] + ROWS + 1 - tx.head) % ROWS);
-        for s: seq_t do
-          if seq_distance(tx.acked_seq, s) >= 1 & seq_distance(tx.acked_seq, s) <= seq_distance(tx.acked_seq, purge_seq) then
-            undefine next_tx.end_row[s];
-          endif;
-        endfor;
+        next_tx.head := row_add(tx.end_row[purge_seq], tx.end_shared[purge_seq] ? 0 : 1);
+        next_tx.used := tx.used - row_distance(tx.head, next_tx.head);
+        if tx.used = ROWS & next_tx.head = tx.head & !tx.end_shared[purge_seq] then
+          next_tx.used := 0;
+        endif;
         next_tx.acked_seq := purge_seq;
         next_tx.replay_num := 0;
         purged := true;
@@ -280,94 +330,135 @@ ruleset offer: 0..3; deliver: boolean; timeout: boolean do
       next_tx.replay_num := (next_tx.replay_num + 1) % REPLAY_NUM_SPACE;
     endif;
 
-    -- Transmit: write stage writes one row, a TLP ends on its last row
-    if tx.write.valid then
-      w := tx.write;
-      next_tx.ram[tx.tail].data := w.data;
-      next_tx.ram[tx.tail].last := (w.rows_left = 1);
+    -- Transmit: a TLP packed behind the one in the write stage joins its last row
+    w := tx.write;
+    if offer >= 4 then
+      w.packed_valid := true;
+      w.packed_data := (w.nullified ? w.data : (w.data + 1) % DATA_SPACE);
+      w.packed_nullified := (offer = 5);
+    endif;
+
+    -- Transmit: write stage writes one row, recording where each TLP starts and ends
+    if w.valid then
+      undefine next_tx.ram[tx.tail];
+      next_tx.ram[tx.tail].ends := false;
+      next_tx.ram[tx.tail].starts := false;
+      if w.first then
+        next_tx.ram[tx.tail].starts := true;
+        next_tx.ram[tx.tail].start_data := w.data;
+        next_tx.start_row[tx.next_seq] := tx.tail;
+      endif;
       next_tx.tail := row_add(tx.tail, 1);
       next_tx.used := next_tx.used + 1;
       if w.rows_left = 1 then
-        next_tx.write.valid := false;
-        undefine next_tx.write.data;
-        undefine next_tx.write.rows_left;
-        undefine next_tx.write.nullified;
-        undefine next_tx.write.start_row;
+        next_tx.ram[tx.tail].ends := true;
+        next_tx.ram[tx.tail].end_data := w.data;
+        packed_seq := tx.next_seq;
         if w.nullified then
-          -- Sequence number not consumed, rows handed back
-          next_tx.tail := w.start_row;
-          next_tx.used := next_tx.used - (row_add(tx.tail, 1) + ROWS - w.start_row) % ROWS;
-          undefine next_tx.ram[tx.tail];
+          -- Sequence number not consumed, the rows stay until purged or reclaimed
           tlp_push(TLP_NULLIFIED, tx.next_seq, w.data);
         else
           next_tx.end_row[tx.next_seq] := tx.tail;
+          next_tx.end_shared[tx.next_seq] := w.packed_valid;
           next_tx.next_seq := seq_add(tx.next_seq, 1);
           next_tx.next_data := (tx.next_data + 1) % DATA_SPACE;
+          packed_seq := seq_add(tx.next_seq, 1);
           tlp_push(TLP_GOOD, tx.next_seq, w.data);
+        endif;
+        if w.packed_valid then
+          next_tx.ram[tx.tail].starts := true;
+          next_tx.ram[tx.tail].start_data := w.packed_data;
+          next_tx.start_row[packed_seq] := tx.tail;
+          next_tx.write.valid := true;
+          next_tx.write.data := w.packed_data;
+          next_tx.write.rows_left := MAX_LEN - 1;
+          next_tx.write.nullified := w.packed_nullified;
+          next_tx.write.first := false;
+          next_tx.write.packed_valid := false;
+          undefine next_tx.write.packed_data;
+          undefine next_tx.write.packed_nullified;
+        else
+          undefine next_tx.write;
+          next_tx.write.valid := false;
         endif;
       else
         next_tx.write.rows_left := w.rows_left - 1;
+        next_tx.write.first := false;
       endif;
     endif;
 
-    -- Transmit: accept a new TLP when its rows fit and half the space is free
-    if offer > 0 then
-      len := (offer = 2 ? 2 : 1);
-      if tx.used + len <= ROWS & outstanding() < HALF_SPACE then
-        next_tx.write.valid := true;
-        next_tx.write.data := tx.next_data;
-        next_tx.write.rows_left := len;
-        next_tx.write.nullified := (offer = 3);
-        next_tx.write.start_row := tx.tail;
-      endif;
+    -- Transmit: rows left behind a nullified TLP come back once nothing is outstanding
+    if !purged & outstanding() = 0 & !tx.write.valid & tx.used > 0 then
+      next_tx.head := tx.tail;
+      next_tx.used := 0;
     endif;
+
+    -- Transmit: accept a new TLP at DW 0 of a beat
+    if offer > 0 & offer <= 3 then
+      len := (offer = 2 ? 2 : 1);
+      next_tx.write.valid := true;
+      next_tx.write.data := tx.next_data;
+      next_tx.write.rows_left := len;
+      next_tx.write.nullified := (offer = 3);
+      next_tx.write.first := true;
+      next_tx.write.packed_valid := false;
+    endif;
+    next_tx.pack_offer := start_allowed();
 
     -- Transmit: replay read data goes to the wire at each TLP end
     if tx.read.valid then
-      if tx.read.entry.last then
-        tlp_push(TLP_GOOD, tx.read.seq, tx.read.entry.data);
+      if tx.read.last then
+        tlp_push(TLP_GOOD, tx.read.seq, tx.read.data);
       endif;
+      undefine next_tx.read;
       next_tx.read.valid := false;
-      undefine next_tx.read.entry;
-      undefine next_tx.read.seq;
     endif;
 
-    -- Transmit: replay waits for the write stage, then reads one row per cycle
+    -- Transmit: replay waits for the write stage, then reads each TLP from its start row to
+    -- its end row, one row per cycle
     switch tx.replay
     case REPLAY_DRAIN:
-      if !tx.write.valid then
-        if outstanding() = 0 then
+      if !tx.write.valid & !tx.read.valid then
+        if outstanding() = 0 | next_tx.acked_seq = seq_add(tx.next_seq, SEQ_SPACE - 1) then
           next_tx.replay := REPLAY_IDLE;
         else
+          restart := seq_add(next_tx.acked_seq, 1);
           next_tx.replay := REPLAY_READ;
-          next_tx.replay_row := tx.head;
-          next_tx.replay_seq := seq_add(tx.acked_seq, 1);
+          next_tx.replay_seq := restart;
+          next_tx.replay_row := tx.start_row[restart];
           next_tx.replay_again := false;
         endif;
       endif;
     case REPLAY_READ:
       assert !tx.write.valid "replay buffer read and written in one cycle";
+      assert !isundefined(tx.start_row[tx.replay_seq]) & !isundefined(tx.end_row[tx.replay_seq])
+        "replay of a TLP missing from the tables";
+      if tx.replay_row = tx.start_row[tx.replay_seq] then
+        assert tx.ram[tx.replay_row].starts "replay starts in a row without a TLP start";
+      endif;
       next_tx.read.valid := true;
-      next_tx.read.entry := tx.ram[tx.replay_row];
       next_tx.read.seq := tx.replay_seq;
-      assert !isundefined(tx.ram[tx.replay_row].data) "replay reads a free row";
+      next_tx.read.last := (tx.replay_row = tx.end_row[tx.replay_seq]);
+      next_tx.read.data := tx.ram[tx.end_row[tx.replay_seq]].end_data;
+      assert !isundefined(tx.ram[tx.replay_row].ends) "replay reads a free row";
       next_tx.replay_row := row_add(tx.replay_row, 1);
-      if tx.ram[tx.replay_row].last then
-        next_tx.replay_seq := seq_add(tx.replay_seq, 1);
-        if tx.replay_again then
-          next_tx.replay_row := next_tx.head;
-          next_tx.replay_seq := seq_add(next_tx.acked_seq, 1);
+      if tx.replay_row = tx.end_row[tx.replay_seq] then
+        assert tx.ram[tx.replay_row].ends "replay ends in a row without a TLP end";
+        if (tx.replay_again
+            | (seq_add(tx.replay_seq, 1) != tx.next_seq
+               & seq_distance(tx.acked_seq, seq_add(tx.replay_seq, 1)) > outstanding()))
+           & outstanding() != 0 then
+          -- Nak during the replay, or the next TLP was purged meanwhile: start again
+          next_tx.replay_seq := seq_add(tx.acked_seq, 1);
+          next_tx.replay_row := tx.start_row[seq_add(tx.acked_seq, 1)];
           next_tx.replay_again := false;
-        elsif seq_add(tx.replay_seq, 1) = tx.next_seq then
+        elsif seq_add(tx.replay_seq, 1) = tx.next_seq | outstanding() = 0 then
           next_tx.replay := REPLAY_IDLE;
           undefine next_tx.replay_row;
           undefine next_tx.replay_seq;
-        endif;
-        if next_tx.replay = REPLAY_READ & next_tx.acked_seq = seq_add(tx.next_seq, SEQ_SPACE - 1) then
-          -- everything acknowledged during the replay
-          next_tx.replay := REPLAY_IDLE;
-          undefine next_tx.replay_row;
-          undefine next_tx.replay_seq;
+        else
+          next_tx.replay_seq := seq_add(tx.replay_seq, 1);
+          next_tx.replay_row := tx.start_row[seq_add(tx.replay_seq, 1)];
         endif;
       endif;
     else
@@ -443,6 +534,9 @@ ruleset offer: 0..3; deliver: boolean; timeout: boolean do
       next_rx.ack_pending := false;
     endif;
 
+    if next_tx.replay = REPLAY_IDLE & !next_tx.read.valid then
+      forget_purged(next_tx);
+    endif;
     tx := next_tx;
     rx := next_rx;
   end;
@@ -488,13 +582,15 @@ invariant "replay buffer rows match the outstanding TLPs"
   (tx.used = (tx.tail + ROWS - tx.head) % ROWS
      | (tx.used = ROWS & tx.tail = tx.head)
      | (tx.used = 0 & tx.tail = tx.head))
-  & (outstanding() = 0 -> (tx.used = 0 | tx.write.valid))
   & forall s: seq_t do
       (seq_distance(tx.acked_seq, s) >= 1 & seq_distance(tx.acked_seq, s) <= outstanding())
       -> (!isundefined(tx.end_row[s])
-          & tx.ram[tx.end_row[s]].last
-          & tx.ram[tx.end_row[s]].data
-              = (tx.next_data + DATA_SPACE + seq_distance(tx.acked_seq, s) - outstanding() - 1) % DATA_SPACE)
+          & !isundefined(tx.start_row[s])
+          & tx.ram[tx.end_row[s]].ends
+          & tx.ram[tx.start_row[s]].starts
+          & tx.ram[tx.end_row[s]].end_data
+              = (tx.next_data + DATA_SPACE + seq_distance(tx.acked_seq, s) - outstanding() - 1) % DATA_SPACE
+          & tx.ram[tx.start_row[s]].start_data = tx.ram[tx.end_row[s]].end_data)
     end;
 
 invariant "nothing purged before delivery"
@@ -503,5 +599,5 @@ invariant "nothing purged before delivery"
 invariant "outstanding TLPs within half the sequence space"
   outstanding() <= HALF_SPACE;
 
-liveness "every TLP can be acknowledged"
-  outstanding() = 0 & tx.replay = REPLAY_IDLE & !tx.write.valid;
+liveness "every TLP can be acknowledged and every row freed"
+  outstanding() = 0 & tx.replay = REPLAY_IDLE & !tx.write.valid & tx.used = 0;

@@ -140,10 +140,12 @@ module pza_slice
   logic egress_link_valid;
   logic [BITS-1:0] egress_link_data;
   logic egress_link_start;
+  logic [DW_INDEX_W-1:0] egress_link_start_dw;
   logic egress_link_end;
   logic [DW_INDEX_W-1:0] egress_link_end_dw;
   logic egress_link_bad_end;
   logic link_egress_ready;
+  logic link_egress_pack;
   fc_credit_set_t link_egress_fc_limit;
   logic link_egress_fc_valid;
 
@@ -249,10 +251,12 @@ module pza_slice
     .egress_link_valid(egress_link_valid),
     .egress_link_data(egress_link_data),
     .egress_link_start(egress_link_start),
+    .egress_link_start_dw(egress_link_start_dw),
     .egress_link_end(egress_link_end),
     .egress_link_end_dw(egress_link_end_dw),
     .egress_link_bad_end(egress_link_bad_end),
     .link_egress_ready(link_egress_ready),
+    .link_egress_pack(link_egress_pack),
     .cfg_link_d3hot(cfg_link_d3hot),
     .link_dl_state(link_dl_state),
     .link_l1_active(link_l1_active),
@@ -384,10 +388,12 @@ module pza_slice
     .egress_link_valid(egress_link_valid),
     .egress_link_data(egress_link_data),
     .egress_link_start(egress_link_start),
+    .egress_link_start_dw(egress_link_start_dw),
     .egress_link_end(egress_link_end),
     .egress_link_end_dw(egress_link_end_dw),
     .egress_link_bad_end(egress_link_bad_end),
     .link_egress_ready(link_egress_ready),
+    .link_egress_pack(link_egress_pack),
     .link_egress_fc_limit(link_egress_fc_limit),
     .link_egress_fc_valid(link_egress_fc_valid),
     .link_dl_state(link_dl_state),

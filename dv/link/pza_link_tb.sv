@@ -58,10 +58,12 @@ module pza_link_tb
   logic egress_link_valid;
   logic [BITS-1:0] egress_link_data;
   logic egress_link_start;
+  logic [DW_INDEX_W-1:0] egress_link_start_dw;
   logic egress_link_end;
   logic [DW_INDEX_W-1:0] egress_link_end_dw;
   logic egress_link_bad_end;
   logic link_egress_ready;
+  logic link_egress_pack;
   logic cfg_link_d3hot;
   dl_state_e link_dl_state;
   logic link_l1_active;
@@ -106,10 +108,12 @@ module pza_link_tb
       .egress_link_valid(egress_link_valid),
       .egress_link_data(egress_link_data),
       .egress_link_start(egress_link_start),
+      .egress_link_start_dw(egress_link_start_dw),
       .egress_link_end(egress_link_end),
       .egress_link_end_dw(egress_link_end_dw),
       .egress_link_bad_end(egress_link_bad_end),
       .link_egress_ready(link_egress_ready),
+      .link_egress_pack(link_egress_pack),
       .cfg_link_d3hot(cfg_link_d3hot),
       .link_dl_state(link_dl_state),
       .link_l1_active(link_l1_active),
@@ -143,6 +147,8 @@ module pza_link_tb
   int egress_nullified;
   dw_q_t egress_current;
   int egress_offset;
+  int egress_room;
+  bit egress_open;
   bit egress_busy;
   bit egress_bad;
   longint egress_used_hdr[3];
@@ -241,43 +247,93 @@ module pza_link_tb
     return 1;
   endfunction
 
-  // Present the next egress beat, TLP-aligned at DW 0
-  function automatic void drive_egress(bit accepted);
-    if (accepted) begin
-      egress_offset += lanes;
-      if (egress_offset >= egress_current.size()) begin
-        egress_busy = 0;
-      end
+  // Take the next queued TLP as the one being presented
+  function automatic void egress_take_next();
+    pza_tlp tlp = egress_queue.pop_front();
+    int c = int'(tlp.fc_class());
+    egress_bad = egress_nullify.pop_front();
+    egress_current = tlp.pack();
+    egress_offset = 0;
+    egress_open = 1;
+    if (egress_bad) begin
+      egress_nullified++;
+    end else begin
+      egress_sent.push_back(tlp);
+      egress_used_hdr[c] += 1;
+      egress_used_data[c] += tlp.data_credits();
     end
+  endfunction
+
+  // A packed TLP may start at DW 'at' only if it runs past the end of that beat
+  function automatic bit egress_can_pack(int at);
+    if (!link_egress_pack || egress_queue.size() == 0 || !egress_fits(egress_queue[0])) return 0;
+    return at + egress_queue[0].pack().size() > lanes;
+  endfunction
+
+  // Present the next egress beat. A TLP starts at DW 0, or packed two free DWs after the
+  // one before it while the link layer offers packing; one start and one end per beat.
+  function automatic void drive_egress(bit accepted);
+    bit [31:0] data[DW];
+    bit start;
+    bit stop;
+    int start_dw;
+    int end_dw;
+    int x;
     if (link_dl_state != DL_ACTIVE) begin
+      egress_open = 0;
       egress_busy = 0;
+      egress_room = 0;
       egress_link_valid <= 1'b0;
       return;
     end
-    if (!egress_busy && egress_queue.size() > 0 && egress_fits(egress_queue[0])) begin
-      pza_tlp tlp = egress_queue.pop_front();
-      int c = int'(tlp.fc_class());
-      egress_bad = egress_nullify.pop_front();
-      egress_current = tlp.pack();
-      egress_offset = 0;
-      egress_busy = 1;
-      if (egress_bad) begin
-        egress_nullified++;
-      end else begin
-        egress_sent.push_back(tlp);
-        egress_used_hdr[c] += 1;
-        egress_used_data[c] += tlp.data_credits();
+    if (egress_link_valid && !accepted) return;
+    foreach (data[i]) data[i] = 0;
+    start = 0;
+    stop = 0;
+    start_dw = 0;
+    end_dw = 0;
+    x = 0;
+
+    // Free DWs owed from a TLP that ended late in the last beat
+    if (!egress_open && egress_room > 0 && egress_can_pack(egress_room)) begin
+      x = egress_room;
+      egress_take_next();
+    end
+    egress_room = 0;
+    if (!egress_open && egress_queue.size() > 0 && egress_fits(egress_queue[0])) egress_take_next();
+
+    while (egress_open && x < lanes) begin
+      if (egress_offset == 0) begin
+        start = 1;
+        start_dw = x;
+      end
+      data[x] = egress_current[egress_offset];
+      egress_offset++;
+      x++;
+      if (egress_offset == egress_current.size()) begin
+        stop = 1;
+        end_dw = x - 1;
+        egress_open = 0;
+        egress_link_bad_end <= egress_bad;
+        if (end_dw + 3 >= lanes) begin
+          egress_room = end_dw + 3 - lanes;
+        end else if (!start && egress_can_pack(end_dw + 3)) begin
+          x = end_dw + 3;
+          egress_take_next();
+        end else begin
+          break;
+        end
       end
     end
+
+    egress_busy = egress_open || start || stop || x > 0;
     egress_link_valid <= egress_busy;
-    egress_link_start <= egress_busy && egress_offset == 0;
-    egress_link_end <= egress_busy && egress_offset + lanes >= egress_current.size();
-    egress_link_end_dw <= DW_INDEX_W'(egress_current.size() - egress_offset - 1);
-    egress_link_bad_end <= egress_busy && egress_bad && egress_offset + lanes >= egress_current.size();
-    for (int i = 0; i < DW; i++) begin
-      egress_link_data[32*i+:32] <= (egress_busy && i < lanes && egress_offset + i < egress_current.size())
-                                    ? egress_current[egress_offset + i] : 32'd0;
-    end
+    egress_link_start <= start;
+    egress_link_start_dw <= DW_INDEX_W'(start_dw);
+    egress_link_end <= stop;
+    egress_link_end_dw <= DW_INDEX_W'(end_dw);
+    if (!stop) egress_link_bad_end <= 1'b0;
+    for (int i = 0; i < DW; i++) egress_link_data[32*i+:32] <= data[i];
   endfunction
 
   // Collect delivered TLPs and match them against the partner's first transmissions
@@ -442,11 +498,12 @@ module pza_link_tb
     tx_sample.bad_end <= 32'(link_phy_tx_bad_end);
     if (trace && dut.u_tx.tx_beat_valid)
       $display(
-          "[%0d] trace: packer queues beat first %0d last %0d end %0d bad %0d DW0 %08x",
+          "[%0d] trace: packer queues beat first %0d at %0d last %0d at %0d bad %0d DW0 %08x",
           cycle,
           dut.u_tx.tx_beat_first,
+          dut.u_tx.tx_beat_first_dw,
           dut.u_tx.tx_beat_last,
-          dut.u_tx.tx_beat_end,
+          dut.u_tx.tx_beat_last_dw,
           dut.u_tx.tx_beat_bad,
           dut.u_tx.tx_beat_data[0]
       );

@@ -13,6 +13,7 @@ module pza_egress_checker
     input logic egress_link_valid,
     input logic [DW*DW_BITS-1:0] egress_link_data,
     input logic egress_link_start,
+    input logic [DW_INDEX_W-1:0] egress_link_start_dw,
     input logic egress_link_end,
     input logic [DW_INDEX_W-1:0] egress_link_end_dw,
     input logic egress_link_bad_end,
@@ -35,6 +36,7 @@ module pza_egress_checker
 
   logic in_tlp_q;
   logic accepted;
+  logic packed_start;
   tlp_hdr_t start_hdr;
   tlp_class_e start_class;
   logic [DATA_CREDIT_W-1:0] start_data;
@@ -44,7 +46,17 @@ module pza_egress_checker
   logic [DATA_CREDIT_W-1:0] tlp_data_q;
 
   assign accepted = egress_link_valid && link_egress_ready;
-  assign start_hdr = egress_link_data[4*DW_BITS-1:0];
+  assign packed_start = egress_link_start && egress_link_end &&
+      egress_link_start_dw > egress_link_end_dw;
+  always_comb begin
+    for (int index = 0; index < 4; index++) begin
+      start_hdr[index] = '0;
+      for (int dw = 0; dw < int'(DW); dw++) begin
+        if (dw == int'(egress_link_start_dw) + index)
+          start_hdr[index] = egress_link_data[dw*DW_BITS+:DW_BITS];
+      end
+    end
+  end
   assign start_class = header_class(start_hdr);
   assign start_data = hdr_has_data(
       start_hdr
@@ -75,13 +87,17 @@ module pza_egress_checker
     end else if (link_lost && !egress_link_valid) begin
       in_tlp_q <= 1'b0;
     end else if (accepted) begin
-      in_tlp_q <= !egress_link_end;
+      in_tlp_q <= egress_link_start ? !(egress_link_end && !packed_start) : !egress_link_end;
     end
   end
 
   a_start_framed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      egress_link_valid |-> egress_link_start == !in_tlp_q);
+      egress_link_valid |-> egress_link_start == (!in_tlp_q || packed_start));
+
+  a_packed_after_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_link_valid && packed_start |-> egress_link_start_dw == egress_link_end_dw + DW_INDEX_W'(3));
 
   a_no_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -110,7 +126,7 @@ module pza_egress_checker
 
     assign start_here = accepted && egress_link_start && start_class == tlp_class_e'(index);
     assign nullified_here = accepted && egress_link_end && egress_link_bad_end &&
-        (egress_link_start ? start_class : tlp_class_q) == tlp_class_e'(index);
+        (egress_link_start && !packed_start ? start_class : tlp_class_q) == tlp_class_e'(index);
     assign hdr_left = link_egress_fc_limit[index].hdr - sent_hdr_q[index] - 1'b1;
     assign data_left = link_egress_fc_limit[index].data - sent_data_q[index] - start_data;
 
@@ -125,7 +141,7 @@ module pza_egress_checker
         sent_hdr_q[index] <= sent_hdr_q[index] + HDR_CREDIT_W'(start_here) -
             HDR_CREDIT_W'(nullified_here);
         sent_data_q[index] <= sent_data_q[index] + (start_here ? start_data : '0) -
-            (nullified_here ? (egress_link_start ? start_data : tlp_data_q) : '0);
+            (nullified_here ? (egress_link_start && !packed_start ? start_data : tlp_data_q) : '0);
       end
     end
 
@@ -182,6 +198,7 @@ bind pza_egress pza_egress_checker #(
     .egress_link_valid           (egress_link_valid),
     .egress_link_data            (egress_link_data),
     .egress_link_start           (egress_link_start),
+    .egress_link_start_dw        (egress_link_start_dw),
     .egress_link_end             (egress_link_end),
     .egress_link_end_dw          (egress_link_end_dw),
     .egress_link_bad_end         (egress_link_bad_end),

@@ -51,10 +51,12 @@ module pza_egress_tx
     output logic link_valid,
     output logic [BITS-1:0] link_data,
     output logic link_start,
+    output logic [DW_INDEX_W-1:0] link_start_dw,
     output logic link_end,
     output logic [DW_INDEX_W-1:0] link_end_dw,
     output logic link_bad_end,
     input logic link_ready,
+    input logic link_pack,
 
     // Credit events
     output logic return_valid,
@@ -86,7 +88,7 @@ module pza_egress_tx
   } tx_state_e;
 
   typedef logic [DW-1:0][DW_BITS-1:0] beat_t;
-  typedef logic [3:0][DW_BITS-1:0] quad_dw_t;
+  typedef logic [DW_INDEX_W:0] shift_t;
 
   tx_state_e state_q;
   tx_state_e state_next;
@@ -95,6 +97,7 @@ module pza_egress_tx
   logic out_valid_q;
   beat_t out_data_q;
   logic out_start_q;
+  logic [DW_INDEX_W-1:0] out_start_dw_q;
   logic out_end_q;
   logic [DW_INDEX_W-1:0] out_end_dw_q;
   logic out_bad_q;
@@ -103,6 +106,7 @@ module pza_egress_tx
   logic load;
   beat_t load_data;
   logic load_start;
+  logic [DW_INDEX_W-1:0] load_start_dw;
   logic load_end;
   logic [DW_INDEX_W-1:0] load_end_dw;
   logic load_bad;
@@ -110,7 +114,8 @@ module pza_egress_tx
   logic withdraw;
 
   // Merge state
-  quad_dw_t carry_q;
+  beat_t carry_q;
+  shift_t shift_q;
   logic hdr4_q;
   logic [10:0] payload_q;
   logic [DW_INDEX_W-1:0] tail_end_dw_q;
@@ -127,16 +132,15 @@ module pza_egress_tx
   logic starting;
   logic hdr4;
   logic [10:0] payload;
-  quad_dw_t tail8;
-  quad_dw_t tail16;
-  quad_dw_t tail32;
-  quad_dw_t tail4;
-  quad_dw_t carry_next;
+  shift_t offset;
+  shift_t shift;
+  beat_t rotated;
   beat_t merged;
   beat_t tail_beat;
   logic [5:0] last_dw;
   logic [6:0] tlp_end;
   logic spill;
+  logic pack_next;
   logic [DW_INDEX_W-1:0] end_dw_here;
   logic [DW_INDEX_W-1:0] end_dw_tail;
   logic tracked_np;
@@ -164,7 +168,7 @@ module pza_egress_tx
   assign xbar_pme = is_pme_turn_off(xbar_hdr);
   assign xbar_info = request_cpl_info(xbar_hdr);
   assign in_dw = xbar_data;
-  assign starting = state_q == TX_IDLE;
+  assign starting = state_q == TX_IDLE || state_q == TX_TAIL;
   assign head_posted = order_head.tlp_class == CLASS_P;
   assign tracked_np = TRACKED && order_head.tlp_class == CLASS_NP;
 
@@ -179,39 +183,42 @@ module pza_egress_tx
   assign hdr4 = starting ? hdr_is_4dw(xbar_hdr) : hdr4_q;
   assign payload = starting ? xbar_side.payload_dw : payload_q;
 
-  // Shift payload behind the header, carrying the beat's last DWs
-  assign tail8 = in_dw[7:4];
-  if (DW >= 16) begin : g_tail16
-    assign tail16 = in_dw[15:12];
-  end else begin : g_no_tail16
-    assign tail16 = tail8;
-  end
-  if (DW >= 32) begin : g_tail32
-    assign tail32 = in_dw[31:28];
-  end else begin : g_no_tail32
-    assign tail32 = tail16;
-  end
+  // A TLP packed into a tail starts two free DWs after it, else at DW 0
+  assign offset = (state_q == TX_TAIL) ? shift_t'(tail_end_dw_q) + shift_t'(3) : '0;
+  assign shift = starting ? offset + (hdr4 ? shift_t'(4) : shift_t'(3)) : shift_q;
 
-  assign tail4 = (beat_dw >= 6'd32) ? tail32 : ((beat_dw >= 6'd16) ? tail16 : tail8);
-  assign carry_next = hdr4 ? tail4 : {tail4[3], tail4[3:1]};
+  // Rotate the payload behind the header, the DWs past the beat carried to the next one
+  always_comb begin
+    for (int index = 0; index < DW; index++) begin
+      logic [DW_INDEX_W-1:0] source;
+      source = DW_INDEX_W'((index - int'(shift)) & (int'(beat_dw) - 1));
+      rotated[index] = in_dw[source];
+    end
+  end
 
   always_comb begin
     for (int index = 0; index < DW; index++) begin
-      if (index < 3) begin
-        merged[index] = starting ? xbar_hdr[index] : carry_q[index];
-      end else if (index == 3) begin
-        merged[index] = hdr4 ? (starting ? xbar_hdr[3] : carry_q[3]) : in_dw[0];
+      logic [1:0] header_dw;
+      header_dw = 2'(index - int'(offset));
+      if (index >= int'(shift)) begin
+        merged[index] = rotated[index];
+      end else if (!starting) begin
+        merged[index] = carry_q[index];
+      end else if (index >= int'(offset)) begin
+        merged[index] = xbar_hdr[header_dw];
+      end else if (index <= int'(tail_end_dw_q)) begin
+        merged[index] = carry_q[index];
       end else begin
-        merged[index] = hdr4 ? in_dw[index-4] : in_dw[index-3];
+        merged[index] = '0;
       end
-      tail_beat[index] = (index < 4) ? carry_q[index] : '0;
+      tail_beat[index] = (index <= int'(tail_end_dw_q)) ? carry_q[index] : '0;
     end
   end
 
   // Find where the TLP ends in the last beat
   assign last_dw = ({1'b0, payload[4:0]} & (beat_dw - 1'b1)) != '0 ?
       ({1'b0, payload[4:0]} & (beat_dw - 1'b1)) : ((payload == '0) ? 6'd0 : beat_dw);
-  assign tlp_end = 7'(last_dw) + (hdr4 ? 7'd4 : 7'd3);
+  assign tlp_end = 7'(last_dw) + 7'(shift);
   assign spill = tlp_end > 7'(beat_dw);
   assign end_dw_here = DW_INDEX_W'(tlp_end - 1'b1);
   assign end_dw_tail = DW_INDEX_W'(tlp_end - 7'(beat_dw) - 1'b1);
@@ -244,6 +251,11 @@ module pza_egress_tx
     intx_count = 3'(intx_left_q[0]) + 3'(intx_left_q[1]) + 3'(intx_left_q[2]) + 3'(intx_left_q[3]);
   end
 
+  // Pack the next TLP into a tail
+  assign pack_next = link_pack && order_valid && !order_head.local_tlp && xbar_valid && xbar_first
+                   && !discard && !(AGGREGATES && order_head.intx) && shift <= shift_t'(beat_dw)
+                   && (!xbar_last || spill);
+
   // Step through each booked TLP
   always_comb begin
     state_next = state_q;
@@ -254,6 +266,7 @@ module pza_egress_tx
     load = 1'b0;
     load_data = merged;
     load_start = 1'b0;
+    load_start_dw = '0;
     load_end = 1'b0;
     load_end_dw = end_dw_here;
     load_bad = 1'b0;
@@ -324,6 +337,9 @@ module pza_egress_tx
             if (!xbar_last) begin
               state_next = TX_BODY;
             end else if (spill) begin
+              order_pop = 1'b1;
+              return_valid = xbar_bad_end;
+              posted_nullified = xbar_bad_end && head_posted;
               state_next = TX_TAIL;
             end else begin
               load_end = 1'b1;
@@ -345,6 +361,10 @@ module pza_egress_tx
           take = 1'b1;
           load = 1'b1;
           if (xbar_last && spill) begin
+            order_pop = 1'b1;
+            return_valid = xbar_bad_end;
+            release_entry = xbar_bad_end && alloc_q;
+            posted_nullified = xbar_bad_end && head_posted;
             state_next = TX_TAIL;
           end else if (xbar_last) begin
             load_end = 1'b1;
@@ -358,10 +378,11 @@ module pza_egress_tx
         end
       end
 
+      // The TLP was popped with its last row. The next booked TLP joins its tail when its
+      // header fits there and it runs past this beat.
       TX_TAIL: begin
         if (link_lost) begin
           withdraw   = 1'b1;
-          order_pop  = 1'b1;
           state_next = TX_IDLE;
         end else if (out_free) begin
           load = 1'b1;
@@ -369,11 +390,24 @@ module pza_egress_tx
           load_end = 1'b1;
           load_end_dw = tail_end_dw_q;
           load_bad = tail_bad_q;
-          order_pop = 1'b1;
-          return_valid = tail_bad_q;
-          release_entry = tail_bad_q && alloc_q;
-          posted_nullified = tail_bad_q && head_posted;
           state_next = TX_IDLE;
+          if (pack_next) begin
+            xbar_ready = 1'b1;
+            take = 1'b1;
+            np_arrived = tracked_np;
+            alloc = tracked_np && !(xbar_last && xbar_bad_end);
+            load_data = merged;
+            load_start = 1'b1;
+            load_start_dw = DW_INDEX_W'(offset);
+            posted_start = head_posted;
+            state_next = TX_BODY;
+            if (xbar_last) begin
+              order_pop = 1'b1;
+              return_valid = xbar_bad_end;
+              posted_nullified = xbar_bad_end && head_posted;
+              state_next = TX_TAIL;
+            end
+          end
         end
       end
 
@@ -430,12 +464,14 @@ module pza_egress_tx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry_q <= '0;
+      shift_q <= '0;
       hdr4_q <= 1'b0;
       payload_q <= '0;
       tail_end_dw_q <= '0;
       tail_bad_q <= 1'b0;
     end else if (take) begin
-      carry_q <= carry_next;
+      carry_q <= rotated;
+      shift_q <= shift;
       hdr4_q <= hdr4;
       payload_q <= payload;
       tail_end_dw_q <= end_dw_tail;
@@ -457,12 +493,14 @@ module pza_egress_tx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_start_q <= 1'b0;
+      out_start_dw_q <= '0;
       out_end_q <= 1'b0;
       out_end_dw_q <= '0;
       out_bad_q <= 1'b0;
       out_pme_q <= 1'b0;
     end else if (out_free && load) begin
       out_start_q <= load_start;
+      out_start_dw_q <= load_start_dw;
       out_end_q <= load_end;
       out_end_dw_q <= load_end_dw;
       out_bad_q <= load_bad;
@@ -479,6 +517,7 @@ module pza_egress_tx
   assign link_valid = out_valid_q;
   assign link_data = out_data_q;
   assign link_start = out_start_q;
+  assign link_start_dw = out_start_dw_q;
   assign link_end = out_end_q;
   assign link_end_dw = out_end_dw_q;
   assign link_bad_end = out_bad_q;
@@ -490,7 +529,7 @@ module pza_egress_tx
       alloc_q <= 1'b0;
       tracked_info_q <= '0;
       tracked_source_q <= '0;
-    end else if (state_q == TX_IDLE && xbar_ready) begin
+    end else if (starting && xbar_ready) begin
       alloc_q <= alloc;
       tracked_info_q <= xbar_info;
       tracked_source_q <= xbar_side.source;
@@ -524,7 +563,8 @@ module pza_egress_tx
     end else begin
       count.tlps <= 4'(out_valid_q && link_ready && out_end_q && !out_bad_q);
       count.dws <= !(out_valid_q && link_ready) ? 6'd0 :
-          (out_end_q ? 6'(out_end_dw_q) + 6'd1 : beat_dw);
+          (!out_end_q ? beat_dw : 6'(out_end_dw_q) + 6'd1 +
+          ((out_start_q && out_start_dw_q > out_end_dw_q) ? beat_dw - 6'(out_start_dw_q) : 6'd0));
       pme_turn_off_sent <= out_valid_q && link_ready && out_end_q && !out_bad_q && out_pme_q;
     end
   end

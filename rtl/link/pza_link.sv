@@ -57,14 +57,16 @@ module pza_link
     output fc_credit_set_t link_egress_fc_limit,
     output logic link_egress_fc_valid,
 
-    // TLPs to transmit, DW 0 of the first beat is header DW 0
+    // TLPs to transmit, two free DWs between packed TLPs
     input logic egress_link_valid,
     input logic [BITS-1:0] egress_link_data,
     input logic egress_link_start,
+    input logic [DW_INDEX_W-1:0] egress_link_start_dw,
     input logic egress_link_end,
     input logic [DW_INDEX_W-1:0] egress_link_end_dw,
     input logic egress_link_bad_end,
     output logic link_egress_ready,
+    output logic link_egress_pack,
 
     // State, power management and errors
     input logic cfg_link_d3hot,
@@ -147,9 +149,11 @@ module pza_link
   logic tx_beat_valid;
   logic [DW-1:0][31:0] tx_beat_data;
   logic tx_beat_first;
+  logic [DW_INDEX_W-1:0] tx_beat_first_dw;
   logic tx_beat_last;
-  logic [DW_INDEX_W-1:0] tx_beat_end;
+  logic [DW_INDEX_W-1:0] tx_beat_last_dw;
   logic tx_beat_bad;
+  logic dllp_starved;
   logic pack_ready;
   logic pack_empty;
   // Read by the bound checker only.
@@ -178,10 +182,12 @@ module pza_link
       .egress_link_valid(egress_link_valid),
       .egress_link_data(egress_link_data),
       .egress_link_start(egress_link_start),
+      .egress_link_start_dw(egress_link_start_dw),
       .egress_link_end(egress_link_end),
       .egress_link_end_dw(egress_link_end_dw),
       .egress_link_bad_end(egress_link_bad_end),
       .link_egress_ready(link_egress_ready),
+      .link_egress_pack(link_egress_pack),
       .rx_dllp_acknak_valid(rx_dllp_acknak_valid),
       .rx_dllp_acknak_seq(rx_dllp_acknak_seq),
       .rx_dllp_nak_seen(rx_dllp_nak_seen),
@@ -190,11 +196,14 @@ module pza_link
       .tx_beat_valid(tx_beat_valid),
       .tx_beat_data(tx_beat_data),
       .tx_beat_first(tx_beat_first),
+      .tx_beat_first_dw(tx_beat_first_dw),
       .tx_beat_last(tx_beat_last),
-      .tx_beat_end(tx_beat_end),
+      .tx_beat_last_dw(tx_beat_last_dw),
       .tx_beat_bad(tx_beat_bad),
       .pack_ready(pack_ready),
       .pack_empty(pack_empty),
+      .dllp_waiting(dllp_valid[0]),
+      .dllp_starved(dllp_starved),
       .replay_timer_limit(replay_timer_limit),
       .tx_all_acked(tx_all_acked),
       .link_phy_retrain_req(link_phy_retrain_req),
@@ -214,14 +223,16 @@ module pza_link
       .tx_beat_valid(tx_beat_valid),
       .tx_beat_data(tx_beat_data),
       .tx_beat_first(tx_beat_first),
+      .tx_beat_first_dw(tx_beat_first_dw),
       .tx_beat_last(tx_beat_last),
-      .tx_beat_end(tx_beat_end),
+      .tx_beat_last_dw(tx_beat_last_dw),
       .tx_beat_bad(tx_beat_bad),
       .pack_ready(pack_ready),
       .pack_empty(pack_empty),
       .dllp_valid(dllp_valid),
       .dllp_body(dllp_body),
       .dllp_sent(dllp_sent),
+      .dllp_starved(dllp_starved),
       .link_phy_tx_valid(link_phy_tx_valid),
       .link_phy_tx_data(link_phy_tx_data),
       .link_phy_tx_tlp_start(link_phy_tx_tlp_start),

@@ -3,7 +3,8 @@
 module pza_link_checker
   import pza_pkg::*;
 #(
-    parameter int unsigned DW = 32
+    parameter int unsigned DW = 32,
+    localparam int unsigned DW_INDEX_W = $clog2(DW)
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +24,10 @@ module pza_link_checker
 
     // Egress handshake
     input logic egress_link_valid,
+    input logic egress_link_start,
+    input logic [DW_INDEX_W-1:0] egress_link_start_dw,
+    input logic egress_link_end,
+    input logic [DW_INDEX_W-1:0] egress_link_end_dw,
     input logic link_egress_ready,
 
     // Replay buffer and tables
@@ -87,6 +92,18 @@ module pza_link_checker
   a_egress_ready_active :
   assert property (@(posedge clk) disable iff (!rst_n) link_egress_ready |-> dl_active);
 
+  // A TLP packed behind another starts two free DWs after its end and runs past the beat
+  a_egress_packed_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_link_valid && egress_link_start && egress_link_end
+      && egress_link_start_dw > egress_link_end_dw
+      |-> 7'(egress_link_start_dw) == 7'(egress_link_end_dw) + 7'd3);
+
+  a_egress_packed_runs_on :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_link_valid && egress_link_start && egress_link_start_dw != '0
+      |-> !egress_link_end || egress_link_end_dw < egress_link_start_dw);
+
   a_active_needs_link :
   assert property (@(posedge clk) disable iff (!rst_n) dl_active |-> phy_link_up);
 
@@ -109,7 +126,7 @@ module pza_link_checker
 
   a_rows_back_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      outstanding == '0 && pipeline_empty && replay_state == 2'd0
+      (outstanding == '0 && pipeline_empty && replay_state == 2'd0) [* 2]
       |-> rows_free == (REPLAY_ADDR_W + 1)'(REPLAY_ROWS));
 
   // Ingress markers
@@ -164,6 +181,10 @@ bind pza_link pza_link_checker #(
     .pack_underrun(pack_underrun),
     .pack_boundary(pack_boundary),
     .egress_link_valid(egress_link_valid),
+    .egress_link_start(egress_link_start),
+    .egress_link_start_dw(egress_link_start_dw),
+    .egress_link_end(egress_link_end),
+    .egress_link_end_dw(egress_link_end_dw),
     .link_egress_ready(link_egress_ready),
     .write_new(u_tx.write_new),
     .read_now(u_tx.read_now),

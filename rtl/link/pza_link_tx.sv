@@ -15,14 +15,16 @@ module pza_link_tx
     input logic dl_active,
     input logic block_new,
 
-    // TLPs from the egress
+    // Packed TLPs from the egress, two free DWs between packed TLPs
     input logic egress_link_valid,
     input logic [BITS-1:0] egress_link_data,
     input logic egress_link_start,
+    input logic [DW_INDEX_W-1:0] egress_link_start_dw,
     input logic egress_link_end,
     input logic [DW_INDEX_W-1:0] egress_link_end_dw,
     input logic egress_link_bad_end,
     output logic link_egress_ready,
+    output logic link_egress_pack,
 
     // Ack and Nak from the receive side
     input logic rx_dllp_acknak_valid,
@@ -33,15 +35,18 @@ module pza_link_tx
     output replay_mem_req_t [QUADS-1:0] link_replay_mem_req,
     input logic [QUADS-1:0][REPLAY_ROW_BITS-1:0] replay_link_mem_rdata,
 
-    // TLP beats toward the packer, each TLP from DW 0
+    // Wire-image beats toward the packer
     output logic tx_beat_valid,
     output logic [DW-1:0][31:0] tx_beat_data,
     output logic tx_beat_first,
+    output logic [DW_INDEX_W-1:0] tx_beat_first_dw,
     output logic tx_beat_last,
-    output logic [DW_INDEX_W-1:0] tx_beat_end,
+    output logic [DW_INDEX_W-1:0] tx_beat_last_dw,
     output logic tx_beat_bad,
     input logic pack_ready,
     input logic pack_empty,
+    input logic dllp_waiting,
+    input logic dllp_starved,
 
     // Replay timer and status
     input logic [15:0] replay_timer_limit,
@@ -58,20 +63,27 @@ module pza_link_tx
   localparam int unsigned LARGEST_TLP_DW = 1 + 4 + 128 + 1 + 1;
 
   typedef logic [ROW_W-1:0] row_t;
+  typedef logic [REPLAY_ADDR_W-1:0] addr_t;
+  typedef logic [DW_INDEX_W-1:0] dw_index_t;
 
+  // A beat holds the tail of one TLP and the head of the next at most. A whole TLP in
+  // one beat starts before it ends.
   typedef struct packed {
     logic valid;
     logic [DW-1:0][31:0] data;
     logic first;
+    dw_index_t first_dw;
     logic last;
-    logic [DW_INDEX_W-1:0] lcrc_pos;
+    dw_index_t last_dw;
+    logic whole;
     logic bad;
-    seq_t seq;
-    row_t reserved;
+    seq_t first_seq;
+    seq_t last_seq;
   } beat_t;
 
   // CRC tables
   typedef crc_matrix_t [DW-1:0] position_matrix_t;
+  typedef logic [DW-1:0][31:0] seed_table_t;
 
   function automatic position_matrix_t position_matrices();
     position_matrix_t result;
@@ -84,8 +96,15 @@ module pza_link_tx
     return result;
   endfunction
 
+  // The seed of a TLP whose sequence DW sits at position i, carried to the end of the beat
+  function automatic seed_table_t seed_table();
+    seed_table_t result;
+    for (int i = 0; i < DW; i++) result[i] = lcrc_zero(LCRC_SEED, 32 * (DW - i));
+    return result;
+  endfunction
+
   localparam position_matrix_t DW_MATRIX = position_matrices();
-  localparam logic [31:0] FIRST_SEED = lcrc_zero(LCRC_SEED, 32 * DW);
+  localparam seed_table_t SEED = seed_table();
   localparam crc_matrix_t CARRY_X4 = matrix_zero(256);
   localparam crc_matrix_t CARRY_X8 = matrix_zero(512);
   localparam crc_matrix_t CARRY_X16 = matrix_zero(1024);
@@ -109,126 +128,138 @@ module pza_link_tx
   replay_state_e replay_state_q;
   seq_t next_transmit_seq_q;
   seq_t acked_seq_q;
-  seq_t assign_seq_q;
   row_t head_q;
   row_t tail_q;
-  row_t tlp_start_row_q;
   logic [ROW_W-1:0] rows_free_q;
+
+  // Start and end of every stored TLP, by sequence number
+  addr_t [REPLAY_ROWS-1:0] start_row_q;
+  dw_index_t [REPLAY_ROWS-1:0] start_dw_q;
   row_t [REPLAY_ROWS-1:0] end_row_q;
-  logic [REPLAY_ROWS-1:0][DW_INDEX_W-1:0] end_pos_q;
+  dw_index_t [REPLAY_ROWS-1:0] end_dw_q;
+  logic [REPLAY_ROWS-1:0] end_shared_q;
 
   seq_t outstanding;
   assign outstanding = next_transmit_seq_q - acked_seq_q - 1'b1;
 
-  // Rows a TLP needs from its header, sequence DW and LCRC included
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the format, length and digest bits of header DW 0 size a TLP.
-  function automatic row_t rows_needed(logic [31:0] header_dw0, logic [5:0] lanes);
-    logic [11:0] total;
-    logic [10:0] length;
-    length = (header_dw0[9:0] == 10'd0) ? 11'd1024 : {1'b0, header_dw0[9:0]};
-    total = 12'd2 + (header_dw0[29] ? 12'd4 : 12'd3) + (header_dw0[30] ? {1'b0, length} : 12'd0)
-          + (header_dw0[15] ? 12'd1 : 12'd0);
-    case (lanes)
-      6'd8: return row_t'((total + 12'd7) >> 3);
-      6'd16: return row_t'((total + 12'd15) >> 4);
-      default: return row_t'((total + 12'd31) >> 5);
-    endcase
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Framing: sequence DW ahead of DW 0, LCRC slot after the last DW
-  logic in_tlp_q;
-  logic extra_q;
-  logic extra_has_dw_q;
-  logic [31:0] carry_dw_q;
-  logic extra_bad_q;
-  seq_t extra_seq_q;
-  row_t extra_reserved_q;
-  row_t tlp_reserved_q;
-  row_t need_rows;
-  logic start_allowed;
-  logic accept;
-  beat_t frame_d;
-  beat_t frame_q;
-
-  // A TLP starts only when the largest one fits, so ready never waits on the presented header.
-  // The reservation itself still takes the rows the header asks for.
-  row_t largest_rows;
+  // A TLP spans one row more than its DWs fill because it may start anywhere in a row. New
+  // starts need room for two such TLPs, the one a packed beat commits to and the next.
+  row_t start_margin;
   always_comb begin
     case (lane_dw)
-      6'd8: largest_rows = row_t'((LARGEST_TLP_DW + 7) / 8);
-      6'd16: largest_rows = row_t'((LARGEST_TLP_DW + 15) / 16);
-      default: largest_rows = row_t'((LARGEST_TLP_DW + 31) / 32);
+      6'd8: start_margin = row_t'(2 * ((LARGEST_TLP_DW + 7) / 8 + 1) + 2);
+      6'd16: start_margin = row_t'(2 * ((LARGEST_TLP_DW + 15) / 16 + 1) + 2);
+      default: start_margin = row_t'(2 * ((LARGEST_TLP_DW + 31) / 32 + 1) + 2);
     endcase
   end
 
-  assign need_rows = rows_needed(egress_link_data[31:0], lane_dw);
-  assign start_allowed = dl_active & !block_new & (replay_state_q == REPLAY_IDLE)
-                       & (rows_free_q >= largest_rows);
-  assign link_egress_ready = advance & !extra_q & dl_active & (in_tlp_q | start_allowed);
+  // Framing: the stream moves up one DW, sequence and LCRC slots fill the free DWs
+  logic in_tlp_q;
+  logic spill_q;
+  logic spill_carry_q;
+  logic spill_bad_q;
+  seq_t spill_seq_q;
+  seq_t seq_q;
+  logic [31:0] carry_dw_q;
+  logic start_allowed;
+  logic packed_next;
+  logic accept;
+  logic extra;
+  dw_index_t spill_dw;
+  logic [DW-1:0][31:0] shifted;
+  beat_t frame_d;
+  beat_t frame_q;
+
+  assign start_allowed = dl_active & !block_new & (replay_state_q == REPLAY_IDLE) & !dllp_starved
+                       & (rows_free_q >= start_margin);
+  assign spill_dw = spill_carry_q ? dw_index_t'(1) : '0;
+  assign packed_next = egress_link_start & (egress_link_start_dw == spill_dw + 1'b1);
+  assign link_egress_ready = advance & dl_active & (spill_q ? packed_next : (in_tlp_q | start_allowed));
   assign accept = egress_link_valid & link_egress_ready;
+  assign extra = advance & dl_active & spill_q & !accept;
 
   always_comb begin
-    logic [DW-1:0][31:0] shifted;
-    frame_d = '0;
     for (int i = 0; i < DW; i++) begin
       shifted[i] = (i == 0) ? carry_dw_q : egress_link_data[32*(i-1)+:32];
       if (i >= int'(lane_dw)) shifted[i] = 32'd0;
     end
-    if (extra_q) begin
+  end
+
+  always_comb begin
+    logic ends_here;
+    logic [6:0] lcrc_at;
+    frame_d   = '0;
+    ends_here = egress_link_end & !spill_q;
+    lcrc_at   = 7'(egress_link_end_dw) + 7'd2;
+    if (extra) begin
       frame_d.valid = 1'b1;
-      frame_d.data[0] = extra_has_dw_q ? carry_dw_q : 32'd0;
+      frame_d.data[0] = spill_carry_q ? carry_dw_q : 32'd0;
       frame_d.last = 1'b1;
-      frame_d.lcrc_pos = extra_has_dw_q ? DW_INDEX_W'(1) : '0;
-      frame_d.bad = extra_bad_q;
-      frame_d.seq = extra_seq_q;
-      frame_d.reserved = extra_reserved_q;
+      frame_d.last_dw = spill_dw;
+      frame_d.bad = spill_bad_q;
+      frame_d.last_seq = spill_seq_q;
     end else if (accept) begin
       frame_d.valid = 1'b1;
-      frame_d.data  = shifted;
-      frame_d.first = egress_link_start & !in_tlp_q;
-      if (frame_d.first) frame_d.data[0] = {20'd0, assign_seq_q};
-      frame_d.seq = assign_seq_q;
-      frame_d.reserved = frame_d.first ? need_rows : tlp_reserved_q;
-      frame_d.bad = egress_link_bad_end;
-      if (egress_link_end && 7'(egress_link_end_dw) + 7'd3 <= 7'(lane_dw)) begin
+      frame_d.data = shifted;
+      frame_d.first = egress_link_start;
+      frame_d.first_dw = egress_link_start_dw;
+      if (spill_q) begin
         frame_d.last = 1'b1;
-        frame_d.lcrc_pos = egress_link_end_dw + DW_INDEX_W'(2);
+        frame_d.last_dw = spill_dw;
+        frame_d.bad = spill_bad_q;
+        frame_d.last_seq = spill_seq_q;
+        frame_d.first_seq = seq_q;
+      end else begin
+        frame_d.last = ends_here && lcrc_at < 7'(lane_dw);
+        frame_d.last_dw = dw_index_t'(lcrc_at);
+        frame_d.bad = egress_link_bad_end;
+        frame_d.whole = egress_link_start & !in_tlp_q & frame_d.last;
+        frame_d.last_seq = seq_q;
+        frame_d.first_seq = (ends_here & in_tlp_q & !egress_link_bad_end) ? seq_q + 1'b1 : seq_q;
       end
+      if (frame_d.first) frame_d.data[egress_link_start_dw] = {20'd0, frame_d.first_seq};
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_tlp_q <= 1'b0;
-      extra_q <= 1'b0;
-      extra_has_dw_q <= 1'b0;
-      extra_bad_q <= 1'b0;
-      assign_seq_q <= '0;
+      spill_q <= 1'b0;
+      spill_carry_q <= 1'b0;
+      spill_bad_q <= 1'b0;
+      spill_seq_q <= '0;
+      seq_q <= '0;
       frame_q <= '0;
     end else if (!dl_active) begin
       in_tlp_q <= 1'b0;
-      extra_q <= 1'b0;
-      extra_has_dw_q <= 1'b0;
-      extra_bad_q <= 1'b0;
-      assign_seq_q <= '0;
+      spill_q <= 1'b0;
+      spill_carry_q <= 1'b0;
+      spill_bad_q <= 1'b0;
+      seq_q <= '0;
       frame_q <= '0;
     end else if (advance) begin
       frame_q <= frame_d;
-      if (extra_q) begin
-        extra_q <= 1'b0;
-        if (!extra_bad_q) assign_seq_q <= assign_seq_q + 1'b1;
+      if (extra) begin
+        spill_q <= 1'b0;
       end else if (accept) begin
-        in_tlp_q <= !egress_link_end;
-        if (egress_link_end) begin
-          if (frame_d.last) begin
-            if (!egress_link_bad_end) assign_seq_q <= assign_seq_q + 1'b1;
-          end else begin
-            extra_q <= 1'b1;
-            extra_has_dw_q <= (7'(egress_link_end_dw) + 7'd1 == 7'(lane_dw));
-            extra_bad_q <= egress_link_bad_end;
+        spill_q <= 1'b0;
+
+        // A TLP ends, its LCRC slot here or in the next beat
+        if (egress_link_end && !spill_q) begin
+          if (!egress_link_bad_end) seq_q <= seq_q + 1'b1;
+          if (7'(egress_link_end_dw) + 7'd2 >= 7'(lane_dw)) begin
+            spill_q <= 1'b1;
+            spill_carry_q <= (7'(egress_link_end_dw) + 7'd1 == 7'(lane_dw));
+            spill_bad_q <= egress_link_bad_end;
+            spill_seq_q <= seq_q;
           end
+        end
+
+        // The TLP started last in the beat stays open unless it ended
+        if (egress_link_start) begin
+          in_tlp_q <= !(egress_link_end && !in_tlp_q && !spill_q);
+        end else if (egress_link_end && !spill_q) begin
+          in_tlp_q <= 1'b0;
         end
       end
     end
@@ -239,17 +270,28 @@ module pza_link_tx
       for (int i = 0; i < DW; i++) begin
         if (i == int'(lane_dw) - 1) carry_dw_q <= egress_link_data[32*i+:32];
       end
-      if (egress_link_start & !in_tlp_q) tlp_reserved_q <= need_rows;
-      extra_seq_q <= assign_seq_q;
-      extra_reserved_q <= (egress_link_start & !in_tlp_q) ? need_rows : tlp_reserved_q;
     end
   end
 
-  // CRC stage: fold the beat into the running state
+  // Offer packing only while a new start is allowed and no DLLP waits for free DWs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_egress_pack <= 1'b0;
+    end else begin
+      link_egress_pack <= start_allowed & !dllp_waiting;
+    end
+  end
+
+  // CRC stage: fold the TLP that ends and the one that runs on
   logic [31:0] crc_state_q;
   beat_t crc_q;
   logic [31:0] crc_result_q;
   logic [4:0] back_q;
+  logic [DW-1:0][31:0] contribution;
+
+  always_comb begin
+    for (int i = 0; i < DW; i++) contribution[i] = matrix_apply(DW_MATRIX[i], frame_q.data[i]);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,37 +302,43 @@ module pza_link_tx
     end else if (!dl_active) begin
       crc_q <= '0;
     end else if (advance) begin
-      logic [31:0] folded;
-      logic [31:0] entering;
+      logic [31:0] carried;
+      logic [31:0] end_sum;
+      logic [31:0] run_sum;
       crc_matrix_t carry_matrix;
       case (lane_dw)
         6'd8: carry_matrix = CARRY_X4;
         6'd16: carry_matrix = CARRY_X8;
         default: carry_matrix = CARRY_X16;
       endcase
+      carried = matrix_apply(carry_matrix, crc_state_q);
+      end_sum = '0;
+      run_sum = '0;
+      for (int i = 0; i < DW; i++) begin
+        if ((!frame_q.whole || i >= int'(frame_q.first_dw)) && i < int'(frame_q.last_dw))
+          end_sum = end_sum ^ contribution[i];
+        if (!frame_q.first || i >= int'(frame_q.first_dw)) run_sum = run_sum ^ contribution[i];
+      end
       crc_q <= frame_q;
       if (frame_q.valid) begin
-        entering = frame_q.first ? FIRST_SEED : matrix_apply(carry_matrix, crc_state_q);
-        folded   = entering;
-        for (int i = 0; i < DW; i++) begin
-          if (!frame_q.last || i < int'(frame_q.lcrc_pos)) begin
-            folded = folded ^ matrix_apply(DW_MATRIX[i], frame_q.data[i]);
-          end
-        end
         // An LCRC slot at DW 0 has nothing before it in this beat
-        if (frame_q.last && frame_q.lcrc_pos == '0) begin
+        if (frame_q.last && frame_q.last_dw == '0) begin
           crc_result_q <= crc_state_q;
           back_q <= 5'(7'(DW) - 7'(lane_dw));
         end else begin
-          crc_result_q <= folded;
-          back_q <= 5'(7'(DW) - 7'(frame_q.lcrc_pos));
+          crc_result_q <= (frame_q.whole ? SEED[frame_q.first_dw] : carried) ^ end_sum;
+          back_q <= 5'(7'(DW) - 7'(frame_q.last_dw));
         end
-        crc_state_q <= folded;
+        if (frame_q.first && !frame_q.whole) begin
+          crc_state_q <= SEED[frame_q.first_dw] ^ run_sum;
+        end else if (!frame_q.last) begin
+          crc_state_q <= carried ^ run_sum;
+        end
       end
     end
   end
 
-  // Step back over the zero DWs after the LCRC slot, in two stages
+  // Step back over the DWs after the LCRC slot, in two stages
   beat_t back_stage_q;
   logic [31:0] back_result_q;
   logic [1:0] back_rest_q;
@@ -326,7 +374,7 @@ module pza_link_tx
     write_d = back_stage_q;
     if (back_stage_q.last) begin
       for (int i = 0; i < DW; i++) begin
-        if (i == int'(back_stage_q.lcrc_pos)) write_d.data[i] = back_stage_q.bad ? ~lcrc : lcrc;
+        if (i == int'(back_stage_q.last_dw)) write_d.data[i] = back_stage_q.bad ? ~lcrc : lcrc;
       end
     end
   end
@@ -334,22 +382,24 @@ module pza_link_tx
   logic write_new;
   assign write_new = advance & back_stage_q.valid & dl_active;
 
-  // Replay reads, one row per cycle while the pipeline moves
+  // Replay reads one row a cycle and turns each TLP back to DW 0
   typedef struct packed {
     logic valid;
     logic first;
     logic last;
-    logic [DW_INDEX_W-1:0] lcrc_pos;
+    logic flush;
+    dw_index_t shift;
+    dw_index_t end_dw;
   } read_meta_t;
 
   read_meta_t read_q;
   row_t replay_row_q;
   seq_t replay_seq_q;
-  logic replay_first_q;
   logic replay_again_q;
+  logic bubble_q;
   logic read_now;
 
-  assign read_now = advance & (replay_state_q == REPLAY_READ) & dl_active;
+  assign read_now = advance & (replay_state_q == REPLAY_READ) & dl_active & !bubble_q;
 
   // Replay memory requests, the port's quads side by side
   always_comb begin
@@ -362,29 +412,89 @@ module pza_link_tx
     end
   end
 
-  // Beat toward the packer queue, from the replay read or the write stage
-  // The sequence and reservation fields are not needed past the write stage.
-  /* verilator lint_off UNUSEDSIGNAL */
-  beat_t beat;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Realign a replayed TLP: each output beat joins the rotated row and the one after it
+  logic [DW-1:0][31:0] read_row;
+  logic [DW-1:0][31:0] rotated;
+  logic [DW-1:0][31:0] held_q;
+  logic held_first_q;
+  logic flush_q;
+  dw_index_t flush_end_q;
+  logic [5:0] rotate_mask;
+
+  assign rotate_mask = lane_dw - 1'b1;
+
   always_comb begin
-    beat = write_d;
-    if (read_q.valid) begin
-      beat = '0;
-      beat.valid = 1'b1;
-      for (int q = 0; q < QUADS; q++) beat.data[q*QUAD_DW+:QUAD_DW] = replay_link_mem_rdata[q];
-      beat.first = read_q.first;
-      beat.last = read_q.last;
-      beat.lcrc_pos = read_q.lcrc_pos;
+    for (int q = 0; q < QUADS; q++) read_row[q*QUAD_DW+:QUAD_DW] = replay_link_mem_rdata[q];
+    for (int x = 0; x < DW; x++) begin
+      logic [5:0] source;
+      source = (6'(x) + 6'(read_q.shift)) & rotate_mask;
+      rotated[x] = '0;
+      for (int k = 0; k < DW; k++) begin
+        if (int'(source) == k) rotated[x] = read_row[k];
+      end
     end
   end
 
+  beat_t replay_beat;
+  always_comb begin
+    logic [5:0] split;
+    split = lane_dw - 6'(read_q.shift);
+    replay_beat = '0;
+    if (flush_q) begin
+      replay_beat.valid = 1'b1;
+      replay_beat.data = held_q;
+      replay_beat.first = held_first_q;
+      replay_beat.last = 1'b1;
+      replay_beat.last_dw = flush_end_q;
+    end else if (read_q.valid && read_q.shift == '0) begin
+      replay_beat.valid = 1'b1;
+      replay_beat.data = rotated;
+      replay_beat.first = read_q.first;
+      replay_beat.last = read_q.last;
+      replay_beat.last_dw = read_q.end_dw;
+    end else if (read_q.valid && !read_q.first) begin
+      replay_beat.valid = 1'b1;
+      for (int x = 0; x < DW; x++) replay_beat.data[x] = (6'(x) < split) ? held_q[x] : rotated[x];
+      replay_beat.first = held_first_q;
+      replay_beat.last = read_q.last & !read_q.flush;
+      replay_beat.last_dw = dw_index_t'(6'(read_q.end_dw) + split);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+      held_first_q <= 1'b0;
+      flush_end_q <= '0;
+    end else if (!dl_active) begin
+      flush_q <= 1'b0;
+    end else if (advance) begin
+      flush_q <= read_q.valid & read_q.flush;
+      if (read_q.valid) begin
+        held_first_q <= read_q.first;
+        flush_end_q  <= read_q.end_dw - read_q.shift;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance & read_q.valid) held_q <= rotated;
+  end
+
+  // Beat toward the packer queue, from the replay or the write stage
+  // The sequence fields are not needed past the write stage.
+  /* verilator lint_off UNUSEDSIGNAL */
+  beat_t beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign beat = replay_beat.valid ? replay_beat : write_d;
+
   assign tx_beat_valid = advance & beat.valid & dl_active;
-  assign tx_beat_data  = beat.data;
+  assign tx_beat_data = beat.data;
   assign tx_beat_first = beat.first;
-  assign tx_beat_last  = beat.last;
-  assign tx_beat_end   = beat.lcrc_pos;
-  assign tx_beat_bad   = beat.bad;
+  assign tx_beat_first_dw = beat.first_dw;
+  assign tx_beat_last = beat.last;
+  assign tx_beat_last_dw = beat.last_dw;
+  assign tx_beat_bad = beat.bad;
 
   // Ack and Nak: window check and purge through the end-row table
   seq_t ack_seq;
@@ -398,7 +508,10 @@ module pza_link_tx
   assign ack_distance = ack_seq - acked_seq_q;
   assign ack_in_window = rx_dllp_acknak_valid & (ack_distance <= outstanding);
   assign purge = ack_in_window & (ack_distance != '0);
-  assign purge_head = end_row_q[ack_seq[TABLE_W-1:0]] + 1'b1;
+
+  // Keep the end row while a later TLP starts in it
+  assign purge_head = end_row_q[ack_seq[TABLE_W-1:0]] + row_t'(!end_shared_q[ack_seq[TABLE_W-1:0]]);
+
   assign nak_replay = ack_in_window & rx_dllp_nak_seen & (ack_distance != outstanding);
   assign tx_dl_protocol = rx_dllp_acknak_valid & !ack_in_window & dl_active;
 
@@ -408,14 +521,18 @@ module pza_link_tx
   logic timer_expired;
   logic replay_start;
   logic pipeline_empty;
+  logic replay_empty;
 
   assign timer_expired = (replay_timer_q >= replay_timer_limit) & (outstanding != '0)
                        & (replay_state_q == REPLAY_IDLE);
   assign replay_start = (replay_state_q == REPLAY_IDLE) & (timer_expired | nak_replay);
-  assign pipeline_empty = !in_tlp_q & !extra_q & !frame_q.valid & !crc_q.valid & !back_stage_q.valid;
+  assign pipeline_empty = !in_tlp_q & !spill_q & !frame_q.valid & !crc_q.valid & !back_stage_q.valid;
+  assign replay_empty = !read_q.valid & !flush_q;
 
   // Next replay position at a TLP boundary: skip TLPs purged meanwhile
   seq_t replay_next_seq;
+  seq_t restart_seq;
+  seq_t first_unacked;
   logic replay_done;
   logic replay_skip;
   assign replay_next_seq = replay_seq_q + 1'b1;
@@ -429,13 +546,12 @@ module pza_link_tx
       acked_seq_q <= '1;
       head_q <= '0;
       tail_q <= '0;
-      tlp_start_row_q <= '0;
       rows_free_q <= ROW_W'(REPLAY_ROWS);
       read_q <= '0;
       replay_row_q <= '0;
       replay_seq_q <= '0;
-      replay_first_q <= 1'b0;
       replay_again_q <= 1'b0;
+      bubble_q <= 1'b0;
       replay_timer_q <= '0;
       replay_num_q <= '0;
       link_phy_retrain_req <= 1'b0;
@@ -447,10 +563,10 @@ module pza_link_tx
       acked_seq_q <= '1;
       head_q <= '0;
       tail_q <= '0;
-      tlp_start_row_q <= '0;
       rows_free_q <= ROW_W'(REPLAY_ROWS);
       read_q <= '0;
       replay_again_q <= 1'b0;
+      bubble_q <= 1'b0;
       replay_timer_q <= '0;
       replay_num_q <= '0;
       link_phy_retrain_req <= 1'b0;
@@ -463,35 +579,34 @@ module pza_link_tx
       tx_replay_timeout <= timer_expired;
       tx_replay_rollover <= 1'b0;
 
-      // Reserve rows for a TLP accepted from the egress
-      if (advance & accept & egress_link_start & !in_tlp_q) rows_free = rows_free - need_rows;
+      // Every framed beat takes one row
+      if (advance & frame_d.valid) rows_free = rows_free - 1'b1;
 
-      // Write a new beat, commit the TLP at its end
+      // Write a new beat, record where each TLP starts and ends
       if (write_new) begin
-        if (back_stage_q.first) tlp_start_row_q <= tail_q;
-        if (back_stage_q.last) begin
-          if (back_stage_q.bad) begin
-            tail_q <= back_stage_q.first ? tail_q : tlp_start_row_q;
-            rows_free = rows_free + back_stage_q.reserved;
-          end else begin
-            row_t used;
-            used = tail_q + 1'b1 - (back_stage_q.first ? tail_q : tlp_start_row_q);
-            tail_q <= tail_q + 1'b1;
-            rows_free = rows_free + back_stage_q.reserved - used;
-            end_row_q[back_stage_q.seq[TABLE_W-1:0]] <= tail_q;
-            end_pos_q[back_stage_q.seq[TABLE_W-1:0]] <= back_stage_q.lcrc_pos;
-            next_transmit_seq_q <= back_stage_q.seq + 1'b1;
-          end
-        end else begin
-          tail_q <= tail_q + 1'b1;
+        tail_q <= tail_q + 1'b1;
+        if (back_stage_q.first) begin
+          start_row_q[back_stage_q.first_seq[TABLE_W-1:0]] <= tail_q[REPLAY_ADDR_W-1:0];
+          start_dw_q[back_stage_q.first_seq[TABLE_W-1:0]]  <= back_stage_q.first_dw;
+        end
+        if (back_stage_q.last && !back_stage_q.bad) begin
+          end_row_q[back_stage_q.last_seq[TABLE_W-1:0]] <= tail_q;
+          end_dw_q[back_stage_q.last_seq[TABLE_W-1:0]] <= back_stage_q.last_dw;
+          end_shared_q[back_stage_q.last_seq[TABLE_W-1:0]] <= back_stage_q.first
+                                                              & !back_stage_q.whole;
+          next_transmit_seq_q <= back_stage_q.last_seq + 1'b1;
         end
       end
 
-      // Purge on Ack or Nak
+      // Purge on Ack or Nak. Rows left behind by a nullified TLP after the last good one are
+      // reclaimed once nothing is outstanding or in flight.
       if (purge) begin
         acked_seq_q <= ack_seq;
         head_q <= purge_head;
         rows_free = rows_free + (purge_head - head_q);
+      end else if (outstanding == '0 && pipeline_empty && head_q != tail_q) begin
+        head_q <= tail_q;
+        rows_free = rows_free + (tail_q - head_q);
       end
       rows_free_q <= rows_free;
 
@@ -513,21 +628,23 @@ module pza_link_tx
         replay_num_q <= '0;
       end
 
-      if (advance) read_q <= '0;
+      if (advance) begin
+        read_q   <= '0;
+        bubble_q <= 1'b0;
+      end
 
       case (replay_state_q)
         REPLAY_IDLE: begin
           if (replay_start) replay_state_q <= REPLAY_DRAIN;
         end
         REPLAY_DRAIN: begin
-          if (pipeline_empty) begin
+          if (pipeline_empty & replay_empty) begin
             if (outstanding == '0 || (purge && ack_distance == outstanding)) begin
               replay_state_q <= REPLAY_IDLE;
             end else begin
               replay_state_q <= REPLAY_READ;
-              replay_row_q   <= purge ? purge_head : head_q;
-              replay_seq_q   <= (purge ? ack_seq : acked_seq_q) + 1'b1;
-              replay_first_q <= 1'b1;
+              replay_seq_q   <= restart_seq;
+              replay_row_q   <= {1'b0, start_row_q[restart_seq[TABLE_W-1:0]]};
               replay_again_q <= 1'b0;
             end
           end
@@ -535,23 +652,33 @@ module pza_link_tx
         REPLAY_READ: begin
           if (rx_dllp_acknak_valid & rx_dllp_nak_seen & ack_in_window) replay_again_q <= 1'b1;
           if (read_now) begin
+            logic first_row;
             logic last_row;
-            last_row = (replay_row_q == end_row_q[replay_seq_q[TABLE_W-1:0]]);
+            dw_index_t shift;
+            dw_index_t end_dw;
+            first_row = (replay_row_q[REPLAY_ADDR_W-1:0] == start_row_q[replay_seq_q[TABLE_W-1:0]]);
+            last_row = (replay_row_q[REPLAY_ADDR_W-1:0]
+                     == end_row_q[replay_seq_q[TABLE_W-1:0]][REPLAY_ADDR_W-1:0]);
+            shift = start_dw_q[replay_seq_q[TABLE_W-1:0]];
+            end_dw = end_dw_q[replay_seq_q[TABLE_W-1:0]];
             read_q.valid <= 1'b1;
-            read_q.first <= replay_first_q;
+            read_q.first <= first_row;
             read_q.last <= last_row;
-            read_q.lcrc_pos <= end_pos_q[replay_seq_q[TABLE_W-1:0]];
+            read_q.flush <= last_row && shift != '0 && end_dw >= shift;
+            read_q.shift <= shift;
+            read_q.end_dw <= end_dw;
+            bubble_q <= last_row && shift != '0 && end_dw >= shift;
             replay_row_q <= replay_row_q + 1'b1;
-            replay_first_q <= last_row;
             if (last_row) begin
               if ((replay_again_q | !replay_done & replay_skip) & (outstanding != '0)) begin
-                replay_row_q   <= head_q;
-                replay_seq_q   <= acked_seq_q + 1'b1;
+                replay_seq_q   <= first_unacked;
+                replay_row_q   <= {1'b0, start_row_q[first_unacked[TABLE_W-1:0]]};
                 replay_again_q <= 1'b0;
               end else if (replay_done) begin
                 replay_state_q <= REPLAY_IDLE;
               end else begin
                 replay_seq_q <= replay_next_seq;
+                replay_row_q <= {1'b0, start_row_q[replay_next_seq[TABLE_W-1:0]]};
               end
             end
           end
@@ -561,7 +688,10 @@ module pza_link_tx
     end
   end
 
-  assign tx_all_acked = (outstanding == '0) & pipeline_empty & pack_empty
+  assign first_unacked = acked_seq_q + 1'b1;
+  assign restart_seq = purge ? ack_seq + 1'b1 : first_unacked;
+
+  assign tx_all_acked = (outstanding == '0) & pipeline_empty & replay_empty & pack_empty
                       & (replay_state_q == REPLAY_IDLE);
 
 endmodule

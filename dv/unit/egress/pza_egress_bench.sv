@@ -9,6 +9,7 @@ module pza_egress_bench
     parameter int unsigned TRACKER_SIZE = 6,
     parameter int unsigned SEED = 1,
     parameter bit DOWN = 1'b0,
+    parameter bit BACK_TO_BACK = 1'b0,
     parameter int unsigned RESET_AT = 0
 ) (
     input  logic clk,
@@ -84,10 +85,12 @@ module pza_egress_bench
   logic egress_link_valid;
   logic [BITS-1:0] egress_link_data;
   logic egress_link_start;
+  logic [DW_INDEX_W-1:0] egress_link_start_dw;
   logic egress_link_end;
   logic [DW_INDEX_W-1:0] egress_link_end_dw;
   logic egress_link_bad_end;
   logic link_egress_ready;
+  logic link_egress_pack;
   fc_credit_set_t link_egress_fc_limit;
   logic link_egress_fc_valid;
   dl_state_e link_dl_state;
@@ -129,10 +132,12 @@ module pza_egress_bench
       .egress_link_valid           (egress_link_valid),
       .egress_link_data            (egress_link_data),
       .egress_link_start           (egress_link_start),
+      .egress_link_start_dw        (egress_link_start_dw),
       .egress_link_end             (egress_link_end),
       .egress_link_end_dw          (egress_link_end_dw),
       .egress_link_bad_end         (egress_link_bad_end),
       .link_egress_ready           (link_egress_ready),
+      .link_egress_pack            (link_egress_pack),
       .link_egress_fc_limit        (link_egress_fc_limit),
       .link_egress_fc_valid        (link_egress_fc_valid),
       .link_dl_state               (link_dl_state),
@@ -461,6 +466,20 @@ module pza_egress_bench
         to_book.push_back(packet);
       end
     end
+    // Back to back, a run of 256-byte writes that the egress can pack
+    if (BACK_TO_BACK) begin
+      for (int index = 0; index < PACKETS / 2; index++) begin
+        packet = new();
+        packet.tlp_class = CLASS_P;
+        packet.hdr = make_header(3'b011, 5'b00000, 64, 16'($urandom), 10'd0);
+        packet.payload_dw = 64;
+        packet.payload = new[64];
+        foreach (packet.payload[dw]) packet.payload[dw] = $urandom;
+        packet.data_credits = 16;
+        packet.intx_op = INTX_NONE;
+        to_book.push_back(packet);
+      end
+    end
     for (int index = 0; index < PACKETS; index++) begin
       if (SLOT == 0 && $urandom % 4 == 0) begin
         to_book.push_back(intx_packet());
@@ -587,8 +606,8 @@ module pza_egress_bench
       link_egress_fc_valid <= 1'b0;
       for (int index = 0; index < NUM_CLASSES; index++) begin
         infinite[index]   = (SEED % 3 == 0) && index == CLASS_CPL;
-        limit_hdr[index]  = 12'(4 + $urandom % 12);
-        limit_data[index] = 16'(32 + $urandom % 96);
+        limit_hdr[index]  = BACK_TO_BACK ? 12'd64 : 12'(4 + $urandom % 12);
+        limit_data[index] = BACK_TO_BACK ? 16'd1024 : 16'(32 + $urandom % 96);
       end
     end else begin
       cycle <= cycle + 1;
@@ -651,7 +670,8 @@ module pza_egress_bench
       sched_egress_local_accept <= 1'b0;
       if (in_reset(cycle + 1)) begin
         // Book nothing into the reset
-      end else if (egress_sched_local_req.valid && !sched_egress_local_accept && $urandom % 3 == 0 && fits(
+      end else if (egress_sched_local_req.valid && !sched_egress_local_accept && $urandom % 3 == 0 &&
+                   (!BACK_TO_BACK || to_book.size() == 0) && fits(
               egress_sched_local_req.tlp_class, int'(egress_sched_local_req.data_credits)
           )) begin
         sched_egress_local_accept <= 1'b1;
@@ -698,7 +718,7 @@ module pza_egress_bench
           end
         end
         booked++;
-      end else if (to_book.size() != 0 && $urandom % 4 != 0 && fits(
+      end else if (to_book.size() != 0 && (BACK_TO_BACK || $urandom % 4 != 0) && fits(
               to_book[0].tlp_class, to_book[0].data_credits
           )) begin
         packet = to_book.pop_front();
@@ -711,7 +731,7 @@ module pza_egress_bench
             intx_op: packet.intx_op,
             intx_pin: packet.intx_pin
         };
-        packet.ready_cycle = cycle + 3 + $urandom % 6;
+        packet.ready_cycle = cycle + 3 + (BACK_TO_BACK ? 0 : $urandom % 6);
         crossing.push_back(packet);
         last_hdr  = 1;
         last_data = packet.data_credits;
@@ -742,7 +762,7 @@ module pza_egress_bench
         if (present_beat == present_beats) presenting = null;
       end
       if (presenting == null && crossing.size() != 0 && crossing[0].ready_cycle <= cycle &&
-          $urandom % 3 != 0) begin
+          (BACK_TO_BACK || $urandom % 3 != 0)) begin
         presenting = crossing.pop_front();
         present_beat = 0;
         present_beats = (presenting.payload_dw + W - 1) / W;
@@ -876,6 +896,19 @@ module pza_egress_bench
   end
 
   logic offered_start_q;
+  logic pack_offered_q;
+  int   packed_starts;
+
+  // Packing offered in some cycle since the last beat was taken, when the next one was loaded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_offered_q <= 1'b0;
+    end else if (egress_link_valid && link_egress_ready) begin
+      pack_offered_q <= link_egress_pack;
+    end else begin
+      pack_offered_q <= pack_offered_q | link_egress_pack;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -891,82 +924,121 @@ module pza_egress_bench
     bit match;
     if (!rst_n) begin
       link_egress_ready <= 1'b0;
+      link_egress_pack  <= 1'b0;
       receiving = null;
       received = 0;
       received_bad = 0;
       withdrawn = 0;
     end else begin
-      link_egress_ready <= ($urandom % 13) != 0 && ($urandom % 4 != 0 || SEED % 2 == 0);
+      link_egress_ready <= ($urandom % 13) != 0 &&
+          (BACK_TO_BACK || $urandom % 4 != 0 || SEED % 2 == 0);
+      if (BACK_TO_BACK) link_egress_pack <= 1'b1;
+      else if ($urandom % 16 == 0) link_egress_pack <= !link_egress_pack;
       if (receiving != null && !egress_link_valid && link_dl_state != DL_ACTIVE) begin
         withdrawn++;
         receiving = null;
       end
       if (egress_link_valid && link_egress_ready) begin
-        if (egress_link_start && receiving != null) begin
-          fail("TLP start inside a TLP");
-        end
-        if (egress_link_start) receiving = new();
-        if (receiving == null) begin
-          fail("beat outside a TLP");
-        end else begin
-          for (int index = 0; index < int'(W); index++) begin
-            if (!egress_link_end || index <= int'(egress_link_end_dw)) begin
-              receiving.dws.push_back(egress_link_data[index*32+:32]);
-            end
+        int piece_end;
+        // The TLP in flight ends first, a packed TLP starts two free DWs after it
+        if (receiving != null) begin
+          if (egress_link_start && !(egress_link_end && egress_link_start_dw > egress_link_end_dw)) begin
+            fail("TLP start inside a TLP");
+          end
+          piece_end = egress_link_end ? int'(egress_link_end_dw) : int'(W) - 1;
+          for (int index = 0; index <= piece_end; index++) begin
+            receiving.dws.push_back(egress_link_data[index*32+:32]);
           end
           if (egress_link_end) begin
-            receiving.bad = egress_link_bad_end;
-            if (DOWN && take_local(receiving)) begin
-              if (receiving.bad) fail("local TLP ended bad");
-            end else if (expected.size() == 0) begin
-              fail("TLP with none expected");
-            end else begin
-              head = expected.pop_front();
-              while (head.droppable && expected.size() != 0 && !(head.local_tlp ? local_matches(
-                  receiving
-              ) : same_tlp(
-                  head, receiving
-              ))) begin
-                dropped++;
-                head = expected.pop_front();
-              end
-              if (head.local_tlp) begin
-                if (!take_local(receiving) || receiving.bad) begin
-                  fail($sformatf("local TLP %p matches neither source", receiving.dws));
-                end
-              end else if (!same_tlp(head, receiving)) begin
+            finish_tlp();
+            if (egress_link_start) begin
+              packed_starts++;
+              if (int'(egress_link_start_dw) != int'(egress_link_end_dw) + 3) begin
                 fail($sformatf(
-                     "TLP %0d: got %p bad %0d, expected %p bad %0d",
-                     received,
-                     receiving.dws,
-                     receiving.bad,
-                     head.dws,
-                     head.bad
+                     "packed TLP starts at DW %0d after an end at DW %0d",
+                     egress_link_start_dw,
+                     egress_link_end_dw
                      ));
               end
+              if (!pack_offered_q) fail("TLP packed while the link layer did not offer it");
             end
-            if (!receiving.bad && receiving.dws[0][28:24] == 5'b10011 &&
-                receiving.dws[1][7:0] == MSG_PME_TURN_OFF) begin
-              pme_expected++;
-            end
-            if (!receiving.bad) begin
-              returns_due.push_back(cycle + 5 + $urandom % 30);
-              return_class.push_back(header_class_of(receiving.dws[0]));
-              return_data.push_back(
-                  receiving.dws[0][30] ?
-                                    (int'(receiving.dws[0][9:0] == 0 ? 1024 :
-                                          receiving.dws[0][9:0]) + 3) / 4 : 0);
-            end else begin
-              received_bad++;
-            end
-            received++;
-            receiving = null;
           end
+        end else if (!egress_link_start) begin
+          fail("beat outside a TLP");
+        end else if (egress_link_start_dw != '0) begin
+          fail($sformatf("TLP starts at DW %0d after an idle DW", egress_link_start_dw));
+        end
+        if (egress_link_start) begin
+          receiving = new();
+          piece_end = (egress_link_end && egress_link_end_dw >= egress_link_start_dw) ?
+              int'(egress_link_end_dw) : int'(W) - 1;
+          if (egress_link_start_dw != '0 && piece_end != int'(W) - 1) begin
+            fail("packed TLP ends in the beat where it starts");
+          end
+          if (egress_link_start_dw != '0 && int'(egress_link_start_dw) +
+              (egress_link_data[int'(egress_link_start_dw)*32+29] ? 4 : 3) > int'(W)) begin
+            fail("packed TLP header runs past the beat");
+          end
+          for (int index = int'(egress_link_start_dw); index <= piece_end; index++) begin
+            receiving.dws.push_back(egress_link_data[index*32+:32]);
+          end
+          if (egress_link_end && egress_link_end_dw >= egress_link_start_dw) finish_tlp();
         end
       end
       if (reset_starts(cycle + 1)) forget_in_flight();
     end
   end
+
+  // Rebuilt TLP ends: compare with the expected one
+  task automatic finish_tlp();
+    tb_expect head;
+    receiving.bad = egress_link_bad_end;
+    if (DOWN && take_local(receiving)) begin
+      if (receiving.bad) fail("local TLP ended bad");
+    end else if (expected.size() == 0) begin
+      fail("TLP with none expected");
+    end else begin
+      head = expected.pop_front();
+      while (head.droppable && expected.size() != 0 && !(head.local_tlp ? local_matches(
+          receiving
+      ) : same_tlp(
+          head, receiving
+      ))) begin
+        dropped++;
+        head = expected.pop_front();
+      end
+      if (head.local_tlp) begin
+        if (!take_local(receiving) || receiving.bad) begin
+          fail($sformatf("local TLP %p matches neither source", receiving.dws));
+        end
+      end else if (!same_tlp(head, receiving)) begin
+        fail($sformatf(
+             "TLP %0d: got %p bad %0d, expected %p bad %0d",
+             received,
+             receiving.dws,
+             receiving.bad,
+             head.dws,
+             head.bad
+             ));
+      end
+    end
+    if (!receiving.bad && receiving.dws[0][28:24] == 5'b10011 &&
+        receiving.dws[1][7:0] == MSG_PME_TURN_OFF) begin
+      pme_expected++;
+    end
+    if (!receiving.bad) begin
+      returns_due.push_back(cycle + 5 + $urandom % 30);
+      return_class.push_back(header_class_of(receiving.dws[0]));
+      return_data.push_back(
+          receiving.dws[0][30] ?
+                            (int'(receiving.dws[0][9:0] == 0 ? 1024 :
+                                  receiving.dws[0][9:0]) + 3) / 4 : 0);
+    end else begin
+      received_bad++;
+    end
+    received++;
+    receiving = null;
+  endtask
 
   function automatic int header_class_of(logic [31:0] dw0);
     if (dw0[28:25] == 4'b0101) return CLASS_CPL;
@@ -1065,7 +1137,9 @@ module pza_egress_bench
       count_dws += int'(egress_count.dws);
       // A beat taken just before a reset is never counted, as the reset clears the counter register
       if (egress_link_valid && link_egress_ready && !in_reset(cycle + 1)) begin
-        dws_sent += egress_link_end ? int'(egress_link_end_dw) + 1 : int'(W);
+        dws_sent += !egress_link_end ? int'(W) : int'(egress_link_end_dw) + 1 +
+            ((egress_link_start && egress_link_start_dw > egress_link_end_dw) ?
+             int'(W) - int'(egress_link_start_dw) : 0);
         if (egress_link_end && !egress_link_bad_end) tlps_sent++;
       end
       if (egress_cfg_pme_turn_off_sent) pme_seen++;
@@ -1102,6 +1176,9 @@ module pza_egress_bench
     if (SLOT == 0 && !DOWN && multi_intx == 0) fail("no clear marker lowered two wires");
     if (SLOT != 0 && bad_requests == 0) fail("no non-posted request ended bad");
     if (SLOT != 0 && W < 32 && releases == 0) fail("no tracker entry was released");
+    if (BACK_TO_BACK && packed_starts < 20) begin
+      fail($sformatf("only %0d of %0d TLPs were packed behind another", packed_starts, received));
+    end
     repeat (100) @(posedge clk);
     if (count_tlps != tlps_sent) begin
       fail($sformatf("counted %0d TLPs, %0d sent good", count_tlps, tlps_sent));
@@ -1119,9 +1196,9 @@ module pza_egress_bench
                lost);
     end
     $display(
-        "[egress slot %0d mode %0d%s] %0d bookings, %0d TLPs (%0d nullified, %0d INTx), %0d dropped, %0d cut off, %0d errors",
+        "[egress slot %0d mode %0d%s] %0d bookings, %0d TLPs (%0d nullified, %0d INTx, %0d packed), %0d dropped, %0d cut off, %0d errors",
         SLOT, MODE, DOWN ? " with port-down" : "", booked, received, received_bad, intx_sent,
-        dropped, withdrawn, error_count);
+        packed_starts, dropped, withdrawn, error_count);
     done = 1'b1;
   end
 

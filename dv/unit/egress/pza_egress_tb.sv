@@ -3,7 +3,7 @@
 module pza_egress_tb;
   import pza_pkg::*;
 
-  localparam int Benches = 8;
+  localparam int Benches = 10;
   localparam int WatchdogCycles = 200000;
 
   logic clk = 1'b0;
@@ -107,10 +107,34 @@ module pza_egress_tb;
       .error_count(bench_errors[7])
   );
 
+  pza_egress_bench #(
+      .SLOT(2),
+      .MODE(LANE_MODE_X16),
+      .SEED(9),
+      .BACK_TO_BACK(1'b1)
+  ) u_down_x16_packed (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .done       (bench_done[8]),
+      .error_count(bench_errors[8])
+  );
+
+  pza_egress_bench #(
+      .SLOT(4),
+      .MODE(LANE_MODE_X8),
+      .SEED(10),
+      .BACK_TO_BACK(1'b1)
+  ) u_down_x8_packed (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .done       (bench_done[9]),
+      .error_count(bench_errors[9])
+  );
+
   // Reset, run every slot, report
   initial begin
     $display(
-        "pza_egress_tb: upstream x16, downstream x16, x8, x4 and x4 in a wide slot, port-down");
+        "pza_egress_tb: upstream x16, downstream x16, x8, x4 and x4 in a wide slot, port-down, packed");
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     fork
