@@ -347,12 +347,21 @@ the same beat, right after that end or after the DLLPs placed in the DWs
 between them. A TLP start therefore follows DW 0 of the beat or a DW of a
 packet, never an idle DW. A DLLP never continues into the next beat.
 
-The egress hands each TLP to the link layer in beats that start at DW 0, one
-beat per cycle, so a port sends at most one TLP per ceil(n / w) cycles for a
-TLP of n DWs and a beat of w DWs. For back-to-back writes with a 4-DW header,
-the table gives the PHY beat slots per TLP that the wire needs (sequence DW,
-header, payload and LCRC divided by w, and at least one because a beat has one
-TLP start) and the figures measured with the PHY taking 12 beats of 13.
+The egress hands the link layer a packed stream of TLP DWs, with a start
+marker and the DW of header DW 0, and an end marker with the DW of the last TLP
+DW. A TLP starts at DW 0 of a beat, or packed three DWs after the end of the
+TLP before it, which leaves two free DWs for that TLP's LCRC and the next
+sequence number. A packed TLP runs past the beat where it starts, and a beat
+has at most one start and one end. The link layer offers packing with
+``link_egress_pack`` while it can take a new TLP, and the egress packs a TLP
+into the tail beat of the one before it when the new header fits there. The
+link layer writes each beat as one replay row, keeps the start and end row and
+DW of every TLP by sequence number, and replays each TLP turned back to DW 0.
+
+For back-to-back writes with a 4-DW header, the table gives the PHY beat slots
+per TLP that the wire needs (sequence DW, header, payload and LCRC divided by
+the beat's DWs, and at least one because a beat has one TLP start) and the
+figures measured with the PHY taking 12 beats of 13.
 
 .. list-table::
    :header-rows: 1
@@ -369,32 +378,29 @@ TLP start) and the figures measured with the PHY taking 12 beats of 13.
      - 1.000
      - 1.000
      - 1.375
-     - 1.850
+     - 1.375
      - 2.750
-     - 2.775
+     - 2.750
    * - 132 bytes
      - 1.219
-     - 1.850
+     - 1.225
      - 2.438
-     - 2.775
+     - 2.442
      - 4.875
      - 4.875
    * - 256 bytes
      - 2.188
-     - 2.775
+     - 2.192
      - 4.375
-     - 4.617
+     - 4.375
      - 8.750
-     - 8.758
+     - 8.750
 
 The measured figures come from ``make test.link_x16_packing``,
 ``make test.link_slot3_x8_packing`` and ``make test.link_slot5_x4_packing``
 (120 writes of each size, seed 1). A test fails when a batch takes more slots
 than the wire needs plus one beat at the edge of the window and the DWs of the
-DLLPs sent in it, so all three fail today. Each failing figure is the limit of
-the egress handover at 12 slots in 13 (for 256 bytes at x16, 3 x 12/13 =
-2.77). The x4 figures for 132 and 256 bytes, where that limit is below the
-wire's, reach the wire.
+DLLPs sent in it.
 
 Requests to the PHY
 -------------------

@@ -75,9 +75,9 @@ Ack delays, all checked by the scoreboard against the reference model.
 | Egress beats carrying TLP data, x4 strap, 95% offered, 40,000 cycles | 65% to 79% per egress | 90% | `make test.tb_throughput` |
 | Containment under 95% load: port quiet after the trigger | 12,013 cycles, tracked reads not all answered within 4,000 | 4,000 cycles | `make test.tb_containment` |
 | Containment under 95% load: traffic between the other ports, 4,000 cycles before and after | 9.39 and 8.99 DW per cycle, a 4.3% dip | dip at most 10% | `make test.tb_containment` |
-| Transmit beats per back-to-back TLP at x16, 64, 132 and 256 bytes | 1.000, 1.850, 2.775 | 1.000, 1.219, 2.188 (wire) | `make test.link_x16_packing` |
+| Transmit beats per back-to-back TLP at x16, 64, 132 and 256 bytes | 1.000, 1.225, 2.192 | 1.000, 1.219, 2.188 (wire) | `make test.link_x16_packing` |
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
-| Ack/Nak pipeline model, two TLP ends per beat | 656,678 states, no error | | `make model` |
+| Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
 | Scheduler tree, wait of a held request | at most 9 grants, proved unbounded (abc pdr) | 9 grants | `sby` in `formal/sched` |
 
 The containment figures come from `tb_containment`, which fails (see the
@@ -111,10 +111,6 @@ left the scheduler's RTL as it was. The whole switch was not synthesized.
 Failing tests are listed with their reasons in `dv/known_issues.txt`; they run
 in CI and their failures do not fail it. Beyond those:
 
-- Transmit packing is limited by the egress, which hands the link one beat a
-  cycle with each TLP starting at DW 0; reaching the wire rate at x16 and x8
-  needs a packed egress-to-link stream and a link pipeline that takes two TLP
-  pieces in one beat.
 - The containment target is missed: under 95% load the contained port is
   quiet only 12,013 cycles after the trigger. The same test measured 334 cycles
   before the receive buffer change; the cause has not been found.
