@@ -5,13 +5,48 @@ function automatic pza_tlp slot_power_limit(pza_ref_model model, int p);
   return pza_tlp::message(3'b100, 8'h50, model.bridge_id(p), '{32'h4B00_0000});
 endfunction
 
+// PME_TO_Ack gather of the upstream port
+class pza_pme_gather;
+  bit [8:0] members;
+  bit gathering;
+
+  // A PME_Turn_Off whose copies went out on the given ports; 1 when the Ack is due now
+  function bit turn_off(bit [8:0] copied);
+    members |= copied;
+    gathering = 1;
+    return settle();
+  endfunction
+
+  // A PME_TO_Ack from port p, dropped when p is outside the set
+  function bit ack_from(int p);
+    members[p] = 0;
+    return settle();
+  endfunction
+
+  function bit port_down(int p);
+    members[p] = 0;
+    return settle();
+  endfunction
+
+  // An upstream hot reset or DL_Down ends the gather without an answer
+  function void upstream_reset();
+    members   = 0;
+    gathering = 0;
+  endfunction
+
+  local function bit settle();
+    if (!gathering || members != 0) return 0;
+    gathering = 0;
+    return 1;
+  endfunction
+endclass
+
 // Behavioral switch built from the reference model, used to check the testbench without the RTL
 class pza_model_switch;
   pza_ref_model model;
   pza_link_partner links[9];
   longint cycle;
-  bit [8:0] gather;
-  bit gathering;
+  pza_pme_gather gather = new();
   bit [3:0] intx_source[9];
   bit was_up[9];
   bit was_active[9];
@@ -72,10 +107,12 @@ class pza_model_switch;
         void'(links[p].received_cycle.pop_front());
         route = model.route(p, tlp);
         if (tlp.is_msg() && tlp.msg_code == 8'h19 && route.outcome == OUT_BROADCAST) begin
-          for (int e = 1; e < 9; e++) if (model.active(e) && links[e].link_up) gather[e] = 1;
-          gathering = 1;
+          bit [8:0] copied = 0;
+          for (int e = 1; e < 9; e++) if (model.active(e) && links[e].link_up) copied[e] = 1;
+          if (gather.turn_off(copied)) send_gather_ack();
         end
-        if (tlp.is_msg() && tlp.msg_code == 8'h1B && p != 0) gather[p] = 0;
+        if (tlp.is_msg() && tlp.msg_code == 8'h1B && p != 0 && gather.ack_from(p))
+          send_gather_ack();
         if (tlp.is_msg() && tlp.kind[2:0] == 3'b100 && tlp.msg_code >= 8'h20 && tlp.msg_code <= 8'h27 && p != 0) begin
           bit [3:0] previous = wires();
           intx_source[p][tlp.msg_code[1:0]] = tlp.msg_code[2] == 1'b0;
@@ -90,7 +127,8 @@ class pza_model_switch;
         endcase
       end
       links[p].sent_log.delete();
-      if (!links[p].link_up) gather[p] = 0;
+      if (p == 0 && !links[p].link_up) gather.upstream_reset();
+      if (p != 0 && !links[p].link_up && gather.port_down(p)) send_gather_ack();
       if (p != 0 && was_up[p] && !links[p].link_up) begin
         bit [3:0] previous = wires();
         intx_source[p] = 0;
@@ -100,12 +138,10 @@ class pza_model_switch;
       was_active[p] = links[p].active();
       was_up[p] = links[p].link_up;
     end
+  endfunction
 
-    // Answer the gather once every port that took PME_Turn_Off has acknowledged
-    if (gathering && gather == 0) begin
-      links[0].send(pza_tlp::message(3'b101, 8'h1B, model.bridge_id(0), '{}));
-      gathering = 0;
-    end
+  function void send_gather_ack();
+    links[0].send(pza_tlp::message(3'b101, 8'h1B, model.bridge_id(0), '{}));
   endfunction
 endclass
 
@@ -126,7 +162,13 @@ class pza_env;
   bit core_reset_request;
   bit apb_reset_request;
   bit hold_link_down[9];  // test keeps a link down
+  bit hot_reset[9];  // PHY signals hot reset on the port and holds its link down
   int relink_delay = 40;
+  int link_drops[9];
+  bit link_disable_requested[9];  // phy_link_disable_req and phy_hot_reset_req of the port
+  bit hot_reset_requested[9];
+  int outputs_high_in_reset;  // cycles with rst_n asserted and a clk-domain output high
+  string phase;  // case under way, named in every error
 
   bit partner_was_active[9];
 
@@ -172,7 +214,8 @@ class pza_env;
   function void fail(string text);
     errors++;
     // Print the first errors only, so a broken stream cannot flood the log
-    if (errors <= 40) $display("[%0d] env ERROR %s", cycle, text);
+    if (errors <= 40 && phase != "") $display("[%0d] env ERROR in %s: %s", cycle, phase, text);
+    else if (errors <= 40) $display("[%0d] env ERROR %s", cycle, text);
     else if (errors == 41)
       $display("[%0d] further errors of this checker are counted, not printed", cycle);
   endfunction
@@ -222,6 +265,7 @@ class pza_env;
     pza_tlp unacked[$];
     if (!partners[p].link_up) return;
     partners[p].unacknowledged(unacked);
+    link_drops[p]++;
     scoreboard.port_down(p, unacked);
     partners[p].set_link(0);
     partners[p].tx_queue.delete();
@@ -278,7 +322,14 @@ class pza_env;
       if (waited++ > limit) begin
         fail("links did not reach DL_Active");
         for (int p = 0; p < 9; p++)
-        if (model.active(p)) $display("  port %0d dl_state %0d", p, partners[p].dl_state);
+        if (model.active(p))
+          $display(
+              "  port %0d dl_state %0d, switch requests link disable %0b, hot reset %0b",
+              p,
+              partners[p].dl_state,
+              link_disable_requested[p],
+              hot_reset_requested[p]
+          );
         break;
       end
       @(cycle_done);
@@ -301,9 +352,17 @@ class pza_env;
         if (!partners[p].scaled && expect_data[c] > 2047) expect_data[c] = 2047;
         if (partners[p].peer_init_hdr[c] != expect_hdr[c] ||
             partners[p].peer_init_data[c] != expect_data[c])
-          fail($sformatf("port %0d InitFC %s advertises %0d headers and %0d data credits, expected %0d and %0d",
-                         p, fc_name(fc_class_e'(c)), partners[p].peer_init_hdr[c],
-                         partners[p].peer_init_data[c], expect_hdr[c], expect_data[c]));
+          fail($sformatf(
+               "port %0d InitFC %s advertises %0d headers and %0d data credits, expected %0d and %0d",
+               p,
+               fc_name(
+                   fc_class_e'(c)
+               ),
+               partners[p].peer_init_hdr[c],
+               partners[p].peer_init_data[c],
+               expect_hdr[c],
+               expect_data[c]
+               ));
       end
     end
   endfunction

@@ -106,6 +106,7 @@ module pza_tb;
   logic [8:0] port_tx_ready;
   bit next_tx_ready[9];
   logic [8:0] port_link_up;
+  logic [8:0] port_hot_reset;
   logic [8:0] port_tx_valid;
   logic [31:0] port_tx_dw[9][32];
   logic [31:0] port_tx_tlp_start[9];
@@ -149,7 +150,7 @@ module pza_tb;
       phy_link_up[q] = port_link_up[port];
       phy_link_width[q] = link_width_t'(port == 0 ? 16 : mode_index == 0 ? 16 : mode_index == 1 ? 8 : 4);
       phy_link_rate[q] = link_rate_t'(5);
-      phy_hot_reset[q] = 1'b0;
+      phy_hot_reset[q] = port_hot_reset[port];
       for (int k = 0; k < QUAD_DW; k++) begin
         phy_rx_data[q][32*k+:32] = port_rx_dw[port][offset+k];
         phy_rx_tlp_start[q][k] = port_rx_tlp_start[port][offset+k];
@@ -229,9 +230,10 @@ module pza_tb;
 
   // Hold reset, then release core and APB resets
   initial begin
-    port_rx_valid = '0;
-    port_tx_ready = '0;
-    port_link_up  = '0;
+    port_rx_valid  = '0;
+    port_tx_ready  = '0;
+    port_link_up   = '0;
+    port_hot_reset = '0;
     for (int p = 0; p < 9; p++) begin
       port_rx_tlp_start[p] = '0;
       port_rx_dllp_start[p] = '0;
@@ -349,6 +351,11 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_pme_gather": begin
+        tb_pme_gather test;
+        test = new(env, apb);
+        test.run();
+      end
       default: env.fail($sformatf("unknown test %s", test_name));
     endcase
     env.errors += apb.errors;
@@ -397,14 +404,17 @@ module pza_tb;
       end
 
       // Drop a link while the switch requests link disable or hot reset, or the test holds it down
-      for (int p = 1; p < 9; p++) begin
+      for (int p = 0; p < 9; p++) begin
         int quad;
         bit down_request;
         // Assign in the loop: an initializer of a static variable would run once
         quad = first_quad(mode_index, p);
         if (!env.model.active(p)) continue;
-        down_request = phy_link_disable_req[quad] === 1'b1 || phy_hot_reset_req[quad] === 1'b1 || env.hold_link_down[p];
-        if (use_model_switch) down_request = env.hold_link_down[p];
+        down_request = env.hold_link_down[p] || env.hot_reset[p];
+        env.link_disable_requested[p] = phy_link_disable_req[quad] === 1'b1;
+        env.hot_reset_requested[p] = phy_hot_reset_req[quad] === 1'b1;
+        if (p != 0 && !use_model_switch)
+          down_request |= phy_link_disable_req[quad] === 1'b1 || phy_hot_reset_req[quad] === 1'b1;
         if (env.partners[p].drop_link_now) begin
           down_request = 1;
           env.partners[p].drop_link_now = 0;
@@ -428,7 +438,8 @@ module pza_tb;
         beat_t beat;
         bit slot;
         if (!env.model.active(p)) continue;
-        port_link_up[p] <= env.partners[p].link_up;
+        port_link_up[p]   <= env.partners[p].link_up;
+        port_hot_reset[p] <= env.hot_reset[p] && !use_model_switch;
         if (use_model_switch) env.model_switch.links[p].set_link(env.partners[p].link_up);
         slot = (cycle + p) % 13 != 12;
         port_tx_ready[p] <= next_tx_ready[p];
@@ -450,6 +461,14 @@ module pza_tb;
         port_rx_end[p] <= beat.end_flag;
         port_rx_bad_end[p] <= beat.bad_end;
       end
+
+      // Count cycles in core reset with an output of the clk domain high
+      if (rst_n === 1'b0 && (phy_tx_valid !== '0 || phy_tx_data !== '0 ||
+          phy_tx_tlp_start !== '0 || phy_tx_dllp_start !== '0 || phy_tx_end !== '0 ||
+          phy_tx_bad_end !== '0 || phy_retrain_req !== '0 || phy_link_disable_req !== '0 ||
+          phy_hot_reset_req !== '0 || hp_power_enable !== '0 || hp_attention_led !== '0 ||
+          hp_power_led !== '0 || mgmt_irq !== 1'b0))
+        env.outputs_high_in_reset++;
 
       // Drive and sample the hot-plug sideband
       hp_presence <= env.hp_presence;

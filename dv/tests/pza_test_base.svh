@@ -23,6 +23,12 @@ class pza_test_base;
     $display("[%0d] %s: %s", env.cycle, name, text);
   endfunction
 
+  // Start a case; errors from here on name it
+  function void begin_case(string text);
+    env.phase = text;
+    progress(text);
+  endfunction
+
   // Report the latency split of the measured TLPs; a split that was not seen fails
   function void report_latency_split();
     env.latency_split.collect();
