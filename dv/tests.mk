@@ -33,6 +33,9 @@ tb_containment_ARGS := +test=tb_containment +lane_mode=0
 TESTS += tb_resets:pza_tb:dv/pza_tb.f
 tb_resets_ARGS := +test=tb_resets +lane_mode=0
 
+TESTS += tb_pme_gather:pza_tb:dv/pza_tb.f
+tb_pme_gather_ARGS := +test=tb_pme_gather +lane_mode=2
+
 TESTS += tb_window_move:pza_tb:dv/pza_tb.f
 tb_window_move_ARGS := +test=tb_window_move +lane_mode=0
 

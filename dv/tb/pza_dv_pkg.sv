@@ -21,6 +21,7 @@ package pza_dv_pkg;
   `include "tb_broadcast.svh"
   `include "tb_containment.svh"
   `include "tb_resets.svh"
+  `include "tb_pme_gather.svh"
   `include "tb_window_move.svh"
   `include "tb_surprise_down.svh"
   `include "tb_intx.svh"

@@ -9,6 +9,7 @@ class tb_dv_selftest extends pza_test_base;
   task run();
     check_model_header();
     check_model_routing();
+    check_gather_model();
     check_back_to_back();
     check_checkers_fail();
   endtask
@@ -232,6 +233,24 @@ class tb_dv_selftest extends pza_test_base;
     expect_caught(errors_before, receiver.errors, "two TLP starts in one transmit beat");
   endtask
 
+  // Directed cases of the PME_TO_Ack gather rule
+  task check_gather_model();
+    pza_pme_gather gather = new();
+    progress("checking the gather model on directed cases");
+    if (!gather.turn_off(9'b0)) env.fail("gather: no answer when no port took a copy");
+    if (gather.turn_off(9'b0_0000_0110)) env.fail("gather: answer before any PME_TO_Ack");
+    if (gather.ack_from(3)) env.fail("gather: answer to a PME_TO_Ack from outside the set");
+    if (gather.ack_from(1)) env.fail("gather: answer with port 2 still in the set");
+    if (gather.turn_off(9'b0_0000_1010)) env.fail("gather: answer when a second copy went out");
+    if (gather.ack_from(2) || gather.ack_from(3))
+      env.fail("gather: answer with port 1 back in the set");
+    if (!gather.port_down(1)) env.fail("gather: no answer when the last port went down");
+    if (gather.ack_from(1)) env.fail("gather: answer to a PME_TO_Ack after the gather ended");
+    if (gather.turn_off(9'b0_0000_0010)) env.fail("gather: answer before any PME_TO_Ack");
+    gather.upstream_reset();
+    if (gather.ack_from(1)) env.fail("gather: answer after an upstream reset ended the gather");
+  endtask
+
   // Two link partners back to back with faults on both sides
   task check_back_to_back();
     pza_link_partner side[2];
@@ -300,6 +319,11 @@ class tb_dv_selftest extends pza_test_base;
         env.fail($sformatf("%0d TLPs from %s never delivered", expected[s].size(), side[s].name));
       if (side[s].replays == 0)
         env.fail($sformatf("%s never replayed although faults were injected", side[s].name));
+      if (side[s].naks_sent == 0)
+        env.fail($sformatf("%s sent no Nak although it received corrupted LCRCs", side[s].name));
+      if (side[s].corrupt_next_lcrc != 0 || side[s].nullify_next != 0 ||
+          side[s].drop_next_dllps != 0)
+        env.fail($sformatf("%s did not inject every planned fault", side[s].name));
       env.errors += side[s].errors;
       progress($sformatf(
                "%s: sent %0d, received %0d, %0d Naks sent, %0d replays, %0d duplicates, %0d nullified seen",
@@ -312,5 +336,6 @@ class tb_dv_selftest extends pza_test_base;
                side[s].nullified_received
                ));
     end
+    if (side[0].nullified_received == 0) env.fail("left never saw the TLP that right nullified");
   endtask
 endclass
