@@ -106,7 +106,7 @@ class tb_config extends pza_test_base;
   task conversion(int p);
     bit [31:0] value, ignored;
     bit [2:0] status;
-    progress($sformatf("port %0d: Type 1 to Type 0 conversion and the device number rule", p));
+    begin_case($sformatf("port %0d: Type 1 to Type 0 conversion and the device number rule", p));
     config_access(0, 1, {port_bus(p), 5'd0, 3'd0}, 12'h000, 0, value, status);
     if (status != 0 || value != 32'hABCD_1AB4)
       env.fail($sformatf("device 0 below port %0d: status %0d, ID %08x", p, status, value));
@@ -125,7 +125,7 @@ class tb_config extends pza_test_base;
       env.fail($sformatf(
                "function 5 of device 0 below port %0d completed with status %0d", p, status));
 
-    progress($sformatf("port %0d: ARI Forwarding Enable lifts the device number rule", p));
+    begin_case($sformatf("port %0d: ARI Forwarding Enable lifts the device number rule", p));
     config_read(1, bridge_target(p), 12'h070, value);
     config_write(1, bridge_target(p), 12'h070, value | 32'h20);
     config_access(0, 1, {port_bus(p), 5'd3, 3'd1}, 12'h000, 0, value, status);
@@ -195,7 +195,7 @@ class tb_config extends pza_test_base;
     bit [31:0] value;
     int last = env.model.num_active() - 1;
     env.drain(20000);
-    progress("counters cleared, then known traffic on every port");
+    begin_case("counters cleared, then known traffic on every port");
     for (int p = 0; p <= last; p++) begin
       for (int offset = 0; offset < 'h20; offset += 8)
       apb.write(COUNT_BASE + 12'(128 * p) + 12'(offset + 4 * (offset / 8 % 2)), 32'hFFFF_FFFF,
@@ -244,7 +244,7 @@ class tb_config extends pza_test_base;
     bring_up(up);
     if (!up) return;
 
-    progress("header reset values of every bridge against the cocotbext-pcie vectors");
+    begin_case("header reset values of every bridge against the cocotbext-pcie vectors");
     check_vectors(0);
     config_write(0, bridge_target(0), 12'h018, {
                  8'd0, 8'(port_bus(8) + 3), internal_bus, upstream_bus});
@@ -256,8 +256,8 @@ class tb_config extends pza_test_base;
 
     for (int p = 0; p < 9; p++) begin
       if (!env.model.active(p)) continue;
-      progress($sformatf("bridge %0d: every register written with ones and zeros and read back", p
-               ));
+      begin_case($sformatf("bridge %0d: every register written with ones and zeros and read back", p
+                 ));
       count = 0;
       for (int dw = 0; dw <= last_dw; dw++) begin
         if (dw >= 64 && dw < 'h100 / 4) continue;
@@ -275,7 +275,7 @@ class tb_config extends pza_test_base;
     for (int p = 1; p < 9; p++) if (env.model.active(p)) conversion(p);
     env.drain(20000);
 
-    progress("traffic after the walk, through the restored windows");
+    begin_case("traffic after the walk, through the restored windows");
     for (int p = 1; p < 9; p++)
       if (env.model.active(p))
         for (int i = 0; i < 8; i++) begin

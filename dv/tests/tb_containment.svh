@@ -132,9 +132,15 @@ class tb_containment extends pza_test_base;
     while (!value[3] && env.cycle - trigger_cycle < 3 * QUIET_LIMIT);
     quiet_cycles = env.cycle - trigger_cycle;
     progress($sformatf("CONTAIN_STATUS %08x after %0d cycles", value, quiet_cycles));
+    if (!value[3]) quiet_cycles = -1;
     if (value[0] != 1 || value[2:1] != 2'd3)
       env.fail($sformatf("CONTAIN_STATUS %08x, expected triggered by software", value));
-    if (!value[3]) env.fail($sformatf("port %0d never quiet after the trigger", victim));
+    if (!value[3])
+      env.fail($sformatf(
+               "CONTAIN_STATUS[%0d].QUIET not set within %0d cycles of the trigger",
+               victim,
+               3 * QUIET_LIMIT
+               ));
     else if (quiet_cycles > QUIET_LIMIT)
       env.fail($sformatf(
                "port %0d quiet %0d cycles after the trigger, the limit is %0d",
@@ -171,6 +177,7 @@ class tb_containment extends pza_test_base;
     pza_tlp tracked[$];
     int pending;
 
+    begin_case($sformatf("containment of port %0d by software under 95%% load", victim));
     progress(
         $sformatf(
         "offering 95%% of every link but port %0d's, %0d cycles of warm-up", victim, warmup_cycles
@@ -221,10 +228,10 @@ class tb_containment extends pza_test_base;
     join
     pending = unanswered(tracked);
     progress($sformatf(
-             "tracked reads answered after %0d cycles, %0d of %0d still unanswered",
-             answer_cycles,
+             "%0d of %0d tracked reads unanswered %0d cycles after the trigger",
              pending,
-             tracked.size()
+             tracked.size(),
+             env.cycle - trigger_cycle
              ));
     if (pending > 0 || answer_cycles < 0 || answer_cycles > QUIET_LIMIT)
       env.fail($sformatf(
@@ -244,10 +251,18 @@ class tb_containment extends pza_test_base;
              100.0 * dip_limit
              ));
     progress($sformatf(
-             "port %0d quiet after %0d cycles, every tracked read answered after %0d (limit %0d)",
+             "port %0d quiet after %s, every tracked read answered after %s (limit %0d cycles)",
              victim,
-             quiet_cycles,
-             answer_cycles,
+             quiet_cycles < 0 ? $sformatf(
+                 "more than %0d cycles", 3 * QUIET_LIMIT
+             ) : $sformatf(
+                 "%0d cycles", quiet_cycles
+             ),
+             answer_cycles < 0 ? $sformatf(
+                 "more than %0d cycles", 3 * QUIET_LIMIT
+             ) : $sformatf(
+                 "%0d cycles", answer_cycles
+             ),
              QUIET_LIMIT
              ));
     if (count_trigger == count_start)
@@ -266,7 +281,7 @@ class tb_containment extends pza_test_base;
   task crossing_phase();
     int attempts = 0;
     bit seen = 0;
-    progress("Max_Payload_Size 512 bytes on every bridge");
+    begin_case("Max_Payload_Size 512 bytes on every bridge");
     for (int p = 0; p < env.model.num_active(); p++)
       config_write(p != 0, bridge_target(p), 12'h050, 32'h0000_0850);
     env.drain(20000);
@@ -278,11 +293,11 @@ class tb_containment extends pza_test_base;
       pza_tlp root_writes[$];
       int missing = 0;
       attempts++;
-      progress($sformatf(
-               "attempt %0d: 512-byte writes from port %0d to port 1 back to back, then containment",
-               attempts,
-               victim
-               ));
+      begin_case($sformatf(
+                 "containment of port %0d while its 512-byte write crosses to port 1, attempt %0d",
+                 victim,
+                 attempts
+                 ));
       stop = 0;
       fork
         begin
@@ -343,6 +358,7 @@ class tb_containment extends pza_test_base;
 
   task run();
     bit up;
+    begin_case("bring-up and enumeration");
     set_partner_credits(0, 0, 0, 0);
     set_ack_delay(0, 8);
     bring_up(up);
@@ -357,7 +373,7 @@ class tb_containment extends pza_test_base;
 
     load_phase();
 
-    progress("release containment; the port must come back and carry traffic");
+    begin_case($sformatf("release of port %0d, which must come back and carry traffic", victim));
     release_victim();
     for (int i = 0; i < 50; i++) begin
       void'(env.agents[0].write(port_memory_base(victim) + 64'h80000 + 64'(64 * i), 16));

@@ -31,7 +31,7 @@ class tb_hotplug extends pza_test_base;
     if (!enumerated) return;
     env.drain(20000);
 
-    progress("slot outputs after reset: power on, indicators off");
+    begin_case("slot outputs after reset: power on, indicators off");
     for (int p = 1; p <= last; p++)
       if (env.hp_power_enable[p-1] !== 1'b1 || env.hp_attention_led[p-1] !== 2'd3 || env.hp_power_led[p-1] !== 2'd3)
         env.fail($sformatf(
@@ -43,7 +43,7 @@ class tb_hotplug extends pza_test_base;
                  ));
 
     for (int p = 1; p <= last; p++) begin
-      progress(
+      begin_case(
           $sformatf(
           "port %0d: clear the events of link-up and presence, then press the attention button", p
           ));
@@ -62,7 +62,7 @@ class tb_hotplug extends pza_test_base;
       config_write(1, bridge_target(p), SLOT_CONTROL, 32'h0003_0000 | 32'h0000_03C0);
       expect_slot_status(p, 16'h0003, 16'h0000, "clearing the button and fault");
 
-      progress($sformatf("port %0d: indicators and power controller follow Slot Control", p));
+      begin_case($sformatf("port %0d: indicators and power controller follow Slot Control", p));
       config_write(1, bridge_target(p), SLOT_CONTROL, 32'h0000_0000 | (32'd1 << 6) | (32'd2 << 8));
       env.wait_cycles(10);
       if (env.hp_attention_led[p-1] !== 2'd1 || env.hp_power_led[p-1] !== 2'd2 || env.hp_power_enable[p-1] !== 1'b1)
@@ -76,7 +76,7 @@ class tb_hotplug extends pza_test_base;
       config_write(1, bridge_target(p), SLOT_CONTROL, 32'h0000_03C0);
     end
 
-    progress("presence of port 1 drops and returns");
+    begin_case("presence of port 1 drops and returns");
     env.hp_presence[0] = 0;
     env.wait_cycles(20);
     expect_slot_status(1, 16'h0048, 16'h0008, "presence falling");

@@ -29,7 +29,7 @@ class tb_link_faults extends pza_test_base;
     if (!enumerated) return;
     env.drain(20000);
 
-    progress("corrupted LCRCs and nullified TLPs from both partners");
+    begin_case("corrupted LCRCs and nullified TLPs from both partners");
     root.corrupt_next_lcrc = 3;
     endpoint.corrupt_next_lcrc = 3;
     root.nullify_next = 2;
@@ -49,7 +49,7 @@ class tb_link_faults extends pza_test_base;
         endpoint.nullify_next != 0)
       env.fail("not every planned LCRC corruption and nullified TLP was sent");
 
-    progress(
+    begin_case(
         "Acks withheld by port 1 while its posted credits are starved: the switch must replay");
     endpoint.hold_acks = 1;
     endpoint.hold_release[0] = 1;
@@ -60,7 +60,7 @@ class tb_link_faults extends pza_test_base;
     endpoint.hold_release[0] = 0;
     env.drain(40000);
 
-    progress("DLLPs dropped by both partners");
+    begin_case("DLLPs dropped by both partners");
     root.drop_next_dllps = 6;
     endpoint.drop_next_dllps = 6;
     fork
@@ -71,7 +71,7 @@ class tb_link_faults extends pza_test_base;
     if (root.drop_next_dllps != 0 || endpoint.drop_next_dllps != 0)
       env.fail("not every planned DLLP was dropped");
 
-    progress(
+    begin_case(
         "dense beats: short reads packed up to 7 TLP starts per beat, and 16 DLLPs in one beat");
     for (int round = 0; round < 20; round++) begin
       root.dllp_burst = 16;
@@ -88,7 +88,7 @@ class tb_link_faults extends pza_test_base;
     if (root.max_tlp_starts_sent < 6 || root.max_dllp_starts_sent < 16)
       env.fail("the root never sent beats as dense as intended");
 
-    progress("sequence numbers wrap, with a Nak of the entry at 4095");
+    begin_case("sequence numbers wrap, with a Nak of the entry at 4095");
     naks_before[0] = root.naks_received;
     naks_before[1] = endpoint.naks_received;
     root.corrupt_seq = 12'hFFF;

@@ -1,14 +1,15 @@
-// Core and APB resets, alone and in mid-traffic
+// Core, APB, link and bridge resets, alone and in mid-traffic
 
 class tb_resets extends pza_test_base;
   localparam bit [11:0] ID = 12'h000;
   localparam bit [11:0] STRAP = 12'h004;
   localparam bit [11:0] TRACKER_TIMEOUT = 12'h010;
+  localparam bit [11:0] CONTAIN_STATUS = 12'h080;
   localparam bit [11:0] P2P_MASK = 12'h0C0;
   localparam bit [11:0] UNMAPPED = 12'h01C;
+  localparam int QUIET_LIMIT = 4000;
   bit hold_traffic;
-  bit port_held;
-  pza_tlp late_writes[$];
+  pza_tlp peer_sent[$];
 
   function new(pza_env test_env, pza_apb test_apb);
     super.new("tb_resets", test_env, test_apb);
@@ -23,24 +24,62 @@ class tb_resets extends pza_test_base;
                "%s reads %08x (PSLVERR %0d), expected %08x", what, value, slave_error, expected));
   endtask
 
+  // TLPs the partners still hold or the scoreboard still waits for
+  function int in_flight();
+    int count = env.scoreboard.outstanding();
+    for (int p = 0; p < 9; p++) if (env.model.active(p)) count += env.partners[p].tx_queue.size();
+    return count;
+  endfunction
+
+  // Fail unless the reset about to be applied meets traffic
+  function void expect_traffic(string what);
+    int count = in_flight();
+    progress($sformatf("%0d TLPs in flight when %s begins", count, what));
+    if (count == 0) env.fail($sformatf("no traffic was in flight when %s began", what));
+  endfunction
+
+  // Root reads to the window of port p that still wait for their completion
+  function void reads_to_port(int p, ref pza_tlp reads[$]);
+    reads.delete();
+    foreach (env.agents[0].outstanding[tag]) begin
+      pza_tlp tlp = env.agents[0].outstanding[tag];
+      if (tlp.is_mem() && !tlp.has_data() && tlp.address >= port_memory_base(
+              p
+          ) && tlp.address < port_memory_base(
+              p
+          ) + 64'h0100_0000)
+        reads.push_back(tlp);
+    end
+  endfunction
+
+  function int unanswered(pza_tlp reads[$]);
+    int count = 0;
+    foreach (reads[i])
+    if (env.agents[0].outstanding.exists(
+            int'(reads[i].tag)
+        ) && env.agents[0].outstanding[int'(reads[i].tag)] == reads[i])
+      count++;
+    return count;
+  endfunction
+
+  // Port 1 writes only while its link is up, so a write queued while it is down goes out first
   task traffic(int count);
     for (int i = 0; i < count; i++) begin
-      while (env.partners[0].tx_queue.size() > 8 || env.partners[1].tx_queue.size() > 8 ||
-             hold_traffic)
+      while (env.partners[0].tx_queue.size() > 8 ||
+             env.partners[1].link_up && env.partners[1].tx_queue.size() > 8 || hold_traffic)
       env.wait_cycles(1);
       void'(env.agents[0].write(port_memory_base(1 + i % 2) + 64'(64 * i), 16));
       void'(env.agents[0].read(port_memory_base(1 + i % 2) + 64'(64 * i), 16));
-      void'(env.agents[1].write(64'h1000_0000 + 64'(64 * i), 16));
+      if (env.partners[1].link_up) void'(env.agents[1].write(64'h1000_0000 + 64'(64 * i), 16));
     end
   endtask
 
-  // Peer-to-peer writes from port 2 to port 1, noting those sent while the port is held
+  // Peer-to-peer writes from port 2 to port 1
   task peer_writes(int count);
     for (int i = 0; i < count; i++) begin
-      pza_tlp tlp;
       while (env.partners[2].tx_queue.size() > 8 || hold_traffic) env.wait_cycles(1);
-      tlp = env.agents[2].write(port_memory_base(1) + 64'h0010_0000 + 64'(64 * i), 16);
-      if (port_held) late_writes.push_back(tlp);
+      peer_sent.push_back(env.agents[2].write(port_memory_base(1) + 64'h0010_0000 + 64'(64 * i), 16
+                          ));
       env.wait_cycles(4);
     end
   endtask
@@ -66,24 +105,88 @@ class tb_resets extends pza_test_base;
     );
     env.agents[0].request(write_request);
     read_request = env.agents[0].read(port_memory_base(p) + 64'h0020_0000, 16);
+
+    // From the clearing write on, port p is down only while its link is, and the scoreboard
+    // already takes TLPs to it as uncertain; the read right behind is checked for UR below
+    env.model.port_down[p] = 0;
     env.wait_completion(env.agents[0], write_request, 5000, completion);
     write_status = completion == null ? 3'b111 : completion.status;
     env.wait_completion(env.agents[0], read_request, 5000, completion);
     read_status = completion == null ? 3'b111 : completion.status;
   endtask
 
-  // DL_Down of port 1 alone in mid-traffic; its first TLP after DL_Active must pass
+  // Poll CONTAIN_STATUS of port p until QUIET; return the cycles it took, or -1
+  task wait_quiet(int p, longint start, output longint quiet_cycles);
+    bit [31:0] value;
+    bit slave_error;
+    quiet_cycles = -1;
+    while (env.cycle - start < QUIET_LIMIT) begin
+      apb.read(CONTAIN_STATUS + 12'(4 * p), value, slave_error);
+      if (!slave_error && value[3]) begin
+        quiet_cycles = env.cycle - start;
+        return;
+      end
+    end
+  endtask
+
+  // DL_Down of port 1 alone in mid-traffic. The down handling must finish while the link is
+  // down, and the first TLP of port 1 after DL_Active must pass.
   task link_down_alone();
     bit [31:0] value;
     pza_tlp first;
-    progress("DL_Down of port 1 alone in mid-traffic");
+    pza_tlp reads[$];
+    longint drop_cycle, quiet_cycles, answer_cycles;
+
+    begin_case("DL_Down of port 1 alone in mid-traffic");
     fork
-      traffic(60);
+      traffic(200);
       begin
-        env.wait_cycles(200);
-        // Hold the link down past the port-down handling, so port-down ends at DL_Active
+        // Hold the endpoint's answers for a while, so the tracker has entries when the link drops
+        env.wait_cycles(100);
+        env.agents[1].hold_answers = 1;
+        env.wait_cycles(100);
+        expect_traffic("the DL_Down of port 1");
+        reads_to_port(1, reads);
+        drop_cycle = env.cycle;
         env.hold_link_down[1] = 1;
-        env.wait_cycles(1500);
+        env.wait_cycles(1);
+        env.agents[1].hold_answers = 0;
+        wait_quiet(1, drop_cycle, quiet_cycles);
+        progress($sformatf("port 1 QUIET %0d cycles after its link dropped", quiet_cycles));
+        if (quiet_cycles < 0)
+          env.fail($sformatf(
+                   "CONTAIN_STATUS[1].QUIET not set within %0d cycles of the link drop, while the link is held down",
+                   QUIET_LIMIT
+                   ));
+
+        // Every read that was on its way to port 1 is answered while the link is still down
+        answer_cycles = -1;
+        while (env.cycle - drop_cycle < QUIET_LIMIT + 1000) begin
+          if (unanswered(reads) == 0) begin
+            answer_cycles = env.cycle - drop_cycle;
+            break;
+          end
+          env.wait_cycles(1);
+        end
+        progress($sformatf(
+                 "%0d root reads to port 1 pending at the drop, %0d unanswered after %0d cycles",
+                 reads.size(),
+                 unanswered(
+                     reads
+                 ),
+                 env.cycle - drop_cycle
+                 ));
+        if (reads.size() == 0) env.fail("no root read to port 1 was pending when its link dropped");
+        if (answer_cycles < 0)
+          env.fail($sformatf(
+                   "%0d root reads to port 1 pending at the drop got neither UR nor CA within %0d cycles, while the link is held down",
+                   unanswered(
+                       reads
+                   ),
+                   QUIET_LIMIT + 1000
+                   ));
+
+        // Queue the first write before the link returns, so it is the first TLP after DL_Active
         first = env.agents[1].write(64'h1000_0000 + 64'h0080_0000, 16);
         env.hold_link_down[1] = 0;
       end
@@ -105,9 +208,11 @@ class tb_resets extends pza_test_base;
                         bit [3:0] byte_enable);
     bit [31:0] ignored;
     bit [2:0] write_status, read_status;
+    longint set_done, clear_sent;
+    int late = 0;
     int arrived = 0;
 
-    progress($sformatf("%s of bridge 1 alone, while port 2 writes to port 1", what));
+    begin_case($sformatf("%s of bridge 1 alone, while port 2 writes to port 1", what));
     fork
       traffic(60);
       peer_writes(150);
@@ -120,10 +225,10 @@ class tb_resets extends pza_test_base;
         env.wait_cycles(100);
         config_access(1, 1, bridge_target(1), offset, set_value, ignored, status, byte_enable);
         if (status != 0) env.fail($sformatf("setting %s completed with status %0d", what, status));
-        port_held = 1;
+        set_done = env.cycle;
         hold_traffic = 0;
         env.wait_cycles(300);
-        port_held = 0;
+        clear_sent = env.cycle;
         write_then_read(1, offset, 32'h0, byte_enable, write_status, read_status);
         progress($sformatf(
                  "%s cleared; the read right behind it completed with status %0d", what, read_status
@@ -143,37 +248,135 @@ class tb_resets extends pza_test_base;
     env.port_settled(1);
     env.drain(40000);
 
-    // Writes routed while the port was down are drained, never delivered later
-    foreach (late_writes[i])
+    // Writes that went on the wire after the set had committed and before the clearing write
+    // was sent were routed while the port was down, so they are dropped, never delivered later
+    foreach (peer_sent[i]) begin
+      pza_tlp tlp = peer_sent[i];
+      if (tlp.first_cycle < set_done || tlp.first_cycle >= clear_sent) continue;
+      late++;
       if (env.agents[1].memory.exists(
-              late_writes[i].address
-          ) && env.agents[1].memory[late_writes[i].address] == late_writes[i].payload[0])
+              tlp.address
+          ) && env.agents[1].memory[tlp.address] == tlp.payload[0]) begin
         arrived++;
+        if (arrived <= 5)
+          env.fail($sformatf(
+                   "%s sent on the wire at cycle %0d, while %s was set (cycles %0d to %0d), reached port 1",
+                   tlp.describe(),
+                   tlp.first_cycle,
+                   what,
+                   set_done,
+                   clear_sent
+                   ));
+      end
+    end
     progress($sformatf(
-             "%0d peer-to-peer writes sent while %s was set, %0d delivered",
-             late_writes.size(),
+             "%0d peer-to-peer writes went on the wire while %s was set, %0d delivered",
+             late,
              what,
              arrived
              ));
-    if (late_writes.size() == 0)
-      env.fail($sformatf("no peer-to-peer write was sent while %s was set", what));
+    if (late == 0)
+      env.fail($sformatf("no peer-to-peer write went on the wire while %s was set", what));
     if (arrived > 0)
       env.fail($sformatf("%0d writes sent while %s was set reached port 1", arrived, what));
-    late_writes.delete();
+    peer_sent.delete();
     config_read(1, bridge_target(1), offset, ignored);
   endtask
 
-  // DL_Down of the upstream port alone: bridges return to their reset values
-  task upstream_down_alone();
+  // Secondary Bus Reset of the upstream bridge alone in mid-traffic. Every downstream bridge
+  // returns to its reset values and every downstream link is hot reset.
+  task upstream_secondary_reset_alone();
+    int drops_before[9];
+    bit [31:0] ignored;
+    bit [2:0] status;
+    pza_tlp write_request, read_request, completion;
     bit [31:0] expected;
-    pza_tlp request, completion;
-    progress("DL_Down of the upstream port alone in mid-traffic");
+
+    begin_case("Secondary Bus Reset of the upstream bridge alone in mid-traffic");
     fork
       traffic(1000);
       env.wait_cycles(300);
     join_any
     disable fork;
-    env.link_dropped(0);
+    expect_traffic("the Secondary Bus Reset of the upstream bridge");
+    for (int p = 0; p < 9; p++) drops_before[p] = env.link_drops[p];
+    config_access(1, 0, bridge_target(0), 12'h03C, 32'h0040_0000, ignored, status, 4'b1100);
+    if (status != 0)
+      env.fail($sformatf(
+               "setting the upstream Secondary Bus Reset completed with status %0d", status));
+
+    // The model knows no upstream Secondary Bus Reset, so its downstream bridges are reset here
+    for (int p = 1; p < 9; p++)
+      if (env.model.active(p))
+        env.model.bridge[p] = new(
+            p,
+            env.model.port_width(
+                p
+            ),
+            env.model.vendor_id,
+            env.model.device_id,
+            env.model.revision_id
+        );
+    env.wait_cycles(300);
+
+    // Clear it and read bridge 1 right behind the clearing write
+    env.agents[0].completions.delete();
+    write_request = pza_tlp::cfg_request(1, 0, bridge_target(0), 12'h03C, 32'h0, 4'b1100, root_id,
+                                         env.agents[0].allocate_tag());
+    env.agents[0].request(write_request);
+    expected = env.model.bridge[1].read('h18 / 4);
+    read_request = pza_tlp::cfg_request(0, 1, bridge_target(1), 12'h018, 0, 4'hF, root_id,
+                                        env.agents[0].allocate_tag());
+    env.agents[0].request(read_request);
+    env.wait_completion(env.agents[0], write_request, 5000, completion);
+    if (completion == null || completion.status != 0)
+      env.fail("clearing the upstream Secondary Bus Reset got no successful completion");
+    env.wait_completion(env.agents[0], read_request, 5000, completion);
+    if (completion == null || completion.status != 0)
+      env.fail(
+          "the first read of bridge 1 after the upstream Secondary Bus Reset got no successful completion");
+    else if (pza_ref_model::byte_swap(completion.payload[0]) != expected)
+      env.fail($sformatf(
+               "bridge 1 bus numbers read %08x in the first access after the upstream Secondary Bus Reset, the model's reset value is %08x",
+               pza_ref_model::byte_swap(
+                   completion.payload[0]
+               ),
+               expected
+               ));
+    env.wait_link_active(20000);
+    env.wait_cycles(200);
+    for (int p = 1; p < 9; p++)
+      if (env.model.active(p) && env.link_drops[p] == drops_before[p])
+        env.fail($sformatf(
+                 "the link of port %0d never dropped, so no hot reset was requested on it", p));
+    for (int p = 1; p < 9; p++) if (env.model.active(p)) env.port_settled(p);
+    env.drain(40000);
+    enumerate();
+    if (!enumerated) return;
+    traffic(40);
+    env.drain(40000);
+  endtask
+
+  // Reset of the upstream port alone, by DL_Down or by a hot reset from the PHY. The bridges
+  // return to their reset values and every downstream link is hot reset.
+  task upstream_reset_alone(bit hot_reset);
+    string what = hot_reset ? "hot reset of the upstream port" : "DL_Down of the upstream port";
+    int drops_before[9];
+    bit [31:0] expected;
+    pza_tlp request, completion;
+
+    begin_case($sformatf("%s alone in mid-traffic", what));
+    fork
+      traffic(1000);
+      env.wait_cycles(300);
+    join_any
+    disable fork;
+    expect_traffic($sformatf("the %s", what));
+    for (int p = 0; p < 9; p++) drops_before[p] = env.link_drops[p];
+    if (hot_reset) begin
+      env.hot_reset[0] = 1;
+      env.wait_cycles(1);
+    end else env.link_dropped(0);
     env.model.reset();
     env.wait_cycles(200);
 
@@ -183,84 +386,90 @@ class tb_resets extends pza_test_base;
     request = pza_tlp::cfg_request(0, 0, bridge_target(0), 12'h018, 0, 4'hF, root_id,
                                    env.agents[0].allocate_tag());
     env.agents[0].request(request);
-    env.partners[0].set_link(1);
+    if (hot_reset) env.hot_reset[0] = 0;
+    else env.partners[0].set_link(1);
     env.wait_completion(env.agents[0], request, 5000, completion);
     if (completion == null || completion.status != 0)
-      env.fail(
-          "the first configuration read after the upstream DL_Down got no successful completion");
+      env.fail($sformatf(
+               "the first configuration read after the %s got no successful completion", what));
     else if (pza_ref_model::byte_swap(completion.payload[0]) != expected)
       env.fail($sformatf(
-               "bus numbers read %08x after the upstream DL_Down, reset value %08x",
+               "bus numbers read %08x in the first access after the %s, the model's reset value is %08x",
                pza_ref_model::byte_swap(
                    completion.payload[0]
                ),
+               what,
                expected
                ));
     env.wait_link_active(20000);
     env.wait_cycles(200);
+    for (int p = 1; p < 9; p++)
+      if (env.model.active(p) && env.link_drops[p] == drops_before[p])
+        env.fail($sformatf(
+                 "the link of port %0d never dropped, so no hot reset was requested on it", p));
     for (int p = 0; p < 9; p++) if (env.model.active(p)) env.port_settled(p);
     env.drain(40000);
     enumerate();
+    if (!enumerated) return;
     traffic(40);
     env.drain(40000);
   endtask
 
-  task run();
-    bit up;
+  // APB reset alone in mid-traffic, abandoning a write to TRACKER_TIMEOUT
+  task apb_reset_alone();
     bit [31:0] value;
     bit slave_error;
-    bit [31:0] active_bits = 0;
 
-    for (int p = 0; p < 9; p++) if (env.model.active(p)) active_bits[16+p] = 1;
-    progress("APB registers after reset, and an unmapped address");
-    check_register(ID, 32'h505A_0100, "ID");
-    check_register(STRAP, active_bits | 32'(env.lane_mode), "STRAP");
-    check_register(TRACKER_TIMEOUT, 32'h0000_FFFF, "TRACKER_TIMEOUT");
-    check_register(P2P_MASK + 12'd4, 32'h0000_01FF, "P2P_MASK[1]");
-    apb.read(UNMAPPED, value, slave_error);
-    if (!slave_error || value != 0)
-      env.fail($sformatf("unmapped read gives %08x without PSLVERR", value));
-    apb.write(TRACKER_TIMEOUT, 32'h0000_1234, slave_error);
-    check_register(TRACKER_TIMEOUT, 32'h0000_1234, "TRACKER_TIMEOUT after a write");
-
-    set_partner_credits(8, 64, 4, 64);
-    bring_up(up);
-    if (!up) return;
-    enumerate();
-    if (!enumerated) return;
-    env.drain(20000);
-
-    progress("APB reset alone in mid-traffic: traffic and registers are untouched");
+    begin_case("APB reset alone in mid-traffic, with a write in flight");
     fork
       traffic(100);
       begin
-        env.wait_cycles(300);
+        env.wait_cycles(100);
+        expect_traffic("the APB reset");
+        apb.begin_write(TRACKER_TIMEOUT, 32'h0000_4321);
         env.apb_reset_request = 1;
+        apb.abandon();
         env.wait_cycles(60);
         env.apb_reset_request = 0;
+
         // Start the access on the first pclk edge after presetn rises
         @(negedge apb.bus.pclk);
-        check_register(TRACKER_TIMEOUT, 32'h0000_1234,
-                       "TRACKER_TIMEOUT in the first access after an APB reset");
+        apb.read(TRACKER_TIMEOUT, value, slave_error);
+        progress($sformatf("first access after the APB reset reads TRACKER_TIMEOUT %08x", value));
+        if (slave_error || (value != 32'h0000_1234 && value != 32'h0000_4321))
+          env.fail($sformatf(
+                   "TRACKER_TIMEOUT reads %08x (PSLVERR %0d) in the first access after an APB reset, expected the old value 00001234 or the abandoned write 00004321",
+                   value,
+                   slave_error
+                   ));
+        check_register(TRACKER_TIMEOUT, value, "TRACKER_TIMEOUT in the second access");
+        apb.write(TRACKER_TIMEOUT, 32'h0000_1234, slave_error);
+        check_register(TRACKER_TIMEOUT, 32'h0000_1234, "TRACKER_TIMEOUT after a write");
       end
     join
     env.drain(40000);
+  endtask
 
-    link_down_alone();
-    port_reset_alone("Secondary Bus Reset", 12'h03C, 32'h0040_0000, 4'b1100);
-    port_reset_alone("Link Disable", 12'h058, 32'h0000_0010, 4'b0011);
-    upstream_down_alone();
+  // Core reset in mid-traffic; APB accesses during it end with PSLVERR
+  task core_reset_alone();
+    bit up;
+    bit [31:0] value;
+    bit slave_error;
 
-    progress("core reset in mid-traffic; APB accesses during it end with PSLVERR");
+    begin_case("core reset in mid-traffic");
     fork
-      traffic(100);
-      begin
-        env.wait_cycles(400);
-        env.core_reset_begin();
-      end
+      traffic(1000);
+      env.wait_cycles(400);
     join_any
     disable fork;
+    expect_traffic("the core reset");
+    env.outputs_high_in_reset = 0;
+    env.core_reset_begin();
     env.wait_cycles(30);
+    if (env.outputs_high_in_reset > 0)
+      env.fail(
+          $sformatf(
+          "an output was high in %0d cycles while rst_n was asserted", env.outputs_high_in_reset));
     apb.read(ID, value, slave_error);
     if (!slave_error || value != 0)
       env.fail($sformatf("APB read during core reset gives %08x, PSLVERR %0d", value, slave_error));
@@ -281,5 +490,41 @@ class tb_resets extends pza_test_base;
     if (!enumerated) return;
     traffic(100);
     env.drain(40000);
+  endtask
+
+  task run();
+    bit up;
+    bit [31:0] value;
+    bit slave_error;
+    bit [31:0] active_bits = 0;
+
+    for (int p = 0; p < 9; p++) if (env.model.active(p)) active_bits[16+p] = 1;
+    begin_case("APB registers after reset, and an unmapped address");
+    check_register(ID, 32'h505A_0100, "ID");
+    check_register(STRAP, active_bits | 32'(env.lane_mode), "STRAP");
+    check_register(TRACKER_TIMEOUT, 32'h0000_FFFF, "TRACKER_TIMEOUT");
+    check_register(P2P_MASK + 12'd4, 32'h0000_01FF, "P2P_MASK[1]");
+    apb.read(UNMAPPED, value, slave_error);
+    if (!slave_error || value != 0)
+      env.fail($sformatf("unmapped read gives %08x without PSLVERR", value));
+    apb.write(TRACKER_TIMEOUT, 32'h0000_1234, slave_error);
+    check_register(TRACKER_TIMEOUT, 32'h0000_1234, "TRACKER_TIMEOUT after a write");
+
+    begin_case("bring-up and enumeration");
+    set_partner_credits(8, 64, 4, 64);
+    bring_up(up);
+    if (!up) return;
+    enumerate();
+    if (!enumerated) return;
+    env.drain(20000);
+
+    apb_reset_alone();
+    link_down_alone();
+    port_reset_alone("Secondary Bus Reset", 12'h03C, 32'h0040_0000, 4'b1100);
+    port_reset_alone("Link Disable", 12'h058, 32'h0000_0010, 4'b0011);
+    upstream_secondary_reset_alone();
+    upstream_reset_alone(1);
+    upstream_reset_alone(0);
+    core_reset_alone();
   endtask
 endclass

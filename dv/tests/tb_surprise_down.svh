@@ -52,11 +52,11 @@ class tb_surprise_down extends pza_test_base;
     env.drain(20000);
 
     for (int round = 0; round < rounds; round++) begin
-      progress($sformatf(
-               "round %0d: one 512-byte write from port 1 to port %0d into an idle switch, link lost late in it",
-               round,
-               target
-               ));
+      begin_case($sformatf(
+                 "round %0d: one 512-byte write from port 1 to port %0d into an idle switch, link lost late in it",
+                 round,
+                 target
+                 ));
       nullified_before = env.partners[target].nullified_received;
       nullified_seen = nullified_before;
       received_before = env.partners[target].tlps_received;
@@ -126,7 +126,7 @@ class tb_surprise_down extends pza_test_base;
                rounds
                ));
 
-    progress("traffic through port 1 after the link is back");
+    begin_case("traffic through port 1 after the link is back");
     for (int i = 0; i < 20; i++) begin
       void'(env.agents[1].write(base + 64'h0004_0000 + 64'(512 * i), 128));
       void'(env.agents[0].write(port_memory_base(1) + 64'(64 * i), 16));
