@@ -41,7 +41,6 @@ class pza_model_switch;
       links[p].max_dllp_starts = 2;
       links[p].pass_blocked = 1;
       links[p].offer_scaled_fc = 1;
-      links[p].cap_unscaled = 1;
       // Advertise the specification's allocation per quad: P and CPL 80 headers
       // and 592 data credits, NP 32 and 16
       links[p].adv_hdr = '{

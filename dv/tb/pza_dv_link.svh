@@ -84,7 +84,6 @@ class pza_link_partner;
   bit link_up;
   int dl_state;  // 0 inactive, 4 DL_Feature, 1 FC_INIT1, 2 FC_INIT2, 3 active
   bit offer_scaled_fc;  // take part in the Data Link Feature exchange offering Scaled Flow Control
-  bit cap_unscaled;  // cap the advertisement at 127 headers and 2,047 data credits without scaling
   bit scaled;  // both sides support Scaled Flow Control
   bit remote_feature_valid;
   bit [22:0] remote_features;
@@ -213,9 +212,14 @@ class pza_link_partner;
     if (up && !link_up) begin
       reset_state();
       link_up = 1;
-      dl_state = offer_scaled_fc ? 4 : 1;
       next_init_send = cycle;
-      note(offer_scaled_fc ? "link up, DL_Feature" : "link up, FC_INIT1");
+      if (offer_scaled_fc) begin
+        dl_state = 4;
+        note("link up, DL_Feature");
+      end else begin
+        note("link up");
+        leave_feature_state();
+      end
     end else if (!up && link_up) begin
       link_up  = 0;
       dl_state = 0;
@@ -394,8 +398,8 @@ class pza_link_partner;
         rx_alloc_hdr[c]  = adv_hdr[c];
         rx_alloc_data[c] = adv_data[c];
       end
-    // Cap each class at the unscaled limits when the peer does not scale
-    if (!scaled && cap_unscaled)
+    // Cap each class at the unscaled field limits, also when no feature exchange took place
+    if (!scaled)
       for (int c = 0; c < 3; c++) begin
         if (rx_alloc_hdr[c] > 127) rx_alloc_hdr[c] = 127;
         if (rx_alloc_data[c] > 2047) rx_alloc_data[c] = 2047;
