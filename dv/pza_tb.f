@@ -1,5 +1,6 @@
 --timescale 1ps/1ps
 -f rtl/pza.f
+-f rtl/checkers.f
 +incdir+dv/tb
 +incdir+dv/tests
 dv/tb/pza_apb_if.sv
