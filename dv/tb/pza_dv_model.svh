@@ -157,6 +157,8 @@ class pza_ref_model;
     if (tlp.is_cpl()) return route_cpl(ingress, tlp);
     if (tlp.is_msg()) return route_msg(ingress, tlp);
     if (tlp.is_mem() || tlp.is_io()) return route_address(ingress, tlp);
+    if (tlp.kind >= 5'b01100 && tlp.kind <= 5'b01110)
+      return unsupported(ingress, tlp, "locked or atomic request");
     return unsupported(ingress, tlp, "unsupported type");
   endfunction
 

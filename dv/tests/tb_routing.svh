@@ -56,6 +56,27 @@ class tb_routing extends pza_test_base;
     return tlp;
   endfunction
 
+  // FetchAdd, Swap or CAS with a 32-bit operand
+  function pza_tlp atomic_request(int ingress, bit [4:0] kind, bit [63:0] address);
+    pza_agent agent = env.agents[ingress];
+    pza_tlp   tlp = pza_tlp::mem_read(address, 1, agent.requester(), agent.allocate_tag());
+    tlp.kind = kind;
+    tlp.fmt  = address[63:32] != 0 ? 3'b011 : 3'b010;
+    tlp.payload.push_back($urandom());
+    if (kind == 5'b01110) begin
+      tlp.payload.push_back($urandom());
+      tlp.length  = 2;
+      tlp.last_be = 4'hF;
+    end
+    return tlp;
+  endfunction
+
+  function pza_tlp address_message(int ingress, bit [63:0] address);
+    pza_tlp tlp = pza_tlp::message(3'b001, 8'h7F, env.agents[ingress].requester(), '{});
+    tlp.address = address;
+    return tlp;
+  endfunction
+
   function pza_tlp read_request(int ingress, bit [63:0] address, int dws);
     pza_agent agent = env.agents[ingress];
     return pza_tlp::mem_read(address, dws, agent.requester(), agent.allocate_tag());
@@ -130,6 +151,32 @@ class tb_routing extends pza_test_base;
       locked.kind = 5'b00001;
       send_case("MRdLk", 0, locked, "locked or atomic request");
     end
+    send_case("FetchAdd", 0, atomic_request(0, 5'b01100, port_memory_base(1) + 64'h340),
+              "locked or atomic request");
+    send_case("Swap", 0, atomic_request(0, 5'b01101, port_prefetch_base(2) + 64'h340),
+              "locked or atomic request");
+    send_case("CAS", 0, atomic_request(0, 5'b01110, port_memory_base(2) + 64'h380),
+              "locked or atomic request");
+    send_case("Msg by address to window 2", 0, address_message(0, port_memory_base(2) + 64'h3C0),
+              "address routed downstream", 2);
+    env.drain(20000);
+
+    progress("from the root: Memory and I/O Space Enable of port 2 cleared in turn");
+    config_write(1, bridge_target(2), 12'h004, 32'h0000_0005);
+    send_case("MWr32 Memory Space Enable clear", 0, write_request(
+              0, port_memory_base(2) + 64'h500, 4), "Command enable clear");
+    send_case("MRd64 Memory Space Enable clear", 0, read_request(
+              0, port_prefetch_base(2) + 64'h500, 4), "Command enable clear");
+    send_case("IORd Memory Space Enable clear", 0, io_request(0, 0, io_base(2) + 64'h30),
+              "address routed downstream", 2);
+    send_case("Msg by address Memory Space Enable clear", 0, address_message(
+              0, port_memory_base(2) + 64'h540), "address routed downstream", 2);
+    config_write(1, bridge_target(2), 12'h004, 32'h0000_0006);
+    send_case("IOWr I/O Space Enable clear", 0, io_request(0, 1, io_base(2) + 64'h30),
+              "Command enable clear");
+    send_case("MRd32 I/O Space Enable clear", 0, read_request(0, port_memory_base(2) + 64'h580, 4),
+              "address routed downstream", 2);
+    config_write(1, bridge_target(2), 12'h004, 32'h0000_0007);
     env.drain(20000);
 
     progress("from the root: configuration by bus number");
@@ -214,6 +261,14 @@ class tb_routing extends pza_test_base;
               "claimed by its own bridge");
     send_case("IOWr upstream window, claimed by nobody", 1, io_request(1, 1, 64'h0000_3800),
               "upstream window, claimed by nobody");
+    send_case("FetchAdd upstream", 1, atomic_request(1, 5'b01100, root_memory(8)),
+              "locked or atomic request");
+    send_case("CAS peer", 1, atomic_request(1, 5'b01110, port_memory_base(2) + 64'h600),
+              "locked or atomic request");
+    send_case("Msg by address upstream", 1, address_message(1, root_memory(9)),
+              "address routed upstream", 0);
+    send_case("Msg by address to a peer", 1, address_message(1, port_memory_base(2) + 64'h640),
+              "peer-to-peer", 2);
     send_case("CfgRd0 from a downstream port", 1, pza_tlp::cfg_request(
               0,
               0,
@@ -226,6 +281,19 @@ class tb_routing extends pza_test_base;
               env.agents[1].requester(),
               env.agents[1].allocate_tag()
               ), "configuration request on a downstream port");
+    env.drain(20000);
+
+    progress("from port 1: Bus Master Enable of port 1 cleared");
+    config_write(1, bridge_target(1), 12'h004, 32'h0000_0003);
+    send_case("MWr32 upstream, Bus Master Enable clear", 1, write_request(1, root_memory(10), 4),
+              "Bus Master Enable clear");
+    send_case("MRd32 upstream, Bus Master Enable clear", 1, read_request(1, root_memory(11), 4),
+              "Bus Master Enable clear");
+    send_case("MWr32 peer, Bus Master Enable clear", 1, write_request(
+              1, port_memory_base(2) + 64'h680, 4), "peer-to-peer mask or enables");
+    send_case("Msg by address upstream, Bus Master Enable clear", 1, address_message(
+              1, root_memory(12)), "address routed upstream", 0);
+    config_write(1, bridge_target(1), 12'h004, 32'h0000_0007);
     env.drain(20000);
 
     progress("from port 1: messages and completions by ID");
