@@ -14,6 +14,7 @@ class tb_ordering extends pza_test_base;
     pza_agent root = env.agents[0];
     pza_agent endpoint = env.agents[1];
     int writes_before;
+    int passes_before;
 
     set_partner_credits(4, 16, 2, 16);
     set_ack_delay(0, 20);
@@ -27,6 +28,7 @@ class tb_ordering extends pza_test_base;
         "root holds posted credits; completions with and without RO and reads with and without IDO follow posted writes");
     env.partners[0].hold_release[0] = 1;
     writes_before = root.writes_received;
+    passes_before = env.scoreboard.legal_passes;
     endpoint.hold_answers = 1;
     for (int i = 0; i < 20; i++)
       void'(root.read(port_memory_base(1) + 64'(256 * i), 16, i < 10 ? 3'b010 : 3'b000));
@@ -40,13 +42,17 @@ class tb_ordering extends pza_test_base;
       void'(endpoint.read(root_address(100 + i), 4, i < 10 ? 3'b100 : 3'b000));
     env.wait_cycles(3000);
     progress($sformatf(
-             "%0d passing pairs while posted credits were held", env.scoreboard.legal_passes));
+             "%0d passing pairs while posted credits were held",
+             env.scoreboard.legal_passes - passes_before
+             ));
 
     // The case needs writes still held at the switch while the completions and reads entered it
     if (root.writes_received - writes_before >= 30)
       env.fail("every posted write reached the root before its credits were released");
     if (endpoint.held_answers.size() != 0 || env.partners[1].tx_queue.size() != 0)
       env.fail("completions or reads of port 1 had not entered the switch while writes were held");
+    if (env.scoreboard.legal_passes == passes_before)
+      env.fail("no completion with RO and no read with IDO passed the held posted writes");
     env.partners[0].hold_release[0] = 0;
     env.drain(40000);
 
