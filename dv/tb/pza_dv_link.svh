@@ -159,6 +159,21 @@ class pza_link_partner;
   longint beat_slots;
   longint tlp_beats;
 
+  // Last transmit beat of the peer: a beat slot, and whether it carried TLP DWs
+  bit slot_ready;
+  bit slot_data;
+
+  // Longest run of own TLPs sent with no idle DW between them
+  bit wire_gap = 1;
+  int back_to_back;
+  int max_back_to_back;
+
+  // Credits of each class held here, received and not yet released, and their peak
+  longint held_hdr[3];
+  longint held_data[3];
+  longint max_held_hdr[3];
+  longint max_held_data[3];
+
   // Own transmit utilization while measuring: beat slots and TLP DWs sent, per class
   bit tx_measuring;
   longint tx_beat_slots;
@@ -250,6 +265,8 @@ class pza_link_partner;
       rx_sent_data[c] = 0;
       rx_used_hdr[c] = 0;
       rx_used_data[c] = 0;
+      held_hdr[c] = 0;
+      held_data[c] = 0;
       update_due[c] = 0;
     end
     releases.delete();
@@ -537,6 +554,7 @@ class pza_link_partner;
   function void make_beat(output beat_t beat);
     int tlp_starts = 0;
     int dllp_starts = 0;
+    int filled = 0;
     beat.valid = 1;
     beat.tlp_start = 0;
     beat.dllp_start = 0;
@@ -546,6 +564,7 @@ class pza_link_partner;
     if (pause_remaining > 0) begin
       pause_remaining--;
       beat.valid = 0;
+      wire_gap   = 1;
       return;
     end
     schedule();
@@ -559,9 +578,19 @@ class pza_link_partner;
         break;
       if ((wire_queue[0].tlp_start || wire_queue[0].dllp_start) && idle_percent > 0 && $urandom_range(
               99
-          ) < idle_percent)
+          ) < idle_percent) begin
+        wire_gap = 1;
         continue;
+      end
       item = wire_queue.pop_front();
+      filled++;
+
+      // Count TLPs that follow the previous packet with no idle DW
+      if (item.tlp_start) begin
+        back_to_back = wire_gap ? 1 : back_to_back + 1;
+        if (back_to_back > max_back_to_back) max_back_to_back = back_to_back;
+        wire_gap = 0;
+      end
       if (item.tlp_start) current_tlp_dws = 0;
       if (item.tlp_start) tlp_open = 1;
       if (item.end_flag) tlp_open = 0;
@@ -595,6 +624,7 @@ class pza_link_partner;
       end
       if (wire_queue.size() == 0) schedule();
     end
+    if (filled < width_dw) wire_gap = 1;
     if (pause_after_dws >= 0 && tlp_open && current_tlp_dws >= pause_after_dws) begin
       pause_remaining = pause_beats;
       pause_after_dws = -1;
@@ -615,6 +645,8 @@ class pza_link_partner;
       if (hold_release[item.fc_class]) continue;
       releases.delete(i);
       i--;
+      held_hdr[item.fc_class] -= item.hdr;
+      held_data[item.fc_class] -= item.data;
       if (adv_hdr[item.fc_class] != 0) rx_alloc_hdr[item.fc_class] += item.hdr;
       if (adv_data[item.fc_class] != 0) rx_alloc_data[item.fc_class] += item.data;
       if (adv_hdr[item.fc_class] != 0 || adv_data[item.fc_class] != 0)
@@ -665,8 +697,10 @@ class pza_link_partner;
     if (valid && beat.tlp_start != 0 && offered_start < 0) offered_start = cycle;
     if (check_switch_rules && valid && switch_link_low_cycles > 2)
       fail("transmit valid while the link is down");
+    slot_ready = ready;
+    slot_data  = valid && ready && (in_tlp || beat.tlp_start != 0);
     if (measuring && ready) beat_slots++;
-    if (measuring && valid && ready && (in_tlp || beat.tlp_start != 0)) tlp_beats++;
+    if (measuring && slot_data) tlp_beats++;
     if (!(valid && ready)) return;
     for (int k = 0; k < width_dw; k++) begin
       bit [31:0] data = beat.data[k];
@@ -944,6 +978,11 @@ class pza_link_partner;
         credits_used_up[fc_class]++;
       releases.push_back('{due: cycle + random_range(release_delay_min, release_delay_max),
                          fc_class: fc_class, hdr: 1, data: tlp.data_credits()});
+      held_hdr[fc_class] += 1;
+      held_data[fc_class] += tlp.data_credits();
+      if (held_hdr[fc_class] > max_held_hdr[fc_class]) max_held_hdr[fc_class] = held_hdr[fc_class];
+      if (held_data[fc_class] > max_held_data[fc_class])
+        max_held_data[fc_class] = held_data[fc_class];
       tlp.source_port = port;
       received.push_back(tlp);
       received_cycle.push_back(rx_frame_start);

@@ -1,13 +1,17 @@
 // Fabric cases with every downstream port active
 
 // Partner credits are small on ports 1, 4 and 7, large (127 headers, 2,047 data) on the root and
-// ports 2, 5 and 8, and infinite on ports 3 and 6, for the whole test.
+// ports 2, 5 and 8, and infinite on ports 3 and 6, for the whole test. At x16 no port is infinite.
 class tb_fabric extends pza_test_base;
   int random_requests = 300;
   int contention_cycles = 3000;
   real fairness = 0.25;
   int big_write_limit = 3000;
+  int back_to_back_floor = 32;
   int last;
+  int contention_egress;
+  int bad_source;
+  int bad_target;
   bit flood_stop;
 
   function new(pza_env test_env, pza_apb test_apb);
@@ -222,7 +226,9 @@ class tb_fabric extends pza_test_base;
 
   // Isolated 512-byte writes over every width pair, each paused for 40 beats in the middle
   task forwarding_phase();
-    int pairs[4][2] = '{'{0, 1}, '{1, 0}, '{2, 3}, '{3, 2}};
+    int pairs[4][2];
+    if (last >= 3) pairs = '{'{0, 1}, '{1, 0}, '{2, 3}, '{3, 2}};
+    else pairs = '{'{0, 1}, '{1, 0}, '{1, 2}, '{2, 1}};
     progress(
         "isolated 512-byte writes over every width pair, paused mid-packet and timed by the latency monitor");
     env.latency_split.measuring = 1;
@@ -272,18 +278,24 @@ class tb_fabric extends pza_test_base;
 
   // A cut-through write that ends bad must leave the egress nullified
   task bad_end_phase();
-    int nullified_before = env.partners[3].nullified_received;
-    progress("a 512-byte write from port 2 to port 3 pauses after 100 DWs, then ends bad");
-    env.partners[2].pause_after_dws = 100;
-    env.partners[2].pause_beats = 60;
-    env.partners[2].nullify_next = 1;
-    void'(env.agents[2].write(address_in(3, 64, 512), 128));
+    int nullified_before = env.partners[bad_target].nullified_received;
+    progress($sformatf(
+             "a 512-byte write from port %0d to port %0d pauses after 100 DWs, then ends bad",
+             bad_source,
+             bad_target
+             ));
+    env.partners[bad_source].pause_after_dws = 100;
+    env.partners[bad_source].pause_beats = 60;
+    env.partners[bad_source].nullify_next = 1;
+    void'(env.agents[bad_source].write(address_in(bad_target, 64, 512), 128));
     env.drain(20000);
-    if (env.partners[2].nullify_next != 0) env.fail("port 2 never sent the bad-ending write");
-    if (env.partners[3].nullified_received - nullified_before != 1)
+    if (env.partners[bad_source].nullify_next != 0)
+      env.fail($sformatf("port %0d never sent the bad-ending write", bad_source));
+    if (env.partners[bad_target].nullified_received - nullified_before != 1)
       env.fail($sformatf(
-               "port 3 saw %0d nullified TLPs, the cut-through write must end bad there",
-               env.partners[3].nullified_received - nullified_before
+               "port %0d saw %0d nullified TLPs, the cut-through write must end bad there",
+               bad_target,
+               env.partners[bad_target].nullified_received - nullified_before
                ));
   endtask
 
@@ -292,22 +304,80 @@ class tb_fabric extends pza_test_base;
     int sent_before = env.partners[0].tlps_sent;
     progress($sformatf("%0d back-to-back %0d-byte writes from the root", count, 4 * dws));
     env.partners[0].max_tlp_starts_sent = 0;
+    env.partners[0].max_back_to_back = 0;
     for (int i = 0; i < count; i++) begin
       while (env.partners[0].tx_queue.size() > 32) env.wait_cycles(1);
       void'(env.agents[0].write(address_in(1 + i % last, 12288 + i, 256), dws));
     end
     env.drain(60000);
     progress($sformatf(
-             "root packed up to %0d TLP starts in a beat", env.partners[0].max_tlp_starts_sent));
+             "root packed up to %0d TLP starts in a beat and sent up to %0d TLPs with no idle DW between them",
+             env.partners[0].max_tlp_starts_sent,
+             env.partners[0].max_back_to_back
+             ));
     if (env.partners[0].tlps_sent - sent_before < count)
       env.fail("the root did not send every write");
-    if (env.partners[0].max_tlp_starts_sent < 2)
+    // Two starts share a beat only when a framed write is shorter than the beat
+    if (dws + 5 < env.partners[0].width_dw && env.partners[0].max_tlp_starts_sent < 2)
       env.fail("the root never sent two writes in one beat, so they were not back to back");
+    if (env.partners[0].max_back_to_back < back_to_back_floor)
+      env.fail($sformatf(
+               "the root sent at most %0d TLPs back to back, fewer than %0d, so the wire rate was not reached",
+               env.partners[0].max_back_to_back,
+               back_to_back_floor
+               ));
   endtask
+
+  // Hold a large partner's posted credits and flood it, so the switch must stop at its limit
+  task large_credit_phase(int egress);
+    int used_up_before = env.partners[egress].credits_used_up[FC_P];
+    progress($sformatf(
+             "port %0d returns no posted credits while 160 64-byte writes are sent to it", egress));
+    env.partners[egress].hold_release[FC_P] = 1;
+    for (int i = 0; i < 160; i++) begin
+      int source = other_port(egress);
+      wait_room(source);
+      void'(env.agents[source].write(address_in(egress, 4096 + i, 64), 16));
+    end
+    env.wait_cycles(3000);
+    progress($sformatf(
+             "port %0d holds %0d posted headers and %0d data credits of the %0d and %0d it advertised",
+             egress,
+             env.partners[egress].held_hdr[FC_P],
+             env.partners[egress].held_data[FC_P],
+             env.partners[egress].adv_hdr[FC_P],
+             env.partners[egress].adv_data[FC_P]
+             ));
+    if (env.partners[egress].credits_used_up[FC_P] == used_up_before)
+      env.fail($sformatf("the switch never used up the posted credits of port %0d", egress));
+    env.partners[egress].hold_release[FC_P] = 0;
+    env.drain(40000);
+  endtask
+
+  // Infinite partner credits must have carried every class
+  function void check_infinite_credits();
+    for (int p = 0; p <= last; p++) begin
+      if (credit_group(p) != 2) continue;
+      progress($sformatf(
+               "port %0d with infinite credits held at most %0d P, %0d NP and %0d CPL TLPs at once",
+               p,
+               env.partners[p].max_held_hdr[FC_P],
+               env.partners[p].max_held_hdr[FC_NP],
+               env.partners[p].max_held_hdr[FC_CPL]
+               ));
+      for (int c = 0; c < 3; c++)
+      if (env.partners[p].max_held_hdr[c] == 0)
+        env.fail($sformatf(
+                 "port %0d with infinite credits received no %s TLP", p, fc_name(fc_class_e'(c))));
+    end
+  endfunction
 
   task run();
     bit up;
     last = env.model.num_active() - 1;
+    contention_egress = last >= 3 ? 3 : 2;
+    bad_source = 2;
+    bad_target = last >= 3 ? 3 : 1;
     set_credit_groups();
     set_ack_delay(0, 16);
     bring_up(up);
@@ -322,12 +392,15 @@ class tb_fabric extends pza_test_base;
     env.drain(20000);
 
     random_phase();
+    large_credit_phase(0);
+    large_credit_phase(2);
     broadcast_phase();
-    contention_phase(3);
+    contention_phase(contention_egress);
     big_write_phase(1);
     forwarding_phase();
     bad_end_phase();
     wire_rate_phase(16, 400);
     wire_rate_phase(33, 300);
+    check_infinite_credits();
   endtask
 endclass
