@@ -39,8 +39,12 @@ module pza_dv_latency_monitor
       foreach (eligible_since[i, e, c]) eligible_since[i][e][c] = -1;
       foreach (booked[e]) booked[e].delete();
       foreach (offered_since[e]) offered_since[e] = -1;
+      foreach (latency_requested[e]) latency_requested[e] = '0;
+      foreach (latency_open_bookings[e]) latency_open_bookings[e] = 0;
+      foreach (latency_oldest_requester[e]) latency_oldest_requester[e] = -1;
     end else begin
       for (int egress = 0; egress < NUM_PORTS; egress++) begin
+        int open_bookings;
 
         // Take each booking with the eligibility of its requester's head
         if (sched_book[egress].valid === 1'b1 && int'(sched_book[egress].requester) < REQUESTERS &&
@@ -65,12 +69,14 @@ module pza_dv_latency_monitor
         end
 
         // Open the eligibility of heads that request without a booking this cycle
+        latency_requested[egress] = '0;
         for (int requester = 0; requester < REQUESTERS; requester++) begin
           sched_req_t request;
           int tlp_class;
           request   = request_of(requester, egress);
           tlp_class = int'(request.tlp_class);
           if (request.valid !== 1'b1 || tlp_class >= NUM_CLASSES) continue;
+          latency_requested[egress][tlp_class] = 1'b1;
           if (sched_book[egress].valid === 1'b1 && int'(sched_book[egress].requester) == requester &&
               int'(sched_book[egress].tlp_class) == tlp_class)
             continue;
@@ -98,6 +104,19 @@ module pza_dv_latency_monitor
           end
           offered_since[egress] = -1;
         end
+
+        // Count the bookings still to be sent and name the oldest
+        open_bookings = 0;
+        latency_oldest_requester[egress] = -1;
+        foreach (booked[egress][k]) begin
+          if (booked[egress][k].consumed) continue;
+          if (open_bookings == 0) begin
+            latency_oldest_requester[egress] = booked[egress][k].requester;
+            latency_oldest_class[egress] = booked[egress][k].tlp_class;
+          end
+          open_bookings++;
+        end
+        latency_open_bookings[egress] = open_bookings;
       end
     end
   end

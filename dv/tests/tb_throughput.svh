@@ -11,6 +11,7 @@ class tb_throughput extends pza_test_base;
   int round_trip_cycles = 128;
   real offered = 0.95;
   real target = 0.90;
+  real offered_floor = 0.90;
   bit stop;
   longint address_index[9];
   int writes_offered[9];
@@ -50,7 +51,10 @@ class tb_throughput extends pza_test_base;
       env.wait_cycles(1);
       tokens += rate;
       while (env.partners[p].tx_queue.size() < 4) begin
-        if (agent.held_answers.size() > 0) begin
+        // Pick an owed completion or a new request at random, so neither starves the other
+        if (agent.held_answers.size() > 0 && ($urandom_range(
+                1
+            ) || agent.outstanding.num() >= 256)) begin
           pza_tlp answer = agent.held_answers[0];
           int cost = answer.size_dw() + 2;
           if (tokens < cost) break;
@@ -88,6 +92,58 @@ class tb_throughput extends pza_test_base;
       env.partners[p].adv_data = '{data, 8, data};
       env.partners[p].release_delay_min = 4;
       env.partners[p].release_delay_max = 20;
+      env.partners[p].pass_blocked = 1;
+    end
+  endfunction
+
+  // Charge every egress beat slot to a cause until the test stops
+  task sample_slots();
+    while (!stop) begin
+      env.wait_cycles(1);
+      env.latency_split.sample_slots(env.partners);
+    end
+  endtask
+
+  // Each egress's causes must cover its beat slots, and each ingress must have offered its load
+  function void report_slots(int last);
+    env.latency_split.report_slots($sformatf("[%0d] %s:", env.cycle, name), last);
+    for (int p = 0; p <= last; p++) begin
+      longint slots = env.latency_split.slots_of(p);
+      longint sent = 0;
+      longint depth_sum = 0;
+      real share;
+      for (int k = 0; k < 4; k++) depth_sum += env.latency_split.crossing_depth[p][k];
+      if (depth_sum != env.latency_split.slot_causes[p][SLOT_CROSSING])
+        env.fail($sformatf(
+                 "egress %0d: %0d crossing slots split by open bookings, %0d counted",
+                 p,
+                 depth_sum,
+                 env.latency_split.slot_causes[p][SLOT_CROSSING]
+                 ));
+      if (slots < env.partners[p].beat_slots - 1 || slots > env.partners[p].beat_slots + 1)
+        env.fail($sformatf(
+                 "egress %0d: %0d beat slots charged to causes, %0d seen by its partner",
+                 p,
+                 slots,
+                 env.partners[p].beat_slots
+                 ));
+      for (int c = 0; c < 3; c++) sent += env.partners[p].tx_tlp_dws[c];
+      share = env.partners[p].tx_beat_slots == 0 ? 0.0 :
+          real'(sent) / real'(env.partners[p].tx_beat_slots * env.partners[p].width_dw);
+      progress($sformatf(
+               "ingress %0d: partner sent TLP DWs in %0.1f%% of its link (P %0d, NP %0d, CPL %0d DWs)",
+               p,
+               100.0 * share,
+               env.partners[p].tx_tlp_dws[FC_P],
+               env.partners[p].tx_tlp_dws[FC_NP],
+               env.partners[p].tx_tlp_dws[FC_CPL]
+               ));
+      if (share < offered_floor)
+        env.fail($sformatf(
+                 "ingress %0d: partner sent only %0.1f%% of its link, so the offered load was not offered",
+                 p,
+                 100.0 * share
+                 ));
     end
   endfunction
 
@@ -130,8 +186,14 @@ class tb_throughput extends pza_test_base;
         source(port);
       join_none
     end
+    fork
+      sample_slots();
+    join_none
     env.wait_cycles(warmup_cycles);
-    for (int p = 0; p <= last; p++) env.partners[p].measuring = 1;
+    for (int p = 0; p <= last; p++) begin
+      env.partners[p].measuring = 1;
+      env.partners[p].tx_measuring = 1;
+    end
     env.latency_split.measuring = 1;
     delivered_before = env.scoreboard.delivered;
     for (int chunk = 0; chunk < 10; chunk++) begin
@@ -142,7 +204,10 @@ class tb_throughput extends pza_test_base;
                env.scoreboard.delivered
                ));
     end
-    for (int p = 0; p <= last; p++) env.partners[p].measuring = 0;
+    for (int p = 0; p <= last; p++) begin
+      env.partners[p].measuring = 0;
+      env.partners[p].tx_measuring = 0;
+    end
     env.latency_split.measuring = 0;
     stop = 1;
 
@@ -168,6 +233,7 @@ class tb_throughput extends pza_test_base;
     if (env.scoreboard.delivered == delivered_before)
       env.fail("no TLP was delivered in the measured window");
     report_latency_split();
+    report_slots(last);
 
     progress("releasing owed completions and draining");
     for (int p = 0; p <= last; p++) env.agents[p].release_answers();
