@@ -54,18 +54,38 @@ Ack delays, all checked by the scoreboard against the reference model.
 | Command | What it does |
 |---|---|
 | `make ci` | The test command: vectors check, lint, test, elab and mutants, as CI runs them |
-| `bash .ci/run` | Installs what is missing (Debian packages, a Python environment with cocotbext-pcie) and runs `make ci` |
+| `bash .ci/run` | Installs what is missing (Debian packages with ccache, a Python environment with cocotbext-pcie) and runs `make ci` on every core |
 | `make lint` | Verilator `-Wall` and slang on every shipped build (`rtl/lib.f`, `rtl/link.f`, `rtl/pza.f`) |
-| `make test` | Every registered test, on fixed seeds, assertions on, random initial state |
+| `make test` | Every registered test, on fixed seeds, assertions on, random initial state (`JOBS=2` by default) |
 | `make test.NAME` | One test, for example `make test.tb_main_x16` |
 | `make test-full` | The full-length runs that CI shortens, for example the 200,000-cycle throughput run (outside CI) |
 | `make elab` | Yosys elaboration of every build, failing on latches, loops and undriven or multiply driven nets |
-| `make mutants` | The deliberate test bugs of `dv/mutants.tsv`, each applied to a copy of the RTL |
+| `make mutants` | The deliberate test bugs of `dv/mutants.tsv` listed in `dv/mutants_ci.txt`, each applied to a copy of the RTL |
 | `make model` | The Ack/Nak models with rumur (outside CI) |
 | `make vectors` | Regenerates the cocotbext-pcie reference vectors in `dv/tests/cases` |
 | `make synth DESIGN=pza_queue` | OpenROAD flow synthesis and OpenSTA timing of one unit, with cells and worst slack per submodule (outside CI) |
 | `make synth-all` | Every unit in turn at its widest slot with the same constraints, because the whole switch does not fit the build machine's memory (outside CI) |
 | `make equiv` | Proves the mutant rows of `formal/mutants.txt` equivalent to the original from reset (outside CI) |
+
+Each stage splits into jobs: one per model build, test run, lint or
+elaboration of a build, and mutant. `make ci` runs the jobs of all five stages
+in one make job server of `JOBS` slots, so the stages overlap and a model's C++
+compile takes every slot that the other jobs leave free. The whole-switch
+model, the Yosys read of `pza_top` and its two Verilator lint runs start first,
+and the longest top-level runs (`LONG_TESTS` in the Makefile) start as soon as
+the model is built. Each stage ends with a summary line that gives the seconds
+since the start.
+
+The whole-switch model compiles its evaluation code at `-O1`, and the unit
+models compile at `-O0` because their runs are short. Every model compiles
+through ccache with its cache in `build/ccache`, so a mutant's copy of a unit
+model recompiles only the files that its changed line touches. A mutant waits
+for its test's model in the main tree, which fills the cache for it.
+
+A mutant passes when its test fails. A survivor passes only if `make equiv`
+proves it equivalent (its row is listed in `formal/mutants.txt`, and the proof
+runs outside CI) or its row carries a waiver with the reason. At most two rows
+of `dv/mutants.tsv` may be waived, and the stage fails on a third.
 
 ## Measured results
 
@@ -75,9 +95,9 @@ Ack delays, all checked by the scoreboard against the reference model.
 | Egress beats carrying TLP data, x4 strap, 95% offered, 40,000 cycles | 65% to 79% per egress | 90% | `make test.tb_throughput` |
 | Containment under 95% load: port quiet after the trigger | 12,013 cycles, tracked reads not all answered within 4,000 | 4,000 cycles | `make test.tb_containment` |
 | Containment under 95% load: traffic between the other ports, 4,000 cycles before and after | 9.39 and 8.99 DW per cycle, a 4.3% dip | dip at most 10% | `make test.tb_containment` |
-| Transmit beats per back-to-back TLP at x16, 64, 132 and 256 bytes | 1.000, 1.850, 2.775 | 1.000, 1.219, 2.188 (wire) | `make test.link_x16_packing` |
+| Transmit beats per back-to-back TLP at x16, 64, 132 and 256 bytes | 1.000, 1.225, 2.192 | 1.000, 1.219, 2.188 (wire) | `make test.link_x16_packing` |
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
-| Ack/Nak pipeline model, two TLP ends per beat | 656,678 states, no error | | `make model` |
+| Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
 | Scheduler tree, wait of a held request | at most 9 grants, proved unbounded (abc pdr) | 9 grants | `sby` in `formal/sched` |
 
 The containment figures come from `tb_containment`, which fails (see the
@@ -111,10 +131,6 @@ left the scheduler's RTL as it was. The whole switch was not synthesized.
 Failing tests are listed with their reasons in `dv/known_issues.txt`; they run
 in CI and their failures do not fail it. Beyond those:
 
-- Transmit packing is limited by the egress, which hands the link one beat a
-  cycle with each TLP starting at DW 0; reaching the wire rate at x16 and x8
-  needs a packed egress-to-link stream and a link pipeline that takes two TLP
-  pieces in one beat.
 - The containment target is missed: under 95% load the contained port is
   quiet only 12,013 cycles after the trigger. The same test measured 334 cycles
   before the receive buffer change; the cause has not been found.
@@ -135,7 +151,11 @@ in CI and their failures do not fail it. Beyond those:
 - Hierarchical Verilator builds fail with the testbench's `--timing`, so the
   whole-switch model compiles as one. The last full run of `.ci/run`, on an
   8-core build machine with a clean clone, took about 32 minutes against the
-  ten that CI aims at.
+  ten that CI aims at. That run predates the shared job server, the `-O0` unit
+  models and ccache, and `.ci/run` has not been timed on a clean clone since.
+  Four failing top-level tests (`tb_containment`, `tb_resets`, `tb_fabric_x8`
+  and `tb_fabric_x4`) took 160 to 310 s each in it, two of them until the
+  400,000-cycle watchdog.
 - Coverage, formal proofs in CI and `make pnr` are not built yet.
 - The configuration unit does not set Master Data Parity Error for a poisoned
   request it sends.
