@@ -266,12 +266,13 @@ module pza_link_tb
 
   // A packed TLP may start at DW 'at' only if it runs past the end of that beat
   function automatic bit egress_can_pack(int at);
-    if (!link_egress_pack || egress_queue.size() == 0 || !egress_fits(egress_queue[0])) return 0;
+    if (!egress_pack_offered || egress_queue.size() == 0 || !egress_fits(egress_queue[0])) return 0;
     return at + egress_queue[0].pack().size() > lanes;
   endfunction
 
-  // Present the next egress beat. A TLP starts at DW 0, or packed two free DWs after the
-  // one before it while the link layer offers packing; one start and one end per beat.
+  // Present the next egress beat. A TLP starts at DW 0, or packed two free DWs after the one
+  // before it while the link layer offers packing; one start and one end per beat. A TLP packed
+  // into the next beat is chosen when the ending beat is taken.
   function automatic void drive_egress(bit accepted);
     bit [31:0] data[DW];
     bit start;
@@ -294,8 +295,8 @@ module pza_link_tb
     end_dw = 0;
     x = 0;
 
-    // Free DWs owed from a TLP that ended late in the last beat
-    if (!egress_open && egress_room > 0 && egress_can_pack(egress_room)) begin
+    // Free DWs owed from a TLP that ended late in the beat just taken
+    if (accepted && !egress_open && egress_room > 0 && egress_can_pack(egress_room)) begin
       x = egress_room;
       egress_take_next();
     end
@@ -479,6 +480,7 @@ module pza_link_tb
   bit started;
   bit finished;
   bit egress_accepted;
+  bit egress_pack_offered;
   bit trace;
 
   beat_t tx_sample;
@@ -488,6 +490,7 @@ module pza_link_tb
   // Sample the handshakes at the clock edge
   always @(posedge clk) begin
     egress_accepted <= egress_link_valid & link_egress_ready;
+    egress_pack_offered <= link_egress_pack;
     tx_sample_valid <= link_phy_tx_valid === 1'b1;
     tx_sample_ready <= phy_link_tx_ready;
     tx_sample.valid <= link_phy_tx_valid;

@@ -154,17 +154,33 @@ module pza_link_tx
   end
 
   // Framing: the stream moves up one DW, sequence and LCRC slots fill the free DWs
+  typedef struct packed {
+    logic valid;
+    logic [DW-1:0][31:0] data;
+    logic start;
+    dw_index_t start_dw;
+    logic stop;
+    dw_index_t end_dw;
+    logic bad;
+  } input_beat_t;
+
   logic in_tlp_q;
   logic spill_q;
   logic spill_carry_q;
   logic spill_bad_q;
+  logic spill_pack_q;
   seq_t spill_seq_q;
   seq_t seq_q;
   logic [31:0] carry_dw_q;
+  logic skid_valid_q;
+  input_beat_t skid_q;
+  input_beat_t offered;
+  input_beat_t framed;
   logic start_allowed;
-  logic packed_next;
   logic accept;
+  logic spill_merge;
   logic extra;
+  logic take;
   dw_index_t spill_dw;
   logic [DW-1:0][31:0] shifted;
   beat_t frame_d;
@@ -172,25 +188,43 @@ module pza_link_tx
 
   assign start_allowed = dl_active & !block_new & (replay_state_q == REPLAY_IDLE) & !dllp_starved
                        & (rows_free_q >= start_margin);
-  assign spill_dw = spill_carry_q ? dw_index_t'(1) : '0;
-  assign packed_next = egress_link_start & (egress_link_start_dw == spill_dw + 1'b1);
-  assign link_egress_ready = advance & dl_active & (spill_q ? packed_next : (in_tlp_q | start_allowed));
+
+  // A TLP that ends in the last two DWs pushes its LCRC slot into the next beat. The beat
+  // offered then is taken without looking at it, so ready never depends on the egress: a TLP
+  // packed behind at DW 1 or 2 joins the LCRC slot, and a TLP at DW 0 waits one cycle in the
+  // skid register while the LCRC slot goes out alone. Packing offered when the ending beat was
+  // taken covers the rows of either.
+  assign link_egress_ready = advance & dl_active & !skid_valid_q
+                           & (spill_q ? (start_allowed | spill_pack_q) : (in_tlp_q | start_allowed));
   assign accept = egress_link_valid & link_egress_ready;
-  assign extra = advance & dl_active & spill_q & !accept;
+  assign spill_dw = spill_carry_q ? dw_index_t'(1) : '0;
+
+  assign offered = '{
+          valid: accept,
+          data: egress_link_data,
+          start: egress_link_start,
+          start_dw: egress_link_start_dw,
+          stop: egress_link_end,
+          end_dw: egress_link_end_dw,
+          bad: egress_link_bad_end
+      };
+  assign framed = skid_valid_q ? skid_q : offered;
+  assign spill_merge = spill_q & accept & egress_link_start
+                     & (egress_link_start_dw == spill_dw + 1'b1);
+  assign extra = advance & dl_active & spill_q & !spill_merge;
+  assign take = advance & dl_active & !spill_q & framed.valid;
 
   always_comb begin
     for (int i = 0; i < DW; i++) begin
-      shifted[i] = (i == 0) ? carry_dw_q : egress_link_data[32*(i-1)+:32];
+      shifted[i] = (i == 0) ? carry_dw_q : framed.data[i-1];
       if (i >= int'(lane_dw)) shifted[i] = 32'd0;
     end
   end
 
   always_comb begin
-    logic ends_here;
     logic [6:0] lcrc_at;
-    frame_d   = '0;
-    ends_here = egress_link_end & !spill_q;
-    lcrc_at   = 7'(egress_link_end_dw) + 7'd2;
+    frame_d = '0;
+    lcrc_at = 7'(framed.end_dw) + 7'd2;
     if (extra) begin
       frame_d.valid = 1'b1;
       frame_d.data[0] = spill_carry_q ? carry_dw_q : 32'd0;
@@ -198,26 +232,29 @@ module pza_link_tx
       frame_d.last_dw = spill_dw;
       frame_d.bad = spill_bad_q;
       frame_d.last_seq = spill_seq_q;
-    end else if (accept) begin
+    end else if (spill_merge) begin
       frame_d.valid = 1'b1;
       frame_d.data = shifted;
-      frame_d.first = egress_link_start;
-      frame_d.first_dw = egress_link_start_dw;
-      if (spill_q) begin
-        frame_d.last = 1'b1;
-        frame_d.last_dw = spill_dw;
-        frame_d.bad = spill_bad_q;
-        frame_d.last_seq = spill_seq_q;
-        frame_d.first_seq = seq_q;
-      end else begin
-        frame_d.last = ends_here && lcrc_at < 7'(lane_dw);
-        frame_d.last_dw = dw_index_t'(lcrc_at);
-        frame_d.bad = egress_link_bad_end;
-        frame_d.whole = egress_link_start & !in_tlp_q & frame_d.last;
-        frame_d.last_seq = seq_q;
-        frame_d.first_seq = (ends_here & in_tlp_q & !egress_link_bad_end) ? seq_q + 1'b1 : seq_q;
-      end
-      if (frame_d.first) frame_d.data[egress_link_start_dw] = {20'd0, frame_d.first_seq};
+      frame_d.first = 1'b1;
+      frame_d.first_dw = framed.start_dw;
+      frame_d.last = 1'b1;
+      frame_d.last_dw = spill_dw;
+      frame_d.bad = spill_bad_q;
+      frame_d.last_seq = spill_seq_q;
+      frame_d.first_seq = seq_q;
+      frame_d.data[framed.start_dw] = {20'd0, seq_q};
+    end else if (take) begin
+      frame_d.valid = 1'b1;
+      frame_d.data = shifted;
+      frame_d.first = framed.start;
+      frame_d.first_dw = framed.start_dw;
+      frame_d.last = framed.stop && lcrc_at < 7'(lane_dw);
+      frame_d.last_dw = dw_index_t'(lcrc_at);
+      frame_d.bad = framed.bad;
+      frame_d.whole = framed.start & !in_tlp_q & frame_d.last;
+      frame_d.last_seq = seq_q;
+      frame_d.first_seq = (framed.stop & in_tlp_q & !framed.bad) ? seq_q + 1'b1 : seq_q;
+      if (frame_d.first) frame_d.data[framed.start_dw] = {20'd0, frame_d.first_seq};
     end
   end
 
@@ -227,38 +264,46 @@ module pza_link_tx
       spill_q <= 1'b0;
       spill_carry_q <= 1'b0;
       spill_bad_q <= 1'b0;
+      spill_pack_q <= 1'b0;
       spill_seq_q <= '0;
       seq_q <= '0;
+      skid_valid_q <= 1'b0;
       frame_q <= '0;
     end else if (!dl_active) begin
       in_tlp_q <= 1'b0;
       spill_q <= 1'b0;
       spill_carry_q <= 1'b0;
       spill_bad_q <= 1'b0;
+      spill_pack_q <= 1'b0;
       seq_q <= '0;
+      skid_valid_q <= 1'b0;
       frame_q <= '0;
     end else if (advance) begin
       frame_q <= frame_d;
-      if (extra) begin
-        spill_q <= 1'b0;
-      end else if (accept) begin
-        spill_q <= 1'b0;
+      skid_valid_q <= 1'b0;
 
+      // The LCRC slot went out, alone or with the TLP packed behind it
+      if (spill_q) begin
+        spill_q <= 1'b0;
+        if (spill_merge) in_tlp_q <= 1'b1;
+        if (accept && !spill_merge) skid_valid_q <= 1'b1;
+      end else if (take) begin
         // A TLP ends, its LCRC slot here or in the next beat
-        if (egress_link_end && !spill_q) begin
-          if (!egress_link_bad_end) seq_q <= seq_q + 1'b1;
-          if (7'(egress_link_end_dw) + 7'd2 >= 7'(lane_dw)) begin
+        if (framed.stop) begin
+          if (!framed.bad) seq_q <= seq_q + 1'b1;
+          if (7'(framed.end_dw) + 7'd2 >= 7'(lane_dw)) begin
             spill_q <= 1'b1;
-            spill_carry_q <= (7'(egress_link_end_dw) + 7'd1 == 7'(lane_dw));
-            spill_bad_q <= egress_link_bad_end;
+            spill_carry_q <= (7'(framed.end_dw) + 7'd1 == 7'(lane_dw));
+            spill_bad_q <= framed.bad;
+            spill_pack_q <= link_egress_pack;
             spill_seq_q <= seq_q;
           end
         end
 
         // The TLP started last in the beat stays open unless it ended
-        if (egress_link_start) begin
-          in_tlp_q <= !(egress_link_end && !in_tlp_q && !spill_q);
-        end else if (egress_link_end && !spill_q) begin
+        if (framed.start) begin
+          in_tlp_q <= !(framed.stop && !in_tlp_q);
+        end else if (framed.stop) begin
           in_tlp_q <= 1'b0;
         end
       end
@@ -266,9 +311,10 @@ module pza_link_tx
   end
 
   always_ff @(posedge clk) begin
-    if (advance & accept) begin
+    if (advance & spill_q & accept & !spill_merge) skid_q <= offered;
+    if (spill_merge | take) begin
       for (int i = 0; i < DW; i++) begin
-        if (i == int'(lane_dw) - 1) carry_dw_q <= egress_link_data[32*i+:32];
+        if (i == int'(lane_dw) - 1) carry_dw_q <= framed.data[i];
       end
     end
   end
@@ -526,7 +572,8 @@ module pza_link_tx
   assign timer_expired = (replay_timer_q >= replay_timer_limit) & (outstanding != '0)
                        & (replay_state_q == REPLAY_IDLE);
   assign replay_start = (replay_state_q == REPLAY_IDLE) & (timer_expired | nak_replay);
-  assign pipeline_empty = !in_tlp_q & !spill_q & !frame_q.valid & !crc_q.valid & !back_stage_q.valid;
+  assign pipeline_empty = !in_tlp_q & !spill_q & !skid_valid_q & !frame_q.valid & !crc_q.valid
+                        & !back_stage_q.valid;
   assign replay_empty = !read_q.valid & !flush_q;
 
   // Next replay position at a TLP boundary: skip TLPs purged meanwhile
