@@ -620,14 +620,11 @@ module pza_link_tx
       tx_replay_timeout <= 1'b0;
       tx_replay_rollover <= 1'b0;
     end else begin
-      logic [ROW_W-1:0] rows_free;
-      rows_free = rows_free_q;
+      logic [ROW_W-1:0] rows_back;
+      rows_back = '0;
       link_phy_retrain_req <= 1'b0;
       tx_replay_timeout <= timer_expired;
       tx_replay_rollover <= 1'b0;
-
-      // Every framed beat takes one row
-      if (advance & frame_d.valid) rows_free = rows_free - 1'b1;
 
       // Write a new beat, record where each TLP starts and ends
       if (write_new) begin
@@ -650,12 +647,15 @@ module pza_link_tx
       if (purge) begin
         acked_seq_q <= ack_seq;
         head_q <= purge_head;
-        rows_free = rows_free + (purge_head - head_q);
+        rows_back = purge_head - head_q;
       end else if (outstanding == '0 && pipeline_empty && head_q != tail_q) begin
         head_q <= tail_q;
-        rows_free = rows_free + (tail_q - head_q);
+        rows_back = tail_q - head_q;
       end
-      rows_free_q <= rows_free;
+
+      // Every framed beat takes one row. The late frame valid picks between two sums.
+      rows_free_q <= (advance & frame_d.valid) ? rows_free_q + rows_back - 1'b1
+                                               : rows_free_q + rows_back;
 
       // REPLAY_TIMER runs while TLPs wait for an Ack and no replay is under way
       if (purge | replay_start | (outstanding == '0) | (replay_state_q != REPLAY_IDLE)) begin
