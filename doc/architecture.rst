@@ -197,7 +197,13 @@ ends it bad with inverted LCRC when its source ends bad.
 On a downstream slot the egress allocates the tracker entry of a non-posted
 request when its header arrives, whether or not the port is down, and releases
 it if it ends the request bad. While the port is down it discards what arrives
-and reports stopped once nothing is booked and its staging is empty.
+and reports stopped once nothing is booked and its staging is empty. While the
+link is also down, the output stage drops the beat it holds, because the link
+layer takes nothing outside DL_Active and the stop must not wait for the link
+to return. A dropped beat is not counted in ``TLP_OUT``.
+
+The egress also reports each poisoned request it sends on its link with a good
+end, so that the configuration unit can set Master Data Parity Error.
 
 Configuration (``pza_cfg``)
 ---------------------------

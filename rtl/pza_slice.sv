@@ -81,6 +81,7 @@ module pza_slice
   output logic egress_cfg_ready,
   input  logic [15:0] cfg_egress_completer_id,
   output logic egress_cfg_pme_turn_off_sent,
+  output logic egress_cfg_poisoned_request,
   input  logic cfg_link_d3hot,
 
   // Hot-plug and containment
@@ -412,6 +413,7 @@ module pza_slice
     .hotplug_upstream_discard(hotplug_upstream_discard),
     .egress_hotplug_stopped(egress_hotplug_stopped),
     .egress_cfg_pme_turn_off_sent(egress_cfg_pme_turn_off_sent),
+    .egress_cfg_poisoned_request(egress_cfg_poisoned_request),
     .egress_count(egress_count)
   );
 

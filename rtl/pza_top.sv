@@ -144,6 +144,7 @@ module pza_top
   port_mask_t egress_cfg_ready;
   logic [NUM_PORTS-1:0][15:0] cfg_egress_completer_id;
   port_mask_t egress_cfg_pme_turn_off_sent;
+  port_mask_t egress_cfg_poisoned_request;
   port_mask_t cfg_link_d3hot;
   port_mask_t cfg_phy_retrain_req;
   port_mask_t cfg_hotplug_secondary_reset;
@@ -384,6 +385,7 @@ module pza_top
       .egress_cfg_ready(egress_cfg_ready[slot]),
       .cfg_egress_completer_id(cfg_egress_completer_id[slot]),
       .egress_cfg_pme_turn_off_sent(egress_cfg_pme_turn_off_sent[slot]),
+      .egress_cfg_poisoned_request(egress_cfg_poisoned_request[slot]),
       .cfg_link_d3hot(cfg_link_d3hot[slot]),
       .hotplug_port_down(hotplug_port_down[slot]),
       .hotplug_upstream_discard(hotplug_upstream_discard),
@@ -472,6 +474,7 @@ module pza_top
     .egress_cfg_ready(egress_cfg_ready),
     .cfg_egress_completer_id(cfg_egress_completer_id),
     .egress_cfg_pme_turn_off_sent(egress_cfg_pme_turn_off_sent),
+    .egress_cfg_poisoned_request(egress_cfg_poisoned_request),
     .cfg_route_table(cfg_route_table),
     .link_error(link_error),
     .ingress_error(ingress_error),

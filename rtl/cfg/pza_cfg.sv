@@ -32,6 +32,7 @@ module pza_cfg
     input port_mask_t egress_cfg_ready,
     output logic [NUM_PORTS-1:0][15:0] cfg_egress_completer_id,
     input port_mask_t egress_cfg_pme_turn_off_sent,
+    input port_mask_t egress_cfg_poisoned_request,
 
     // Routing table of the nine bridges
     output route_table_t cfg_route_table,
@@ -221,6 +222,7 @@ module pza_cfg
         .link_error(link_error[port]),
         .ingress_error(bridge_ingress_error[port]),
         .ingress_header_log(bridge_header_log[port]),
+        .egress_bridge_poisoned_request(egress_cfg_poisoned_request[port]),
         .ingress_system_error_message    (port != UPSTREAM_PORT && ingress_cfg_err_message[port][2:1] != '0),
         .message_bridge_system_error((port == UPSTREAM_PORT) ? upstream_system_error : 1'b0),
         .message_bridge_power_limit_valid(message_bridge_power_limit_valid),

@@ -27,6 +27,7 @@ module pza_cfg_bridge
     input error_event_t link_error,
     input error_event_t ingress_error,
     input header_log_t ingress_header_log,
+    input logic egress_bridge_poisoned_request,
     input logic ingress_system_error_message,
     input logic message_bridge_system_error,
     input logic message_bridge_power_limit_valid,
@@ -159,6 +160,8 @@ module pza_cfg_bridge
   // Set Status and Secondary Status bits
   // The upstream bridge's link is its primary side and a downstream bridge's
   // link its secondary side, so poisoned TLPs land in different registers.
+  // Master Data Parity Error covers poisoned completions received and poisoned
+  // requests sent on the link.
   always_comb begin
     status_set = '0;
     secondary_status_set = '0;
@@ -166,10 +169,11 @@ module pza_cfg_bridge
     status_set[11] = !Upstream && signaled_abort;
     if (Upstream) begin
       status_set[15] = parity_error;
-      status_set[8]  = poisoned_completion & parity_response;
+      status_set[8]  = (poisoned_completion | egress_bridge_poisoned_request) & parity_response;
     end else begin
       secondary_status_set[15] = parity_error;
-      secondary_status_set[8]  = poisoned_completion & secondary_parity_response;
+      secondary_status_set[8]  = (poisoned_completion | egress_bridge_poisoned_request)
+          & secondary_parity_response;
     end
     secondary_status_set[14] = ingress_system_error_message | message_bridge_system_error;
   end

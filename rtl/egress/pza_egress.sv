@@ -69,6 +69,7 @@ module pza_egress
 
     // Status and counters
     output logic egress_cfg_pme_turn_off_sent,
+    output logic egress_cfg_poisoned_request,
     output count_event_t egress_count
 );
 
@@ -109,7 +110,16 @@ module pza_egress
   logic np_booked;
   logic np_arrived;
   logic tx_idle;
+  logic tx_ready;
+  logic flushed_q;
+  count_event_t tx_count;
+  logic tx_pme_turn_off_sent;
   logic stopped_q;
+  logic xbar_first_take;
+  logic link_end_take;
+  logic book_consumed;
+  logic poisoned_pending_q;
+  logic poisoned_request_q;
 
   assign beat_dw = strapped_dw(strap_lane_mode, SLOT);
   assign upstream_discard = AGGREGATES && hotplug_upstream_discard;
@@ -223,6 +233,12 @@ module pza_egress
       .head_pop             (local_pop)
   );
 
+  // Drain the transmit stage into nothing while the link is lost. The link layer
+  // takes no beat outside DL_Active, so a finished TLP left in the output
+  // register would hold off the stop until the link returns and then go out in
+  // the new session.
+  assign tx_ready = link_egress_ready || link_lost;
+
   // Merge and send
   pza_egress_tx #(
       .SLOT(SLOT),
@@ -255,7 +271,7 @@ module pza_egress
       .link_end             (egress_link_end),
       .link_end_dw          (egress_link_end_dw),
       .link_bad_end         (egress_link_bad_end),
-      .link_ready           (link_egress_ready),
+      .link_ready           (tx_ready),
       .return_valid         (return_valid),
       .return_class         (return_class),
       .return_hdr           (return_hdr),
@@ -268,9 +284,21 @@ module pza_egress
       .tracker_release_valid(egress_tracker_release_valid),
       .tracker_info         (egress_tracker_info),
       .tracker_source       (egress_tracker_source),
-      .pme_turn_off_sent    (egress_cfg_pme_turn_off_sent),
-      .count                (egress_count)
+      .pme_turn_off_sent    (tx_pme_turn_off_sent),
+      .count                (tx_count)
   );
+
+  // Count and report only beats the link layer took
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_q <= 1'b0;
+    end else begin
+      flushed_q <= egress_link_valid && !link_egress_ready && link_lost;
+    end
+  end
+
+  assign egress_count = flushed_q ? '0 : tx_count;
+  assign egress_cfg_pme_turn_off_sent = tx_pme_turn_off_sent && !flushed_q;
 
   // Report stopped once nothing is booked, staged or on its way out
   always_ff @(posedge clk or negedge rst_n) begin
@@ -282,5 +310,31 @@ module pza_egress
   end
 
   assign egress_hotplug_stopped = stopped_q;
+
+  // Report a poisoned request once the link takes its good end. The flag is
+  // set at the first row and cleared at every end, so a local TLP that
+  // follows never reports, and a link loss clears a TLP that was cut off.
+  assign xbar_first_take = xbar_egress_valid && xbar_egress_first && egress_xbar_ready;
+  assign link_end_take = egress_link_valid && link_egress_ready && egress_link_end;
+  assign book_consumed = AGGREGATES && order_head.intx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poisoned_pending_q <= 1'b0;
+    end else if (xbar_first_take || link_end_take || link_lost) begin
+      poisoned_pending_q <= xbar_first_take && !discard && hdr_ep(xbar_egress_side.hdr) &&
+          header_class(xbar_egress_side.hdr) != CLASS_CPL && !book_consumed;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poisoned_request_q <= 1'b0;
+    end else begin
+      poisoned_request_q <= link_end_take && !egress_link_bad_end && poisoned_pending_q;
+    end
+  end
+
+  assign egress_cfg_poisoned_request = poisoned_request_q;
 
 endmodule

@@ -323,6 +323,16 @@ class pza_cfg_model;
     end
   endfunction
 
+  // A poisoned request sent on the link of a port sets Master Data Parity Error
+  // under the Parity Error Response enable of that side
+  function void poisoned_request_sent(int port);
+    if (port == 0) begin
+      if (stored(0, 'h004) [6]) set_bits(0, 'h004, 32'h0100_0000);
+    end else if (stored(port, 'h03C) [16]) begin
+      set_bits(port, 'h01C, 32'h0100_0000);
+    end
+  endfunction
+
   // Target of a configuration request, -1 for Unsupported Request
   function int target(bit type1, bit [7:0] bus, bit [4:0] device, bit [2:0] function_number);
     if (!type1) return (function_number == 0) ? 0 : -1;

@@ -38,6 +38,7 @@ module pza_cfg_tb;
   port_mask_t egress_cfg_ready;
   logic [NUM_PORTS-1:0][15:0] cfg_egress_completer_id;
   port_mask_t egress_cfg_pme_turn_off_sent;
+  port_mask_t egress_cfg_poisoned_request;
   route_table_t cfg_route_table;
   error_event_t [NUM_PORTS-1:0] link_error;
   error_event_t [NUM_PORTS-1:0] ingress_error;
@@ -100,6 +101,7 @@ module pza_cfg_tb;
       .egress_cfg_ready            (egress_cfg_ready),
       .cfg_egress_completer_id     (cfg_egress_completer_id),
       .egress_cfg_pme_turn_off_sent(egress_cfg_pme_turn_off_sent),
+      .egress_cfg_poisoned_request (egress_cfg_poisoned_request),
       .cfg_route_table             (cfg_route_table),
       .link_error                  (link_error),
       .ingress_error               (ingress_error),
@@ -383,6 +385,7 @@ module pza_cfg_tb;
     ingress_msg_data = '0;
     ingress_cfg_err_message = '0;
     egress_cfg_pme_turn_off_sent = '0;
+    egress_cfg_poisoned_request = '0;
     link_error = '0;
     ingress_error = '0;
     ingress_header_log = '0;

@@ -655,6 +655,55 @@ task automatic test_core_reset();
   read_all("after core reset in traffic");
 endtask
 
+// Poisoned requests sent on the links set Master Data Parity Error
+task automatic poisoned_requests_sent(port_mask_t ports);
+  egress_cfg_poisoned_request = ports;
+  @(negedge clk);
+  egress_cfg_poisoned_request = '0;
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    if (ports[port] && model.active(port)) model.poisoned_request_sent(port);
+  end
+  repeat (4) @(negedge clk);
+endtask
+
+task automatic read_parity_status(string what);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    if (model.active(port)) begin
+      bridge_read(port, 'h004);
+      bridge_read(port, 'h01C);
+    end
+  end
+  drain();
+  $display("pza_cfg_tb: %s", what);
+endtask
+
+task automatic test_poisoned_requests();
+  port_mask_t active_mask = '0;
+  for (int port = 0; port < NUM_PORTS; port++) active_mask[port] = model.active(port);
+
+  // Nothing is set while both enables are clear
+  poisoned_requests_sent(active_mask);
+  read_parity_status("poisoned requests sent with Parity Error Response clear");
+
+  // Enable the upstream bridge's Command and bridge 1's Bridge Control only
+  bridge_write(0, 'h004, model.stored(0, 'h004) | 32'h0000_0040, 4'b0001);
+  bridge_write(1, 'h03C, model.stored(1, 'h03C) | 32'h0001_0000, 4'b0100);
+  drain();
+  poisoned_requests_sent(active_mask);
+  read_parity_status("poisoned requests sent with Parity Error Response set on bridges 0 and 1");
+
+  // One port at a time, then clear the bits
+  bridge_write(2, 'h03C, model.stored(2, 'h03C) | 32'h0001_0000, 4'b0100);
+  drain();
+  poisoned_requests_sent(9'h004);
+  read_parity_status("poisoned request sent on port 2");
+  bridge_write(0, 'h004, 32'h0100_0000, 4'b1000);
+  bridge_write(1, 'h01C, 32'h0100_0000, 4'b1000);
+  bridge_write(2, 'h01C, 32'h0100_0000, 4'b1000);
+  drain();
+  read_parity_status("Master Data Parity Error cleared");
+endtask
+
 task automatic run_tests();
   $display("pza_cfg_tb: x16 mode");
   power_on(LANE_MODE_X16);
@@ -668,6 +717,7 @@ task automatic run_tests();
   test_secondary_reset();
   test_hotplug_interrupts();
   test_errors();
+  test_poisoned_requests();
   test_messages();
   test_link_status();
 

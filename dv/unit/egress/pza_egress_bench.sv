@@ -111,6 +111,7 @@ module pza_egress_bench
   logic hotplug_upstream_discard;
   logic egress_hotplug_stopped;
   logic egress_cfg_pme_turn_off_sent;
+  logic egress_cfg_poisoned_request;
   count_event_t egress_count;
 
   pza_egress #(
@@ -157,6 +158,7 @@ module pza_egress_bench
       .hotplug_upstream_discard    (hotplug_upstream_discard),
       .egress_hotplug_stopped      (egress_hotplug_stopped),
       .egress_cfg_pme_turn_off_sent(egress_cfg_pme_turn_off_sent),
+      .egress_cfg_poisoned_request (egress_cfg_poisoned_request),
       .egress_count                (egress_count)
   );
 
@@ -231,6 +233,8 @@ module pza_egress_bench
   int intx_sent;
   int pme_expected;
   int pme_seen;
+  int poisoned_expected;
+  int poisoned_seen;
   int count_tlps;
   int count_dws;
   int dws_sent;
@@ -361,6 +365,8 @@ module pza_egress_bench
     foreach (packet.payload[index]) packet.payload[index] = $urandom;
     packet.bad = ($urandom % 8 == 0) ||
         (packet.tlp_class == CLASS_NP && packet.payload_dw > 8 && $urandom % 2 == 0);
+    // Poison one TLP in eight, reusing the tag draw so the traffic stays the same
+    packet.hdr[0][14] = tag[2:0] == 3'b101;
     return packet;
   endfunction
 
@@ -895,6 +901,7 @@ module pza_egress_bench
       received = 0;
       received_bad = 0;
       withdrawn = 0;
+      poisoned_expected = 0;
     end else begin
       link_egress_ready <= ($urandom % 13) != 0 && ($urandom % 4 != 0 || SEED % 2 == 0);
       if (receiving != null && !egress_link_valid && link_dl_state != DL_ACTIVE) begin
@@ -948,6 +955,11 @@ module pza_egress_bench
             if (!receiving.bad && receiving.dws[0][28:24] == 5'b10011 &&
                 receiving.dws[1][7:0] == MSG_PME_TURN_OFF) begin
               pme_expected++;
+            end
+            if (!receiving.bad && receiving.dws[0][14] && header_class_of(
+                    receiving.dws[0]
+                ) != CLASS_CPL) begin
+              poisoned_expected++;
             end
             if (!receiving.bad) begin
               returns_due.push_back(cycle + 5 + $urandom % 30);
@@ -1056,10 +1068,11 @@ module pza_egress_bench
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_tlps = 0;
-      count_dws  = 0;
-      dws_sent   = 0;
-      tlps_sent  = 0;
-      pme_seen   = 0;
+      count_dws = 0;
+      dws_sent = 0;
+      tlps_sent = 0;
+      pme_seen = 0;
+      poisoned_seen = 0;
     end else begin
       count_tlps += int'(egress_count.tlps);
       count_dws += int'(egress_count.dws);
@@ -1069,6 +1082,7 @@ module pza_egress_bench
         if (egress_link_end && !egress_link_bad_end) tlps_sent++;
       end
       if (egress_cfg_pme_turn_off_sent) pme_seen++;
+      if (egress_cfg_poisoned_request) poisoned_seen++;
     end
   end
 
@@ -1110,6 +1124,10 @@ module pza_egress_bench
     if (pme_seen != pme_expected) begin
       fail($sformatf("%0d PME_Turn_Off reports, %0d sent", pme_seen, pme_expected));
     end
+    if (poisoned_seen != poisoned_expected) begin
+      fail($sformatf("%0d poisoned request reports, %0d sent", poisoned_seen, poisoned_expected));
+    end
+    if (poisoned_expected == 0) fail("no poisoned request was sent");
     if (SLOT != 0 && allocated != int'(frees_due.size())) begin
       fail($sformatf(
            "%0d tracker entries held, %0d requests outstanding", allocated, frees_due.size()));
