@@ -26,10 +26,12 @@ module pza_egress
     output logic egress_link_valid,
     output logic [BITS-1:0] egress_link_data,
     output logic egress_link_start,
+    output logic [DW_INDEX_W-1:0] egress_link_start_dw,
     output logic egress_link_end,
     output logic [DW_INDEX_W-1:0] egress_link_end_dw,
     output logic egress_link_bad_end,
     input logic link_egress_ready,
+    input logic link_egress_pack,
 
     // Partner credits from the link layer
     input fc_credit_set_t link_egress_fc_limit,
@@ -115,9 +117,11 @@ module pza_egress
   count_event_t tx_count;
   logic tx_pme_turn_off_sent;
   logic stopped_q;
-  logic xbar_first_take;
-  logic link_end_take;
-  logic book_consumed;
+  logic link_take;
+  logic start_ep;
+  logic [3:0] start_type;
+  logic start_poisoned_request;
+  logic start_ends_here;
   logic poisoned_pending_q;
   logic poisoned_request_q;
 
@@ -268,10 +272,12 @@ module pza_egress
       .link_valid           (egress_link_valid),
       .link_data            (egress_link_data),
       .link_start           (egress_link_start),
+      .link_start_dw        (egress_link_start_dw),
       .link_end             (egress_link_end),
       .link_end_dw          (egress_link_end_dw),
       .link_bad_end         (egress_link_bad_end),
       .link_ready           (tx_ready),
+      .link_pack            (link_egress_pack),
       .return_valid         (return_valid),
       .return_class         (return_class),
       .return_hdr           (return_hdr),
@@ -311,19 +317,20 @@ module pza_egress
 
   assign egress_hotplug_stopped = stopped_q;
 
-  // Report a poisoned request once the link takes its good end. The flag is
-  // set at the first row and cleared at every end, so a local TLP that
-  // follows never reports, and a link loss clears a TLP that was cut off.
-  assign xbar_first_take = xbar_egress_valid && xbar_egress_first && egress_xbar_ready;
-  assign link_end_take = egress_link_valid && link_egress_ready && egress_link_end;
-  assign book_consumed = AGGREGATES && order_head.intx;
+  // Report each poisoned request the link layer takes with a good end. The
+  // header is read from the stream at its start, so packed, local and cut-off
+  // TLPs need no tracking of their own.
+  assign link_take = egress_link_valid && link_egress_ready;
+  assign start_ep = egress_link_data[egress_link_start_dw*DW_BITS+14];
+  assign start_type = egress_link_data[egress_link_start_dw*DW_BITS+25+:4];
+  assign start_poisoned_request = start_ep && start_type != 4'b0101;
+  assign start_ends_here = egress_link_start && egress_link_end_dw >= egress_link_start_dw;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       poisoned_pending_q <= 1'b0;
-    end else if (xbar_first_take || link_end_take || link_lost) begin
-      poisoned_pending_q <= xbar_first_take && !discard && hdr_ep(xbar_egress_side.hdr) &&
-          header_class(xbar_egress_side.hdr) != CLASS_CPL && !book_consumed;
+    end else if (link_take && egress_link_start) begin
+      poisoned_pending_q <= start_poisoned_request;
     end
   end
 
@@ -331,7 +338,8 @@ module pza_egress
     if (!rst_n) begin
       poisoned_request_q <= 1'b0;
     end else begin
-      poisoned_request_q <= link_end_take && !egress_link_bad_end && poisoned_pending_q;
+      poisoned_request_q <= link_take && egress_link_end && !egress_link_bad_end
+          && (start_ends_here ? start_poisoned_request : poisoned_pending_q);
     end
   end
 
