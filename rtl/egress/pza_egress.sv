@@ -71,6 +71,7 @@ module pza_egress
 
     // Status and counters
     output logic egress_cfg_pme_turn_off_sent,
+    output logic egress_cfg_poisoned_request,
     output count_event_t egress_count
 );
 
@@ -111,7 +112,18 @@ module pza_egress
   logic np_booked;
   logic np_arrived;
   logic tx_idle;
+  logic tx_ready;
+  logic flushed_q;
+  count_event_t tx_count;
+  logic tx_pme_turn_off_sent;
   logic stopped_q;
+  logic link_take;
+  logic start_ep;
+  logic [3:0] start_type;
+  logic start_poisoned_request;
+  logic start_ends_here;
+  logic poisoned_pending_q;
+  logic poisoned_request_q;
 
   assign beat_dw = strapped_dw(strap_lane_mode, SLOT);
   assign upstream_discard = AGGREGATES && hotplug_upstream_discard;
@@ -225,6 +237,12 @@ module pza_egress
       .head_pop             (local_pop)
   );
 
+  // Drain the transmit stage into nothing while the link is lost. The link layer
+  // takes no beat outside DL_Active, so a finished TLP left in the output
+  // register would hold off the stop until the link returns and then go out in
+  // the new session.
+  assign tx_ready = link_egress_ready || link_lost;
+
   // Merge and send
   pza_egress_tx #(
       .SLOT(SLOT),
@@ -258,7 +276,7 @@ module pza_egress
       .link_end             (egress_link_end),
       .link_end_dw          (egress_link_end_dw),
       .link_bad_end         (egress_link_bad_end),
-      .link_ready           (link_egress_ready),
+      .link_ready           (tx_ready),
       .link_pack            (link_egress_pack),
       .return_valid         (return_valid),
       .return_class         (return_class),
@@ -272,9 +290,21 @@ module pza_egress
       .tracker_release_valid(egress_tracker_release_valid),
       .tracker_info         (egress_tracker_info),
       .tracker_source       (egress_tracker_source),
-      .pme_turn_off_sent    (egress_cfg_pme_turn_off_sent),
-      .count                (egress_count)
+      .pme_turn_off_sent    (tx_pme_turn_off_sent),
+      .count                (tx_count)
   );
+
+  // Count and report only beats the link layer took
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_q <= 1'b0;
+    end else begin
+      flushed_q <= egress_link_valid && !link_egress_ready && link_lost;
+    end
+  end
+
+  assign egress_count = flushed_q ? '0 : tx_count;
+  assign egress_cfg_pme_turn_off_sent = tx_pme_turn_off_sent && !flushed_q;
 
   // Report stopped once nothing is booked, staged or on its way out
   always_ff @(posedge clk or negedge rst_n) begin
@@ -286,5 +316,33 @@ module pza_egress
   end
 
   assign egress_hotplug_stopped = stopped_q;
+
+  // Report each poisoned request the link layer takes with a good end. The
+  // header is read from the stream at its start, so packed, local and cut-off
+  // TLPs need no tracking of their own.
+  assign link_take = egress_link_valid && link_egress_ready;
+  assign start_ep = egress_link_data[egress_link_start_dw*DW_BITS+14];
+  assign start_type = egress_link_data[egress_link_start_dw*DW_BITS+25+:4];
+  assign start_poisoned_request = start_ep && start_type != 4'b0101;
+  assign start_ends_here = egress_link_start && egress_link_end_dw >= egress_link_start_dw;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poisoned_pending_q <= 1'b0;
+    end else if (link_take && egress_link_start) begin
+      poisoned_pending_q <= start_poisoned_request;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poisoned_request_q <= 1'b0;
+    end else begin
+      poisoned_request_q <= link_take && egress_link_end && !egress_link_bad_end
+          && (start_ends_here ? start_poisoned_request : poisoned_pending_q);
+    end
+  end
+
+  assign egress_cfg_poisoned_request = poisoned_request_q;
 
 endmodule
