@@ -52,11 +52,17 @@ module pza_xbar_output
   book_rows_t path_sent_q;
   logic [ROWS_FREE_W-1:0] rows_unsent;
   logic write_valid_q;
-  port_t write_source_q;
+  port_mask_t write_select_q;
   row_t write_row_q;
   xbar_row_t write_data;
+  logic [10:0] write_payload_q;
+  logic [10:0] write_payload;
+  logic [2:0] write_beats;
+  logic release_valid_q;
+  logic [ROWS_FREE_W-1:0] release_rows_q;
   // Sized to the whole index range, so a row index never reads outside it
   logic [2**RowW-1:0] row_last_q;
+  logic [2**RowW-1:0][2:0] row_beats_q;
   logic [RowW:0] staged_q;
   logic [ROWS_FREE_W-1:0] rows_free_q;
   row_t read_row_q;
@@ -67,10 +73,7 @@ module pza_xbar_output
   xbar_row_t row_head;
   logic row_done;
   logic [1:0] beat_index_q;
-  logic [10:0] payload_q;
-  logic [10:0] row_payload;
-  logic [5:0] last_row_dw;
-  logic [2:0] beats_in_row;
+  logic [2:0] beats_q;
   logic last_beat;
   logic beat_taken;
 
@@ -103,15 +106,16 @@ module pza_xbar_output
     end
   end
 
-  // Select the path source one cycle later, behind the input register
+  // Select the path source one cycle later, behind the input register. The
+  // select is kept one-hot so that the 1,024-bit row select is an AND-OR.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_valid_q  <= 1'b0;
-      write_source_q <= '0;
+      write_select_q <= '0;
     end else begin
       write_valid_q <= path_move;
       if (path_move) begin
-        write_source_q <= path_source;
+        write_select_q <= port_mask_t'(1) << path_source;
       end
     end
   end
@@ -120,7 +124,7 @@ module pza_xbar_output
   always_comb begin
     write_data = '0;
     for (int source = 0; source < NUM_PORTS; source++) begin
-      if (write_source_q == port_t'(source)) write_data = input_row[source];
+      write_data = write_data | (input_row[source] & {$bits(xbar_row_t) {write_select_q[source]}});
     end
   end
 
@@ -133,11 +137,40 @@ module pza_xbar_output
     end
   end
 
+  // Count egress beats of each row as it is written, so the read side decides
+  // from flops alone and the RAM output never reaches the read enable
+  assign write_payload = write_data.first ? write_data.side.payload_dw : write_payload_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_last_q <= '0;
+      write_payload_q <= '0;
+    end else if (write_valid_q && write_data.first) begin
+      write_payload_q <= write_data.side.payload_dw;
+    end
+  end
+
+  always_comb begin
+    logic [5:0] last_row_dw;
+    last_row_dw = (write_payload[4:0] != '0) ? {1'b0, write_payload[4:0]} :
+        ((write_payload == '0) ? 6'd0 : 6'd32);
+    if (egress_beat_dw >= 6'd32) begin
+      write_beats = 3'd1;
+    end else if (egress_beat_dw >= 6'd16) begin
+      write_beats = (!write_data.last || last_row_dw > 6'd16) ? 3'd2 : 3'd1;
+    end else if (!write_data.last) begin
+      write_beats = 3'd4;
+    end else begin
+      write_beats = (last_row_dw == '0) ? 3'd1 : 3'((last_row_dw + 6'd7) >> 3);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_last_q  <= '0;
+      row_beats_q <= '0;
     end else if (write_valid_q) begin
-      row_last_q[write_row_q] <= write_data.last;
+      row_last_q[write_row_q]  <= write_data.last;
+      row_beats_q[write_row_q] <= write_beats;
     end
   end
 
@@ -154,14 +187,25 @@ module pza_xbar_output
       .write_data   (write_data)
   );
 
-  // Count free rows, booked rows count as used
+  // Count free rows, booked rows count as used. Rows are given back a cycle
+  // late, which only delays a booking, to keep the crossing handshake and the
+  // RAM read enable out of the adder.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+      release_rows_q  <= '0;
+    end else begin
+      release_valid_q <= read_enable || (path_move && path_last);
+      release_rows_q  <= ROWS_FREE_W'(read_enable) + ((path_move && path_last) ? rows_unsent : '0);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rows_free_q <= ROWS_FREE_W'(ROWS);
-    end else if (book_valid || read_enable || (path_move && path_last)) begin
+    end else if (book_valid || release_valid_q) begin
       rows_free_q <= rows_free_q - (book_valid ? ROWS_FREE_W'(book_rows) : '0) +
-          ROWS_FREE_W'(read_enable) +
-          ((path_move && path_last) ? rows_unsent : '0);
+          (release_valid_q ? release_rows_q : '0);
     end
   end
 
@@ -207,23 +251,15 @@ module pza_xbar_output
   end
 
   // Count beats of the row at the egress width
-  assign row_payload = row_head.first ? row_head.side.payload_dw : payload_q;
-  assign last_row_dw = (row_payload[4:0] != '0) ? {1'b0, row_payload[4:0]} :
-      ((row_payload == '0) ? 6'd0 : 6'd32);
-
-  always_comb begin
-    if (egress_beat_dw >= 6'd32) begin
-      beats_in_row = 3'd1;
-    end else if (egress_beat_dw >= 6'd16) begin
-      beats_in_row = (!row_head.last || last_row_dw > 6'd16) ? 3'd2 : 3'd1;
-    end else if (!row_head.last) begin
-      beats_in_row = 3'd4;
-    end else begin
-      beats_in_row = (last_row_dw == '0) ? 3'd1 : 3'((last_row_dw + 6'd7) >> 3);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_q <= 3'd1;
+    end else if (read_enable) begin
+      beats_q <= row_beats_q[read_row_q];
     end
   end
 
-  assign last_beat  = ({1'b0, beat_index_q} == beats_in_row - 1'b1);
+  assign last_beat  = ({1'b0, beat_index_q} == beats_q - 1'b1);
   assign beat_taken = convert_valid_q && egress_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -231,14 +267,6 @@ module pza_xbar_output
       beat_index_q <= '0;
     end else if (beat_taken) begin
       beat_index_q <= last_beat ? '0 : beat_index_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      payload_q <= '0;
-    end else if (row_done && row_head.first) begin
-      payload_q <= row_head.side.payload_dw;
     end
   end
 
