@@ -68,7 +68,7 @@ module pza_queue
   port_mask_t downstream_active;
 
   // Enqueue side
-  logic synth_select;
+  logic enqueue_synthesized;
   logic [SYNTH_ENTRIES-1:0] synth_release;
   logic enqueue_valid;
   logic [LIST_W-1:0] enqueue_list;
@@ -179,7 +179,7 @@ module pza_queue
       .enqueue_desc            (enqueue_desc),
       .posted_enqueue          (posted_enqueue),
       .broadcast_enqueue       (broadcast_enqueue),
-      .synth_select            (synth_select),
+      .enqueue_synthesized     (enqueue_synthesized),
       .local_push              (local_push)
   );
 
@@ -273,6 +273,8 @@ module pza_queue
     logic broadcast_waiting_next;
     logic accept_here;
     logic shown_valid_q;
+    logic enqueue_here;
+    localparam logic [LIST_W-1:0] PostedList = LIST_W'(egress * NUM_CLASSES);
 
     for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
       assign class_nonempty_q[class_index] = list_nonempty_q[egress*NUM_CLASSES+class_index];
@@ -298,7 +300,7 @@ module pza_queue
         .rst_n                 (rst_n),
         .posted_enqueue        (posted_enqueue[egress]),
         .broadcast_enqueue     (broadcast_enqueue && downstream_active[egress]),
-        .posted_anonymous      (synth_select),
+        .posted_anonymous      (enqueue_synthesized),
         .posted_requester      (enqueue_info.order.requester_id),
         .posted_enqueue_count_q(posted_enqueue_count[egress]),
         .posted_leave          (posted_leave[egress]),
@@ -320,13 +322,17 @@ module pza_queue
 
     assign recent[egress] = shown_valid_q || shown_prev_valid[egress];
 
-    // Nothing queued for this egress
+    // Nothing queued for this egress, the entry in the enqueue register included
+    assign enqueue_here = (enqueue_valid && (enqueue_list == PostedList
+        || enqueue_list == PostedList + LIST_W'(1) || enqueue_list == PostedList + LIST_W'(2)))
+        || (broadcast_enqueue && downstream_active[egress]);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         queue_hotplug_empty[egress] <= 1'b1;
       end else begin
         queue_hotplug_empty[egress] <= !class_nonempty_q[CLASS_P] && !class_nonempty_q[CLASS_NP]
-            && !class_nonempty_q[CLASS_CPL]
+            && !class_nonempty_q[CLASS_CPL] && !enqueue_here
             && !(broadcast_valid_q && downstream_active[egress] && !broadcast_mask_q[egress]);
       end
     end

@@ -29,7 +29,7 @@ module pza_queue_enqueue
     input stamp_t [NUM_PORTS-1:0] posted_enqueue_count,
     input logic local_push_ready,
 
-    // Entry for the lists
+    // Entry for the lists, a cycle after it was taken
     output logic enqueue_valid,
     output logic [LIST_W-1:0] enqueue_list,
     output hdr_index_t enqueue_index,
@@ -37,7 +37,7 @@ module pza_queue_enqueue
     output desc_t enqueue_desc,
     output port_mask_t posted_enqueue,
     output logic broadcast_enqueue,
-    output logic synth_select,
+    output logic enqueue_synthesized,
     output logic local_push
 );
 
@@ -55,9 +55,18 @@ module pza_queue_enqueue
   logic [SYNTH_ENTRIES-1:0] synth_free_q;
   logic synth_available;
   logic [SYNTH_W-1:0] synth_alloc;
-  logic enqueue_to_port;
-  logic [PortIndexW-1:0] enqueue_egress;
+  logic synth_select;
+  logic entry_to_port;
+  logic [PortIndexW-1:0] entry_egress;
+  logic entry_valid;
+  logic [LIST_W-1:0] entry_list;
+  desc_t entry_desc;
+  logic entry_broadcast;
+  logic [15:0] entry_requester;
   desc_t synth_desc;
+  logic enqueue_to_port_q;
+  logic [PortIndexW-1:0] enqueue_egress_q;
+  logic [15:0] enqueue_requester_q;
 
   // Hold one tracker answer and the INTx clear event
   always_ff @(posedge clk or negedge rst_n) begin
@@ -150,38 +159,71 @@ module pza_queue_enqueue
   // Pick the list of the entry. Unsupported requests hold no storage here and
   // only leave their completion fields for the UR answer.
   always_comb begin
-    enqueue_desc = ingress_take ? ingress_queue_desc : synth_desc;
-    enqueue_index = enqueue_desc.hdr_index;
-    enqueue_to_port = enqueue_desc.route == ROUTE_PORT && enqueue_desc.egress < port_t'(NUM_PORTS)
-        && enqueue_desc.egress != port_t'(SLOT) && enqueue_desc.tlp_class != tlp_class_e'(2'd3);
-    enqueue_egress = enqueue_to_port ? PortIndexW'(enqueue_desc.egress) : '0;
-    broadcast_enqueue = ingress_take && BroadcastSlot && ingress_queue_desc.route == ROUTE_BROADCAST;
+    entry_desc = ingress_take ? ingress_queue_desc : synth_desc;
+    entry_to_port = entry_desc.route == ROUTE_PORT && entry_desc.egress < port_t'(NUM_PORTS)
+        && entry_desc.egress != port_t'(SLOT) && entry_desc.tlp_class != tlp_class_e'(2'd3);
+    entry_egress = entry_to_port ? PortIndexW'(entry_desc.egress) : '0;
+    entry_broadcast = ingress_take && BroadcastSlot && ingress_queue_desc.route == ROUTE_BROADCAST;
     // An answer toward no other port cannot be sent and is dropped
-    synth_enqueue = synth_select && enqueue_to_port;
-    enqueue_valid = synth_enqueue || (ingress_take && (enqueue_to_port || broadcast_enqueue));
+    synth_enqueue = synth_select && entry_to_port;
+    entry_valid = synth_enqueue || (ingress_take && (entry_to_port || entry_broadcast));
     local_push = ingress_take && ingress_queue_desc.route == ROUTE_UNSUPPORTED
         && ingress_queue_desc.tlp_class == CLASS_NP;
-    enqueue_list = enqueue_to_port ? class_list(int'(enqueue_egress), enqueue_desc.tlp_class) :
+    entry_list = entry_to_port ? class_list(int'(entry_egress), entry_desc.tlp_class) :
         LIST_W'(BROADCAST_LIST);
+    entry_requester = synth_select ? tracker_hold_q.completer_id : entry_desc.cpl_info.requester_id;
+  end
 
+  // Register the entry before the lists. The posted stamp is picked after the
+  // register, so that it counts a posted entry still in the register.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enqueue_valid <= 1'b0;
+      broadcast_enqueue <= 1'b0;
+      enqueue_synthesized <= 1'b0;
+    end else begin
+      enqueue_valid <= entry_valid;
+      broadcast_enqueue <= entry_valid && entry_broadcast;
+      enqueue_synthesized <= entry_valid && synth_select;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enqueue_list <= '0;
+      enqueue_desc <= '0;
+      enqueue_to_port_q <= 1'b0;
+      enqueue_egress_q <= '0;
+      enqueue_requester_q <= '0;
+    end else if (entry_valid) begin
+      enqueue_list <= entry_list;
+      enqueue_desc <= entry_desc;
+      enqueue_to_port_q <= entry_to_port;
+      enqueue_egress_q <= entry_egress;
+      enqueue_requester_q <= entry_requester;
+    end
+  end
+
+  // Build the list entry
+  always_comb begin
+    enqueue_index = enqueue_desc.hdr_index;
     enqueue_info.request.rows = enqueue_desc.rows;
     enqueue_info.request.data_credits = payload_credits(enqueue_desc.payload_dw);
     enqueue_info.request.intx_op = enqueue_desc.intx_op;
     enqueue_info.request.intx_pin = enqueue_desc.intx_pin;
     enqueue_info.order.stamp = '0;
     for (int egress = 0; egress < NUM_PORTS; egress++) begin
-      if (enqueue_egress == PortIndexW'(egress))
+      if (enqueue_egress_q == PortIndexW'(egress))
         enqueue_info.order.stamp = posted_enqueue_count[egress];
     end
     enqueue_info.order.relaxed_order = enqueue_desc.relaxed_order;
     enqueue_info.order.id_based_order = enqueue_desc.id_based_order;
     enqueue_info.order.pass_posted = enqueue_desc.pass_posted;
-    enqueue_info.order.requester_id = synth_select ? tracker_hold_q.completer_id :
-        enqueue_desc.cpl_info.requester_id;
+    enqueue_info.order.requester_id = enqueue_requester_q;
 
     posted_enqueue = '0;
-    if (enqueue_valid && enqueue_to_port && enqueue_desc.tlp_class == CLASS_P) begin
-      posted_enqueue[enqueue_egress] = 1'b1;
+    if (enqueue_valid && enqueue_to_port_q && enqueue_desc.tlp_class == CLASS_P) begin
+      posted_enqueue[enqueue_egress_q] = 1'b1;
     end
   end
 

@@ -78,7 +78,7 @@ bind pza_queue_enqueue pza_queue_enqueue_checker #(
     .ingress_hdr_index(ingress_queue_desc.hdr_index),
     .ingress_route    (ingress_queue_desc.route),
     .ingress_egress   (ingress_queue_desc.egress),
-    .enqueue_valid    (enqueue_valid),
+    .enqueue_valid    (entry_valid),
     .local_push       (local_push),
     .local_push_ready (local_push_ready),
     .synth_select     (synth_select),
