@@ -75,6 +75,11 @@ module pza_queue_checker
   a_booked_bound :
   assert property (@(posedge clk) disable iff (!rst_n) booked_q <= 2'd2);
 
+  // Request only while at most one booking waits for the reader, which with
+  // the reader's lead keeps the ingress to three bookings
+  a_request_room :
+  assert property (@(posedge clk) disable iff (!rst_n) request_valid != '0 |-> booked_q <= 2'd1);
+
   a_transfer_room :
   assert property (@(posedge clk) disable iff (!rst_n) transfer_push |-> transfer_push_ready);
 
