@@ -103,50 +103,6 @@ module pza_ingress_reader
     logic count_asked;
   } walk_t;
 
-  function automatic granule_count_t granules_of(logic [10:0] payload_dw);
-    return granule_count_t'((payload_dw + 11'd3) >> 2);
-  endfunction
-
-  // Bridge ID of this port
-  logic [15:0] bridge_id;
-
-  always_comb begin
-    if (SLOT == UPSTREAM_PORT) begin
-      bridge_id = {cfg_route_table[UPSTREAM_PORT].primary_bus, 8'h00};
-    end else begin
-      bridge_id = {cfg_route_table[UPSTREAM_PORT].secondary_bus, 5'(SLOT - 1), 3'b000};
-    end
-  end
-
-  // Header of a switch-generated TLP, from the answer fields only
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic tlp_hdr_t synthesized_hdr(desc_t desc, logic [15:0] own_id);
-    tlp_hdr_t hdr;
-    hdr = '0;
-    if (desc.intx_op == INTX_CLEAR) begin
-      hdr[0][31:29] = FMT_4DW_NO_DATA;
-      hdr[0][28:24] = {2'b10, MSG_ROUTE_LOCAL};
-      hdr[1][31:16] = own_id;
-      hdr[1][7:0]   = MSG_DEASSERT_INTA + 8'(desc.intx_pin);
-    end else begin
-      hdr[0][31:29] = FMT_3DW_NO_DATA;
-      hdr[0][28:24] = TYPE_CPL;
-      hdr[0][23] = desc.cpl_info.tag[9];
-      hdr[0][22:20] = desc.cpl_info.tc;
-      hdr[0][19] = desc.cpl_info.tag[8];
-      hdr[0][18] = desc.cpl_info.attr[2];
-      hdr[0][13:12] = desc.cpl_info.attr[1:0];
-      hdr[1][31:16] = own_id;
-      hdr[1][15:13] = desc.synth_status;
-      hdr[1][11:0] = desc.cpl_info.byte_count;
-      hdr[2][31:16] = desc.cpl_info.requester_id;
-      hdr[2][15:8] = desc.cpl_info.tag[7:0];
-      hdr[2][6:0] = desc.cpl_info.lower_address;
-    end
-    return hdr;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Walk queue occupancy
   walk_t [JOBS-1:0] walk_q;
   logic [JOB_W-1:0] walk_tail_q;
@@ -154,104 +110,60 @@ module pza_ingress_reader
   logic [JOB_W-1:0] walk_head_q;
   logic [2:0] walk_count_q;
   logic [2:0] fetch_pending_q;
-  logic [1:0] start_stage_valid_q;
-  reader_job_t [1:0] start_stage_job_q;
   logic walk_push;
   logic walk_pop;
   logic fetch_next_job;
+  logic transfer_take;
 
-  // Stage J0: accept one job, transfers first
-  logic job_take;
-  reader_job_t job_in;
-  logic [2:0] jobs_held;
+  // Take jobs and read their headers
+  reader_job_t start_job;
+  tlp_hdr_t start_hdr;
+  start_info_t start_info;
+  granule_count_t start_expected;
 
-  assign jobs_held = walk_count_q + 3'(start_stage_valid_q[0]) + 3'(start_stage_valid_q[1]);
-  assign job_take = (jobs_held < 3'(JOBS - 1)) &&
-      (queue_ingress_xfer_valid || queue_ingress_free_valid || check_reader_free_valid);
-  assign ingress_queue_xfer_ready = (jobs_held < 3'(JOBS - 1));
-  assign ingress_queue_free_ready = (jobs_held < 3'(JOBS - 1)) && !queue_ingress_xfer_valid;
-  assign reader_check_free_ready = (jobs_held < 3'(JOBS - 1)) && !queue_ingress_xfer_valid &&
-      !queue_ingress_free_valid;
+  pza_ingress_reader_start #(
+      .SLOT(SLOT),
+      .JOBS(JOBS)
+  ) u_start (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .queue_ingress_xfer_valid(queue_ingress_xfer_valid),
+      .queue_ingress_xfer_desc (queue_ingress_xfer_desc),
+      .ingress_queue_xfer_ready(ingress_queue_xfer_ready),
+      .queue_ingress_free_valid(queue_ingress_free_valid),
+      .queue_ingress_free_desc (queue_ingress_free_desc),
+      .ingress_queue_free_ready(ingress_queue_free_ready),
+      .check_reader_free_valid (check_reader_free_valid),
+      .check_reader_free_job   (check_reader_free_job),
+      .reader_check_free_ready (reader_check_free_ready),
+      .transfer_take           (transfer_take),
+      .walk_count              (walk_count_q),
+      .cfg_route_table         (cfg_route_table),
+      .reader_hdr_read         (reader_hdr_read),
+      .reader_hdr_read_q       (reader_hdr_read_q),
+      .reader_hdr_row_q        (reader_hdr_row_q),
+      .hdr_read_data           (hdr_read_data),
+      .reader_start_read_q     (reader_start_read_q),
+      .reader_start_row_q      (reader_start_row_q),
+      .store_reader_start_info (store_reader_start_info),
+      .start_valid             (walk_push),
+      .start_job               (start_job),
+      .start_hdr               (start_hdr),
+      .start_info              (start_info),
+      .start_expected          (start_expected)
+  );
 
-  always_comb begin
-    if (queue_ingress_xfer_valid) begin
-      job_in = '{
-          transfer: 1'b1,
-          release_storage:
-          queue_ingress_xfer_desc.route
-          !=
-          ROUTE_BROADCAST
-          && !
-          queue_ingress_xfer_desc.synthesized,
-          internal: 1'b0,
-          desc: queue_ingress_xfer_desc
-      };
-    end else if (queue_ingress_free_valid) begin
-      job_in = '{
-          transfer: 1'b0,
-          release_storage: 1'b1,
-          internal: 1'b0,
-          desc: queue_ingress_free_desc
-      };
-    end else begin
-      job_in = check_reader_free_job;
-    end
-  end
-
-  logic [HDR_BANK_W-1:0] job_bank;
-  logic job_reads;
-  assign job_bank  = hdr_index_bank(job_in.desc.hdr_index);
-  assign job_reads = job_take && !job_in.desc.synthesized;
-
-  always_comb begin
-    reader_hdr_read = '0;
-    reader_hdr_read[job_bank] = job_reads && job_in.transfer;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reader_hdr_read_q   <= '0;
-      reader_start_read_q <= '0;
-      start_stage_valid_q <= '0;
-    end else begin
-      reader_hdr_read_q <= reader_hdr_read;
-      reader_start_read_q <= '0;
-      reader_start_read_q[job_bank] <= job_reads;
-      start_stage_valid_q <= {start_stage_valid_q[0], job_take};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (job_take) begin
-      reader_hdr_row_q <= hdr_index_row(job_in.desc.hdr_index);
-      reader_start_row_q[job_bank] <= hdr_index_row(job_in.desc.hdr_index);
-    end
-    start_stage_job_q[0] <= job_in;
-    start_stage_job_q[1] <= start_stage_job_q[0];
-  end
-
-  // Stage J2: header and start details arrive
   walk_t walk_in;
 
   always_comb begin
-    reader_job_t job;
-    logic [HDR_BANK_W-1:0] bank;
-    job = start_stage_job_q[1];
-    bank = hdr_index_bank(job.desc.hdr_index);
     walk_in = '0;
-    walk_in.job = job;
-    if (job.desc.synthesized) begin
-      walk_in.hdr = synthesized_hdr(job.desc, bridge_id);
-    end else begin
-      walk_in.hdr = hdr_read_data[bank];
-      walk_in.first_bank = store_reader_start_info[bank].first_bank;
-      walk_in.tlp_class = store_reader_start_info[bank].tlp_class;
-      walk_in.credits = store_reader_start_info[bank].credits;
-      walk_in.expected = granules_of(job.desc.payload_dw);
-    end
+    walk_in.job = start_job;
+    walk_in.hdr = start_hdr;
+    walk_in.first_bank = start_info.first_bank;
+    walk_in.tlp_class = start_info.tlp_class;
+    walk_in.credits = start_info.credits;
+    walk_in.expected = start_expected;
   end
-
-  assign walk_push = start_stage_valid_q[1];
 
   // End status of the fetch and head jobs
   // Each stage looks at the fields of its own job only
@@ -270,10 +182,10 @@ module pza_ingress_reader
   // Pad the end status to the whole index range, so an index never reads outside it
   end_status_t [2**HEADER_INDEX_W-1:0] end_status;
 
-  assign end_status = (2 ** HEADER_INDEX_W * $bits(end_status_t))'(store_end_status);
+  assign end_status   = (2 ** HEADER_INDEX_W * $bits(end_status_t))'(store_end_status);
 
   assign fetch_status = end_status[HEADER_INDEX_W'(fetch_job.job.desc.hdr_index)];
-  assign head_status = end_status[HEADER_INDEX_W'(head_job.job.desc.hdr_index)];
+  assign head_status  = end_status[HEADER_INDEX_W'(head_job.job.desc.hdr_index)];
 
   function automatic logic status_bad(end_status_t status);
     return status.done && !(status.link_good && status.length_ok && !status.overflow);
@@ -684,10 +596,8 @@ module pza_ingress_reader
   logic [3:0] crossing_q;
   logic [HEADER_INDEX_W-1:0] tail_index_q;
   logic tail_synthesized_q;
-  logic transfer_take;
   logic tail_stored;
-
-  assign transfer_take = job_take && queue_ingress_xfer_valid;
+  logic lead_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -710,15 +620,20 @@ module pza_ingress_reader
   assign tail_stored = tail_synthesized_q || end_status[tail_index_q].done;
 
   // Request only while the last booked transfer is stored, so no booking ahead
-  // waits on a cut-through source, and keep at most three bookings
+  // waits on a cut-through source
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ingress_queue_xfer_lead <= 1'b1;
+      lead_q <= 1'b1;
     end else begin
-      ingress_queue_xfer_lead <= !queue_ingress_xfer_valid &&
-          (crossing_q == '0 || tail_stored) &&
+      lead_q <= !queue_ingress_xfer_valid && (crossing_q == '0 || tail_stored) &&
           (crossing_q + 4'(transfer_take) - 4'(output_moved_last) <= 4'd1);
     end
   end
+
+  // Keep the ingress to three bookings. The queue books again while it holds
+  // at most one, so the reader must keep at most one after this cycle. The
+  // registered lead misses a transfer taken in this cycle and let a fourth
+  // booking through.
+  assign ingress_queue_xfer_lead = lead_q && !(transfer_take && crossing_q != '0);
 
 endmodule

@@ -14,6 +14,7 @@ module pza_ingress_reader_checker
     input logic step_header_only,
     input logic [3:0] crossing,
     input logic transfer_take,
+    input logic ingress_queue_xfer_lead,
     input logic output_moved_last,
     input logic ingress_xbar_valid,
     input logic [MAX_BITS-1:0] ingress_xbar_data,
@@ -40,6 +41,13 @@ module pza_ingress_reader_checker
       {step_output, step_abort, step_header_only}
   ));
 
+  // Raise the lead only while at most one packet will be taken and not crossed.
+  // The queue asserts its own share, so the ingress never holds more than
+  // three bookings.
+  a_lead_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_queue_xfer_lead |-> crossing + 4'(transfer_take) <= 4'd1);
+
   // Every crossed packet was taken as a transfer
   a_crossed_was_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -63,23 +71,24 @@ module pza_ingress_reader_checker
 endmodule
 
 bind pza_ingress_reader pza_ingress_reader_checker u_reader_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .walk_count          (walk_count_q),
-    .fetch_pending       (fetch_pending_q),
-    .row_fifo_count      (row_fifo_count_q),
-    .row_pop_count       (row_pop_count),
-    .step_output         (step_output),
-    .step_abort          (step_abort),
-    .step_header_only    (step_header_only),
-    .crossing            (crossing_q),
-    .transfer_take       (transfer_take),
-    .output_moved_last   (output_moved_last),
-    .ingress_xbar_valid  (ingress_xbar_valid),
-    .ingress_xbar_data   (ingress_xbar_data),
-    .ingress_xbar_first  (ingress_xbar_first),
-    .ingress_xbar_last   (ingress_xbar_last),
-    .ingress_xbar_bad_end(ingress_xbar_bad_end),
-    .ingress_xbar_side   (ingress_xbar_side),
-    .xbar_ingress_ready  (xbar_ingress_ready)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .walk_count             (walk_count_q),
+    .fetch_pending          (fetch_pending_q),
+    .row_fifo_count         (row_fifo_count_q),
+    .row_pop_count          (row_pop_count),
+    .step_output            (step_output),
+    .step_abort             (step_abort),
+    .step_header_only       (step_header_only),
+    .crossing               (crossing_q),
+    .transfer_take          (transfer_take),
+    .ingress_queue_xfer_lead(ingress_queue_xfer_lead),
+    .output_moved_last      (output_moved_last),
+    .ingress_xbar_valid     (ingress_xbar_valid),
+    .ingress_xbar_data      (ingress_xbar_data),
+    .ingress_xbar_first     (ingress_xbar_first),
+    .ingress_xbar_last      (ingress_xbar_last),
+    .ingress_xbar_bad_end   (ingress_xbar_bad_end),
+    .ingress_xbar_side      (ingress_xbar_side),
+    .xbar_ingress_ready     (xbar_ingress_ready)
 );
