@@ -56,7 +56,7 @@ module pza_xbar_output
   row_t write_row_q;
   xbar_row_t write_data;
   logic [10:0] write_payload_q;
-  logic [10:0] write_payload;
+  logic [10:0] row_payload;
   logic [2:0] write_beats;
   logic release_valid_q;
   logic [ROWS_FREE_W-1:0] release_rows_q;
@@ -139,7 +139,7 @@ module pza_xbar_output
 
   // Count egress beats of each row as it is written, so the read side decides
   // from flops alone and the RAM output never reaches the read enable
-  assign write_payload = write_data.first ? write_data.side.payload_dw : write_payload_q;
+  assign row_payload = write_data.first ? write_data.side.payload_dw : write_payload_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,8 +151,8 @@ module pza_xbar_output
 
   always_comb begin
     logic [5:0] last_row_dw;
-    last_row_dw = (write_payload[4:0] != '0) ? {1'b0, write_payload[4:0]} :
-        ((write_payload == '0) ? 6'd0 : 6'd32);
+    last_row_dw = (row_payload[4:0] != '0) ? {1'b0, row_payload[4:0]} :
+        ((row_payload == '0) ? 6'd0 : 6'd32);
     if (egress_beat_dw >= 6'd32) begin
       write_beats = 3'd1;
     end else if (egress_beat_dw >= 6'd16) begin
