@@ -118,6 +118,9 @@ module pza_queue
   logic drain_start;
   logic [NUM_LISTS-1:0] drain_candidate;
   logic [LIST_W-1:0] drain_list;
+  logic drain_pick_q;
+  logic [LIST_W-1:0] drain_list_q;
+  logic drain_still;
   logic [UrCountW-1:0] ur_reserved_q;
   logic ur_room;
   action_e action;
@@ -357,12 +360,32 @@ module pza_queue
     end
   end
 
+  // Pick the drained list a cycle ahead and check it again before the read.
+  // The descriptor RAM address fans out to every macro unbuffered, so only
+  // flops and the accept decode may reach it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_pick_q <= 1'b0;
+      drain_list_q <= '0;
+    end else begin
+      drain_pick_q <= drain_candidate != '0;
+      if (drain_candidate != '0) drain_list_q <= drain_list;
+    end
+  end
+
+  always_comb begin
+    drain_still = 1'b0;
+    for (int list = 0; list < NUM_LISTS; list++) begin
+      if (drain_list_q == LIST_W'(list)) drain_still = drain_candidate[list];
+    end
+  end
+
   // Choose this cycle's read: accepted grant, broadcast retire or drain
   assign ur_room = ur_reserved_q < UrCountW'(UrDepth);
   assign free_room = free_reserved_q < FreeCountW'(FreeDepth);
   assign retire_start = !accept_any && broadcast_done && copies_out_q == '0 && free_room;
   assign drain_start = !accept_any && !retire_start && ur_room && free_room
-      && drain_candidate != '0;
+      && drain_pick_q && drain_still;
 
   always_comb begin
     action = ACTION_NONE;
@@ -379,17 +402,18 @@ module pza_queue
         read_remove = 1'b1;
         read_list   = class_list(int'(accept_egress), tlp_class_e'(accept_source));
       end
-    end else if (retire_start) begin
-      action = ACTION_RETIRE;
-      read_valid = 1'b1;
-      read_remove = 1'b1;
-      read_list = LIST_W'(BROADCAST_LIST);
-    end else if (drain_start) begin
-      action = ACTION_DISCARD;
-      read_valid = 1'b1;
-      read_remove = 1'b1;
-      read_list = drain_list;
-      action_answer = int'(drain_list) % NUM_CLASSES == int'(CLASS_NP);
+    end else begin
+      read_list = retire_start ? LIST_W'(BROADCAST_LIST) : drain_list_q;
+      if (retire_start) begin
+        action = ACTION_RETIRE;
+        read_valid = 1'b1;
+        read_remove = 1'b1;
+      end else if (drain_start) begin
+        action = ACTION_DISCARD;
+        read_valid = 1'b1;
+        read_remove = 1'b1;
+        action_answer = int'(drain_list_q) % NUM_CLASSES == int'(CLASS_NP);
+      end
     end
   end
 
