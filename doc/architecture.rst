@@ -137,6 +137,13 @@ downstream posted queue by enqueue stamps. A header belongs to one list only.
 Requests that fail routing or are drained from a down port wait in a local
 completion queue until their Unsupported Request completion is sent.
 
+A descriptor is registered once between the enqueue decode and the lists, so
+it joins its list a cycle after the ingress hands it over. The posted stamp of
+an NP or CPL entry is taken after that register, so it counts a posted entry
+that is still in it. A drained list is picked a cycle before it is read and
+checked again in the read cycle, so the descriptor RAM address comes only from
+flops and the accept decode.
+
 Fabric scheduler (``pza_sched``)
 --------------------------------
 
@@ -153,7 +160,13 @@ use. An accepted grant adds the packet to the tail of the ingress's and the
 egress's booking lists in the same cycle, so both serve bookings in accept
 order and no two packets wait on each other. An ingress keeps up to three
 bookings and reads each as soon as it is booked, so its packets cross back to
-back.
+back. The three are split between the ordering queue and the reader. The queue
+requests only while it holds at most one booking the reader has not taken,
+and the reader raises ``ingress_queue_xfer_lead`` only while it will hold at
+most one packet taken and not yet crossed at the end of the cycle. An accept
+reaches the queue in the cycle after the request it answers, and the
+scheduler ignores the ingress's requests in the cycle of an accept, so at most
+one booking lands on top of the two.
 
 The trees are built from two-input cells. A cell's preference flag moves only
 when the level above grants it, and only when the side it granted has finished
@@ -180,6 +193,15 @@ Rows booked but not yet arrived count against the space, and a packet is
 booked only when its rows fit. The width converter after the RAM read gives 512
 or 256 bits for x8 and x4 ports, and a row is freed when the converter takes
 it. The smallest staging sets the largest payload, 512 bytes.
+
+The staging RAM of slots 0 to 2 is 26 macros wide, and its address and read
+enable reach every macro without buffers before placement. The address flops
+therefore drive only the macros, and the logic that looks up the row to read
+uses a one-hot copy of the address. The number of egress beats of each row is
+worked out when the row is written and kept in flops beside the RAM, so the
+RAM output never reaches the read enable. The free row count takes back read
+rows and the unsent rows of a bad-ended packet a cycle late, which only delays
+a booking.
 
 Egress transaction layer (``pza_egress``, one per slot)
 -------------------------------------------------------

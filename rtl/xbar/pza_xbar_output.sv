@@ -66,6 +66,9 @@ module pza_xbar_output
   logic [RowW:0] staged_q;
   logic [ROWS_FREE_W-1:0] rows_free_q;
   row_t read_row_q;
+  logic [ROWS-1:0] read_onehot_q;
+  logic read_row_last;
+  logic [2:0] read_row_beats;
   logic read_in_packet_q;
   logic read_allowed;
   logic read_enable;
@@ -211,12 +214,23 @@ module pza_xbar_output
 
   assign rows_free = rows_free_q;
 
+  // Look up the row to read through a one-hot copy of its address. The RAM
+  // address drives every macro of the row unbuffered, so no logic hangs on it.
+  always_comb begin
+    read_row_last  = 1'b0;
+    read_row_beats = '0;
+    for (int row = 0; row < ROWS; row++) begin
+      read_row_last  = read_row_last | (read_onehot_q[row] & row_last_q[row]);
+      read_row_beats = read_row_beats | ({3{read_onehot_q[row]}} & row_beats_q[row]);
+    end
+  end
+
   // Start a packet once two rows or all of it are staged
   always_comb begin
     if (read_in_packet_q) begin
       read_allowed = (staged_q != '0);
     end else begin
-      read_allowed = (staged_q > (RowW + 1)'(1)) || (staged_q != '0 && row_last_q[read_row_q]);
+      read_allowed = (staged_q > (RowW + 1)'(1)) || (staged_q != '0 && read_row_last);
     end
   end
 
@@ -235,10 +249,12 @@ module pza_xbar_output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_row_q <= '0;
+      read_onehot_q <= ROWS'(1);
       read_in_packet_q <= 1'b0;
     end else if (read_enable) begin
       read_row_q <= next_row(read_row_q);
-      read_in_packet_q <= !row_last_q[read_row_q];
+      read_onehot_q <= {read_onehot_q[ROWS-2:0], read_onehot_q[ROWS-1]};
+      read_in_packet_q <= !read_row_last;
     end
   end
 
@@ -255,7 +271,7 @@ module pza_xbar_output
     if (!rst_n) begin
       beats_q <= 3'd1;
     end else if (read_enable) begin
-      beats_q <= row_beats_q[read_row_q];
+      beats_q <= read_row_beats;
     end
   end
 
