@@ -14,6 +14,7 @@ rtl/ingress/pza_ingress_reader_release_checker.sv
 rtl/ingress/pza_ingress_reader_fetch_checker.sv
 rtl/ingress/pza_ingress_record_fifo_checker.sv
 rtl/ingress/pza_ingress_store_checker.sv
+rtl/ingress/pza_ingress_store_payload_checker.sv
 rtl/link/pza_link_checker.sv
 rtl/mgmt/pza_mgmt_checker.sv
 rtl/queue/pza_queue_checker.sv

@@ -15,6 +15,7 @@ rtl/ingress/pza_ingress_free_list.sv
 rtl/ingress/pza_ingress_parse.sv
 rtl/ingress/pza_ingress_hdr_rank.sv
 rtl/ingress/pza_ingress_store_end.sv
+rtl/ingress/pza_ingress_store_payload.sv
 rtl/ingress/pza_ingress_store.sv
 rtl/ingress/pza_ingress_route.sv
 rtl/ingress/pza_ingress_record_fifo.sv

@@ -1,6 +1,7 @@
 rtl/ingress/pza_ingress_checker.sv
 rtl/ingress/pza_ingress_free_list_checker.sv
 rtl/ingress/pza_ingress_store_checker.sv
+rtl/ingress/pza_ingress_store_payload_checker.sv
 rtl/ingress/pza_ingress_check_checker.sv
 rtl/ingress/pza_ingress_reader_checker.sv
 rtl/ingress/pza_ingress_reader_release_checker.sv

@@ -155,7 +155,7 @@ module pza_ingress
   logic [RX_HDR_BANKS-1:0] check_first_read;
   hdr_row_t [RX_HDR_BANKS-1:0] check_first_row;
   logic [RX_HDR_BANKS-1:0][DW_BITS-1:0] first_dw;
-  end_status_t [HEADERS-1:0] end_status;
+  end_status_t [2**$clog2(HEADERS)-1:0] end_status;
   logic open_valid;
   hdr_index_t open_index;
   granule_count_t open_placed;

@@ -15,7 +15,7 @@ module pza_ingress_check
     // In-order records from the write side
     input logic [RX_HDR_BANKS-1:0] store_record_push,
     input order_record_t [RX_HDR_BANKS-1:0] store_record,
-    input end_status_t [HEADERS-1:0] store_end_status,
+    input end_status_t [2**$clog2(HEADERS)-1:0] store_end_status,
 
     // Header bank reads, the reader goes first
     input logic [RX_HDR_BANKS-1:0] reader_hdr_read,
@@ -268,12 +268,8 @@ module pza_ingress_check
   assign result = routed.result;
   assign index = routed.pipe.index;
   assign head_bank = hdr_index_bank(index);
-  // Pad the end status to the whole index range, so an index never reads outside it
-  end_status_t [2**HEADER_INDEX_W-1:0] end_status;
 
-  assign end_status = (2 ** HEADER_INDEX_W * $bits(end_status_t))'(store_end_status);
-
-  assign status = end_status[HEADER_INDEX_W'(index)];
+  assign status = store_end_status[HEADER_INDEX_W'(index)];
   assign tlp_good = status.done && status.link_good && status.length_ok && !status.overflow;
   assign tlp_bad = status.done && !tlp_good;
   assign payload_dw = stored_payload_dw(hdr_has_data(hdr), hdr[0][9:0], hdr_td(hdr));

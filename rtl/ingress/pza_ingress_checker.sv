@@ -34,7 +34,7 @@ module pza_ingress_checker
     input logic [RX_HDR_BANKS-1:0] store_hdr_write,
     input hdr_row_t [RX_HDR_BANKS-1:0] store_hdr_row,
     input tlp_hdr_t [RX_HDR_BANKS-1:0] store_hdr_data,
-    input end_status_t [HEADERS-1:0] store_end_status,
+    input end_status_t [2**$clog2(HEADERS)-1:0] store_end_status,
     input logic reader_hdr_free_valid,
     input hdr_index_t reader_hdr_free_index,
     input logic [NUM_CLASSES-1:0][3:0] store_consumed_hdr,

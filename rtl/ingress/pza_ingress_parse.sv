@@ -290,9 +290,6 @@ module pza_ingress_parse
 
   // Candidates at every DW position
   typedef struct packed {
-    logic hdr_done;
-    logic granule_done;
-    logic tlp_done;
     logic [3:0] hdr_order;
     logic [3:0] granule_order;
     logic [3:0] end_order;
@@ -316,9 +313,6 @@ module pza_ingress_parse
     for (int unsigned k = 0; k < DW; k++) begin
       logic [OFFSET_W-1:0] header_dws;
       header_dws = info_q1[k].header_4dw ? OFFSET_W'(4) : OFFSET_W'(3);
-      candidate[k].hdr_done = hdr_done[k];
-      candidate[k].granule_done = granule_done[k];
-      candidate[k].tlp_done = tlp_done[k];
       candidate[k].hdr_order = hdr_ahead[k];
       candidate[k].granule_order = granule_ahead[k];
       candidate[k].end_order = end_ahead[k];
@@ -354,7 +348,6 @@ module pza_ingress_parse
   logic [DW-1:0] hdr_done_q2;
   logic [DW-1:0] granule_done_q2;
   logic [DW-1:0] tlp_done_q2;
-  candidate_t [DW-1:0] candidate_data_q2;
   candidate_t [DW-1:0] candidate_q2;
 
   // Reset the stage's valid and done flags, never its data
@@ -370,9 +363,9 @@ module pza_ingress_parse
       force_end_q2 <= force_end_q1;
       if (valid_q1) begin
         for (int unsigned k = 0; k < DW; k++) begin
-          hdr_done_q2[k] <= candidate[k].hdr_done;
-          granule_done_q2[k] <= candidate[k].granule_done;
-          tlp_done_q2[k] <= candidate[k].tlp_done;
+          hdr_done_q2[k] <= hdr_done[k];
+          granule_done_q2[k] <= granule_done[k];
+          tlp_done_q2[k] <= tlp_done[k];
         end
       end
     end
@@ -380,16 +373,7 @@ module pza_ingress_parse
 
   always_ff @(posedge clk) begin
     if (valid_q1) begin
-      candidate_data_q2 <= candidate;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned k = 0; k < DW; k++) begin
-      candidate_q2[k] = candidate_data_q2[k];
-      candidate_q2[k].hdr_done = hdr_done_q2[k];
-      candidate_q2[k].granule_done = granule_done_q2[k];
-      candidate_q2[k].tlp_done = tlp_done_q2[k];
+      candidate_q2 <= candidate;
     end
   end
 
@@ -414,7 +398,7 @@ module pza_ingress_parse
     end_slot = '0;
     for (int unsigned k = 0; k < DW; k++) begin
       for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
-        if (candidate_q2[k].hdr_done && candidate_q2[k].hdr_order == 4'(slot)) begin
+        if (hdr_done_q2[k] && candidate_q2[k].hdr_order == 4'(slot)) begin
           fmt = candidate_q2[k].hdr_data[31:29];
           tlp_type = candidate_q2[k].hdr_data[28:24];
           hdr_valid[slot] = 1'b1;
@@ -425,7 +409,7 @@ module pza_ingress_parse
           hdr_slot[slot].credits = data_credits(fmt[1], candidate_q2[k].length);
           hdr_slot[slot].cfg_write = (fmt == FMT_3DW_DATA) && (tlp_type[4:1] == 4'b0010);
         end
-        if (candidate_q2[k].tlp_done && candidate_q2[k].end_order == 4'(slot)) begin
+        if (tlp_done_q2[k] && candidate_q2[k].end_order == 4'(slot)) begin
           end_valid[slot] = 1'b1;
           end_slot[slot].continuing = candidate_q2[k].tag_continuing;
           end_slot[slot].header = candidate_q2[k].tag_header;
@@ -438,7 +422,7 @@ module pza_ingress_parse
         end
       end
       for (int unsigned slot = 0; slot < MAX_BEAT_GRANULES; slot++) begin
-        if (candidate_q2[k].granule_done && candidate_q2[k].granule_order == 4'(slot)) begin
+        if (granule_done_q2[k] && candidate_q2[k].granule_order == 4'(slot)) begin
           granule_valid[slot] = 1'b1;
           granule_slot[slot].data = candidate_q2[k].granule_data;
           granule_slot[slot].continuing = candidate_q2[k].tag_continuing;

@@ -31,7 +31,7 @@ module pza_ingress_reader
     input route_table_t cfg_route_table,
 
     // Write side state
-    input end_status_t [HEADERS-1:0] store_end_status,
+    input end_status_t [2**$clog2(HEADERS)-1:0] store_end_status,
     input logic store_open_valid,
     input hdr_index_t store_open_index,
     input granule_count_t store_open_placed,

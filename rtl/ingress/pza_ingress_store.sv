@@ -9,7 +9,8 @@ module pza_ingress_store
     localparam int unsigned HDR_BANK_ROWS = QUADS * RX_HDR_ROWS,
     localparam int unsigned GROUP_ROWS = QUADS * RX_GROUP_ROWS,
     localparam int unsigned SUB_ROWS = QUADS * RX_SUB_ROWS,
-    localparam int unsigned WRITE_QUEUE = 4
+    localparam int unsigned WRITE_QUEUE = 4,
+    localparam int unsigned STATUS_ENTRIES = 2 ** $clog2(HEADERS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,8 +51,8 @@ module pza_ingress_store
     input hdr_row_t [RX_HDR_BANKS-1:0] check_first_row,
     output logic [RX_HDR_BANKS-1:0][DW_BITS-1:0] store_check_first_dw,
 
-    // End status of every header
-    output end_status_t [HEADERS-1:0] store_end_status,
+    // End status of every header, padded to a power of two
+    output end_status_t [STATUS_ENTRIES-1:0] store_end_status,
 
     // Open TLP and group rows not yet in the group table
     output logic store_open_valid,
@@ -84,16 +85,6 @@ module pza_ingress_store
     output logic store_truncated,
     output count_event_t store_count
 );
-
-  // Row of a header within its bank, the quads adding depth. The dense row has
-  // room for the widest slot, so its high bits stay unused in narrower ones.
-  function automatic logic [$clog2(HDR_BANK_ROWS)-1:0] bank_address(hdr_row_t row);
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [HDR_DENSE_ROW_W-1:0] dense;
-    /* verilator lint_on UNUSEDSIGNAL */
-    dense = hdr_row_dense(row);
-    return dense[$clog2(HDR_BANK_ROWS)-1:0];
-  endfunction
 
   localparam int unsigned CONTINUING = MAX_BEAT_HEADERS;
 
@@ -471,16 +462,11 @@ module pza_ingress_store
   // turn, apart from the header banks, so the check stage reads them in arrival order.
   logic [HDR_BANK_W-1:0] record_lane_q;
   logic [3:0] hdr_total;
-  logic [RX_HDR_BANKS-1:0] start_write;
-  hdr_row_t [RX_HDR_BANKS-1:0] start_row;
-  start_info_t [RX_HDR_BANKS-1:0] start_data;
+  start_info_t [MAX_BEAT_HEADERS-1:0] hdr_start;
 
   always_comb begin
     store_record_push = '0;
     store_record = '0;
-    start_write = '0;
-    start_row = '0;
-    start_data = '0;
     hdr_total = '0;
     for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
       hdr_total = hdr_total + 4'(parse_store_hdr_valid_q3[slot]);
@@ -504,16 +490,17 @@ module pza_ingress_store
               group_head_index[(first_position[slot]<5'd16)?0 : 1]
           };
         end
-        if (parse_store_hdr_valid_q3[slot] && hdr_bank[slot] == HDR_BANK_W'(bank)) begin
-          start_write[bank] = hdr_stored[slot];
-          start_row[bank] = hdr_index_row(hdr_index[slot]);
-          start_data[bank] = '{
-              first_bank: first_position[slot][2:0],
-              tlp_class: parse_store_hdr_q3[slot].tlp_class,
-              credits: parse_store_hdr_q3[slot].credits
-          };
-        end
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      hdr_start[slot] = '{
+          first_bank: first_position[slot][2:0],
+          tlp_class: parse_store_hdr_q3[slot].tlp_class,
+          credits: parse_store_hdr_q3[slot].credits
+      };
     end
   end
 
@@ -529,9 +516,7 @@ module pza_ingress_store
     if (!rst_n) begin
       store_hdr_write_q4 <= '0;
     end else begin
-      for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
-        store_hdr_write_q4[bank] <= start_write[bank];
-      end
+      store_hdr_write_q4 <= hdr_pop;
     end
   end
 
@@ -544,89 +529,27 @@ module pza_ingress_store
     end
   end
 
-  for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_start_info
-    pza_ram_2p #(
-        .WIDTH($bits(start_info_t)),
-        .DEPTH(HDR_BANK_ROWS)
-    ) u_start (
-        .clk          (clk),
-        .read_enable  (reader_start_read[bank]),
-        .read_address (bank_address(reader_start_row[bank])),
-        .read_data    (store_reader_start_info[bank]),
-        .write_enable (start_write[bank]),
-        .write_address(bank_address(start_row[bank])),
-        .write_data   (start_data[bank])
-    );
-  end
-
-  // Write granules, one per sub-bank and cycle, the second of a beat through the skid
-  logic [SUB_BANKS-1:0] skid_valid_q;
-  granule_addr_t [SUB_BANKS-1:0] skid_addr_q;
-  logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] skid_data_q;
-  logic [SUB_BANKS-1:0] first_valid;
-  granule_addr_t [SUB_BANKS-1:0] first_addr;
-  logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] first_data;
-  logic [SUB_BANKS-1:0] second_valid;
-  granule_addr_t [SUB_BANKS-1:0] second_addr;
-  logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] second_data;
+  // Write granules to their sub-banks
+  logic [MAX_BEAT_GRANULES-1:0][RX_GRANULE_BITS-1:0] granule_data;
 
   always_comb begin
-    first_valid  = '0;
-    first_addr   = '0;
-    first_data   = '0;
-    second_valid = '0;
-    second_addr  = '0;
-    second_data  = '0;
     for (int unsigned slot = 0; slot < MAX_BEAT_GRANULES; slot++) begin
-      logic [SUB_BANK_W-1:0] bank;
-      bank = position_q + SUB_BANK_W'(granule_position[slot]);
-      if (granule_placed[slot]) begin
-        if (granule_position[slot][3]) begin
-          second_valid[bank] = 1'b1;
-          second_addr[bank]  = granule_addr[slot];
-          second_data[bank]  = parse_store_granule_q3[slot].data;
-        end else begin
-          first_valid[bank] = 1'b1;
-          first_addr[bank]  = granule_addr[slot];
-          first_data[bank]  = parse_store_granule_q3[slot].data;
-        end
-      end
+      granule_data[slot] = parse_store_granule_q3[slot].data;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skid_valid_q <= '0;
-      store_payload_write_q4 <= '0;
-    end else begin
-      for (int unsigned bank = 0; bank < SUB_BANKS; bank++) begin
-        store_payload_write_q4[bank] <= skid_valid_q[bank] || first_valid[bank];
-        skid_valid_q[bank] <= skid_valid_q[bank] ? first_valid[bank] : second_valid[bank];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned bank = 0; bank < SUB_BANKS; bank++) begin
-      if (skid_valid_q[bank]) begin
-        store_payload_addr_q4[bank] <= skid_addr_q[bank];
-        store_payload_data_q4[bank] <= skid_data_q[bank];
-        if (first_valid[bank]) begin
-          skid_addr_q[bank] <= first_addr[bank];
-          skid_data_q[bank] <= first_data[bank];
-        end
-      end else begin
-        if (first_valid[bank]) begin
-          store_payload_addr_q4[bank] <= first_addr[bank];
-          store_payload_data_q4[bank] <= first_data[bank];
-        end
-        if (second_valid[bank]) begin
-          skid_addr_q[bank] <= second_addr[bank];
-          skid_data_q[bank] <= second_data[bank];
-        end
-      end
-    end
-  end
+  pza_ingress_store_payload u_payload (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .position              (position_q),
+      .granule_placed        (granule_placed),
+      .granule_position      (granule_position),
+      .granule_data          (granule_data),
+      .granule_head_addr     (granule_head_addr),
+      .store_payload_write_q4(store_payload_write_q4),
+      .store_payload_addr_q4 (store_payload_addr_q4),
+      .store_payload_data_q4 (store_payload_data_q4)
+  );
 
   // Group table and link table writes from the queue
   always_ff @(posedge clk or negedge rst_n) begin
@@ -710,6 +633,7 @@ module pza_ingress_store
       .granule_placed          (granule_placed),
       .granule_tag             (granule_tag),
       .hdr_bank                (hdr_bank),
+      .hdr_start               (hdr_start),
       .tag_placed              (tag_placed),
       .tag_refused             (tag_refused),
       .continuing_placed       (continuing_placed),
@@ -719,6 +643,9 @@ module pza_ingress_store
       .open_suppressed         (open_suppressed_q),
       .open_index              (open_index_q),
       .open_placed             (open_placed_q),
+      .reader_start_read       (reader_start_read),
+      .reader_start_row        (reader_start_row),
+      .store_reader_start_info (store_reader_start_info),
       .check_first_read        (check_first_read),
       .check_first_row         (check_first_row),
       .store_check_first_dw    (store_check_first_dw),

@@ -6,9 +6,6 @@ module pza_ingress_store_checker
 (
     input logic clk,
     input logic rst_n,
-    input logic [SUB_BANKS-1:0] skid_valid,
-    input logic [SUB_BANKS-1:0] first_valid,
-    input logic [SUB_BANKS-1:0] second_valid,
     input logic [2:0] pending_count,
     input logic [1:0] pending_push_count,
     input logic pending_pop,
@@ -17,14 +14,6 @@ module pza_ingress_store_checker
     input logic beat,
     input logic [4:0] end_position
 );
-
-  // One write per sub-bank and cycle is enough with a one-granule skid
-  a_skid_never_overflows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (skid_valid & first_valid & second_valid) == '0);
-
-  a_second_only_with_first_or_skid_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (skid_valid & second_valid) == '0);
 
   // Closed rows wait in a short queue for the group table
   a_pending_bound :
@@ -45,9 +34,6 @@ endmodule
 bind pza_ingress_store pza_ingress_store_checker u_store_checker (
     .clk               (clk),
     .rst_n             (rst_n),
-    .skid_valid        (skid_valid_q),
-    .first_valid       (first_valid),
-    .second_valid      (second_valid),
     .pending_count     (pending_count_q),
     .pending_push_count(pending_push_count),
     .pending_pop       (pending_pop),

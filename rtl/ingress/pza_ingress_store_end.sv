@@ -7,7 +7,7 @@ module pza_ingress_store_end
     parameter int unsigned QUADS = 4,
     localparam int unsigned HEADERS = QUADS * RX_HDR_ROWS * RX_HDR_BANKS,
     localparam int unsigned HDR_BANK_ROWS = QUADS * RX_HDR_ROWS,
-    localparam int unsigned HEADER_INDEX_W = $clog2(HEADERS)
+    localparam int unsigned STATUS_ENTRIES = 2 ** $clog2(HEADERS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +23,7 @@ module pza_ingress_store_end
     input logic [MAX_BEAT_HEADERS-1:0] hdr_stored,
     input hdr_index_t [MAX_BEAT_HEADERS-1:0] hdr_index,
     input logic [MAX_BEAT_HEADERS-1:0][HDR_BANK_W-1:0] hdr_bank,
+    input start_info_t [MAX_BEAT_HEADERS-1:0] hdr_start,
     input parse_granule_t [MAX_BEAT_GRANULES-1:0] parse_store_granule_q3,
     input logic [MAX_BEAT_GRANULES-1:0] granule_placed,
     input logic [MAX_BEAT_GRANULES-1:0][3:0] granule_tag,
@@ -38,6 +39,11 @@ module pza_ingress_store_end
     input hdr_index_t open_index,
     input granule_count_t open_placed,
 
+    // Start details, read by the reader
+    input logic [RX_HDR_BANKS-1:0] reader_start_read,
+    input hdr_row_t [RX_HDR_BANKS-1:0] reader_start_row,
+    output start_info_t [RX_HDR_BANKS-1:0] store_reader_start_info,
+
     // First payload DW, read by the check stage
     input logic [RX_HDR_BANKS-1:0] check_first_read,
     input hdr_row_t [RX_HDR_BANKS-1:0] check_first_row,
@@ -48,8 +54,8 @@ module pza_ingress_store_end
     input hdr_row_t [RX_HDR_BANKS-1:0] reader_count_row,
     output granule_count_t [RX_HDR_BANKS-1:0] store_reader_count,
 
-    // End status of every header
-    output end_status_t [HEADERS-1:0] store_end_status,
+    // End status of every header, padded to a power of two
+    output end_status_t [STATUS_ENTRIES-1:0] store_end_status,
 
     // Credits consumed and returned at once, per class
     output logic [NUM_CLASSES-1:0][ 3:0] store_consumed_hdr,
@@ -63,15 +69,24 @@ module pza_ingress_store_end
     output count_event_t store_count
 );
 
+  localparam int unsigned ROW_W = $clog2(HDR_BANK_ROWS);
+
   // Row of a header within its bank, the quads adding depth. The dense row has
   // room for the widest slot, so its high bits stay unused in narrower ones.
-  function automatic logic [$clog2(HDR_BANK_ROWS)-1:0] bank_address(hdr_row_t row);
+  function automatic logic [ROW_W-1:0] bank_address(hdr_row_t row);
     /* verilator lint_off UNUSEDSIGNAL */
     logic [HDR_DENSE_ROW_W-1:0] dense;
     /* verilator lint_on UNUSEDSIGNAL */
     dense = hdr_row_dense(row);
-    return dense[$clog2(HDR_BANK_ROWS)-1:0];
+    return dense[ROW_W-1:0];
   endfunction
+
+  // Row of a header index, which holds the dense row above the bank
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ROW_W-1:0] index_row(hdr_index_t index);
+    return index[HDR_BANK_W+:ROW_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int unsigned CONTINUING = MAX_BEAT_HEADERS;
 
@@ -109,51 +124,157 @@ module pza_ingress_store_end
   logic force_known;
   assign force_known = parse_store_force_end_q3 && open_valid && open_stored;
 
+  // Gather end writes per header bank. The TLPs that end in one beat sit in
+  // different banks, so each bank takes at most one.
+
+  logic [RX_HDR_BANKS-1:0] bank_end_write;
+  logic [RX_HDR_BANKS-1:0][ROW_W-1:0] bank_end_row;
+  end_status_t [RX_HDR_BANKS-1:0] bank_end_state;
+  logic [RX_HDR_BANKS-1:0] bank_clear;
+  logic [RX_HDR_BANKS-1:0][ROW_W-1:0] bank_clear_row;
+
+  always_comb begin
+    bank_end_write = '0;
+    bank_end_row   = '0;
+    bank_end_state = '0;
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      if (end_known[slot]) begin
+        bank_end_write[hdr_index_bank(end_index[slot])] = 1'b1;
+        bank_end_row[hdr_index_bank(end_index[slot])]   = index_row(end_index[slot]);
+        bank_end_state[hdr_index_bank(end_index[slot])] = end_state[slot];
+      end
+    end
+    if (force_known) begin
+      bank_end_write[hdr_index_bank(open_index)] = 1'b1;
+      bank_end_row[hdr_index_bank(open_index)] = index_row(open_index);
+      bank_end_state[hdr_index_bank(open_index)] = '{done: 1'b1, link_good: 1'b0, length_ok: 1'b0,
+                                                     overflow: open_suppressed};
+    end
+  end
+
+  always_comb begin
+    bank_clear = '0;
+    bank_clear_row = '0;
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      if (hdr_stored[slot]) begin
+        bank_clear[hdr_bank[slot]] = 1'b1;
+        bank_clear_row[hdr_bank[slot]] = index_row(hdr_index[slot]);
+      end
+    end
+  end
+
   // Delay end status two cycles so the granules are in their banks first
-  logic [1:0][MAX_BEAT_HEADERS:0] end_delay_valid_q;
-  hdr_index_t [1:0][MAX_BEAT_HEADERS:0] end_delay_index_q;
-  end_status_t [1:0][MAX_BEAT_HEADERS:0] end_delay_state_q;
+  logic [1:0][RX_HDR_BANKS-1:0] end_delay_write_q;
+  logic [1:0][RX_HDR_BANKS-1:0][ROW_W-1:0] end_delay_row_q;
+  end_status_t [1:0][RX_HDR_BANKS-1:0] end_delay_state_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_delay_valid_q <= '0;
+      end_delay_write_q <= '0;
     end else begin
-      end_delay_valid_q[0] <= {force_known, end_known};
-      end_delay_valid_q[1] <= end_delay_valid_q[0];
+      end_delay_write_q <= {end_delay_write_q[0], bank_end_write};
     end
   end
 
   always_ff @(posedge clk) begin
-    end_delay_index_q[0] <= {open_index, end_index};
-    end_delay_state_q[0] <= {
-      end_status_t'{done: 1'b1, link_good: 1'b0, length_ok: 1'b0, overflow: open_suppressed},
-      end_state
-    };
-    end_delay_index_q[1] <= end_delay_index_q[0];
-    end_delay_state_q[1] <= end_delay_state_q[0];
+    end_delay_row_q   <= {end_delay_row_q[0], bank_end_row};
+    end_delay_state_q <= {end_delay_state_q[0], bank_end_state};
+  end
+
+  // Decode the written rows from eight-row groups, so each entry takes one gate
+  localparam int unsigned GROUPS = (HDR_BANK_ROWS + 7) / 8;
+
+  function automatic logic [HDR_BANK_ROWS-1:0] row_select(logic write, logic [ROW_W-1:0] row);
+    logic [GROUPS-1:0] group;
+    logic [7:0] member;
+    logic [HDR_BANK_ROWS-1:0] select;
+    for (int unsigned index = 0; index < GROUPS; index++) begin
+      group[index] = write && (row[ROW_W-1:3] == (ROW_W - 3)'(index));
+    end
+    for (int unsigned index = 0; index < 8; index++) begin
+      member[index] = (row[2:0] == 3'(index));
+    end
+    for (int unsigned index = 0; index < HDR_BANK_ROWS; index++) begin
+      select[index] = group[index/8] && member[index%8];
+    end
+    return select;
+  endfunction
+
+  logic [RX_HDR_BANKS-1:0][HDR_BANK_ROWS-1:0] end_select;
+  logic [RX_HDR_BANKS-1:0][HDR_BANK_ROWS-1:0] clear_select;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
+      end_select[bank]   = row_select(end_delay_write_q[1][bank], end_delay_row_q[1][bank]);
+      clear_select[bank] = row_select(bank_clear[bank], bank_clear_row[bank]);
+    end
   end
 
   // End status per header, cleared when the header is stored again
+  end_status_t [RX_HDR_BANKS-1:0][HDR_BANK_ROWS-1:0] status_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      store_end_status <= '0;
+      status_q <= '0;
     end else begin
-      for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
-        if (hdr_stored[slot]) begin
-          store_end_status[HEADER_INDEX_W'(hdr_index[slot])] <= '0;
-        end
-      end
-      for (int unsigned slot = 0; slot <= MAX_BEAT_HEADERS; slot++) begin
-        if (end_delay_valid_q[1][slot]) begin
-          store_end_status[HEADER_INDEX_W'(end_delay_index_q[1][slot])] <= end_delay_state_q[1][slot];
+      for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
+        for (int unsigned row = 0; row < HDR_BANK_ROWS; row++) begin
+          if (end_select[bank][row]) begin
+            status_q[bank][row] <= end_delay_state_q[1][bank];
+          end else if (clear_select[bank][row]) begin
+            status_q[bank][row] <= '0;
+          end
         end
       end
     end
   end
 
+  // Lay the table out by header index, row above bank, with zeros past the last row
+  always_comb begin
+    store_end_status = '0;
+    for (int unsigned row = 0; row < HDR_BANK_ROWS; row++) begin
+      for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
+        store_end_status[row*RX_HDR_BANKS+bank] = status_q[bank][row];
+      end
+    end
+  end
+
+  // Start details per header, read by the reader
+  logic [RX_HDR_BANKS-1:0] start_write;
+  logic [RX_HDR_BANKS-1:0][ROW_W-1:0] start_row;
+  start_info_t [RX_HDR_BANKS-1:0] start_data;
+
+  always_comb begin
+    start_write = '0;
+    start_row   = '0;
+    start_data  = '0;
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      if (hdr_stored[slot]) begin
+        start_write[hdr_bank[slot]] = 1'b1;
+        start_row[hdr_bank[slot]]   = index_row(hdr_index[slot]);
+        start_data[hdr_bank[slot]]  = hdr_start[slot];
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_start_info
+    pza_ram_2p #(
+        .WIDTH($bits(start_info_t)),
+        .DEPTH(HDR_BANK_ROWS)
+    ) u_start (
+        .clk          (clk),
+        .read_enable  (reader_start_read[bank]),
+        .read_address (bank_address(reader_start_row[bank])),
+        .read_data    (store_reader_start_info[bank]),
+        .write_enable (start_write[bank]),
+        .write_address(start_row[bank]),
+        .write_data   (start_data[bank])
+    );
+  end
+
   // Final granule count per header, read by the reader
   logic [RX_HDR_BANKS-1:0] count_write;
-  hdr_row_t [RX_HDR_BANKS-1:0] count_row;
+  logic [RX_HDR_BANKS-1:0][ROW_W-1:0] count_row;
   granule_count_t [RX_HDR_BANKS-1:0] count_data;
 
   always_comb begin
@@ -163,13 +284,13 @@ module pza_ingress_store_end
     for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
       if (end_known[slot]) begin
         count_write[hdr_index_bank(end_index[slot])] = 1'b1;
-        count_row[hdr_index_bank(end_index[slot])]   = hdr_index_row(end_index[slot]);
+        count_row[hdr_index_bank(end_index[slot])]   = index_row(end_index[slot]);
         count_data[hdr_index_bank(end_index[slot])]  = end_count[slot];
       end
     end
     if (force_known) begin
       count_write[hdr_index_bank(open_index)] = 1'b1;
-      count_row[hdr_index_bank(open_index)]   = hdr_index_row(open_index);
+      count_row[hdr_index_bank(open_index)]   = index_row(open_index);
       count_data[hdr_index_bank(open_index)]  = open_placed;
     end
   end
@@ -184,14 +305,14 @@ module pza_ingress_store_end
         .read_address (bank_address(reader_count_row[bank])),
         .read_data    (store_reader_count[bank]),
         .write_enable (count_write[bank]),
-        .write_address(bank_address(count_row[bank])),
+        .write_address(count_row[bank]),
         .write_data   (count_data[bank])
     );
   end
 
   // First payload DW of every TLP, for requests the switch consumes
   logic [RX_HDR_BANKS-1:0] dw0_write;
-  hdr_row_t [RX_HDR_BANKS-1:0] dw0_row;
+  logic [RX_HDR_BANKS-1:0][ROW_W-1:0] dw0_row;
   logic [RX_HDR_BANKS-1:0][DW_BITS-1:0] dw0_data;
 
   always_comb begin
@@ -203,13 +324,12 @@ module pza_ingress_store_end
         if (granule_tag[slot] == 4'(CONTINUING)) begin
           if (open_placed == '0) begin
             dw0_write[hdr_index_bank(open_index)] = 1'b1;
-            dw0_row[hdr_index_bank(open_index)]   = hdr_index_row(open_index);
+            dw0_row[hdr_index_bank(open_index)]   = index_row(open_index);
             dw0_data[hdr_index_bank(open_index)]  = parse_store_granule_q3[slot].data[31:0];
           end
         end else begin
           dw0_write[hdr_bank[granule_tag[slot][2:0]]] = 1'b1;
-          dw0_row[hdr_bank[granule_tag[slot][2:0]]] =
-              hdr_index_row(hdr_index[granule_tag[slot][2:0]]);
+          dw0_row[hdr_bank[granule_tag[slot][2:0]]] = index_row(hdr_index[granule_tag[slot][2:0]]);
           dw0_data[hdr_bank[granule_tag[slot][2:0]]] = parse_store_granule_q3[slot].data[31:0];
         end
       end
@@ -226,7 +346,7 @@ module pza_ingress_store_end
         .read_address (bank_address(check_first_row[bank])),
         .read_data    (store_check_first_dw[bank]),
         .write_enable (dw0_write[bank]),
-        .write_address(bank_address(dw0_row[bank])),
+        .write_address(dw0_row[bank]),
         .write_data   (dw0_data[bank])
     );
   end
