@@ -343,9 +343,12 @@ module pza_ingress_route
         end
         default: result.malformed = 1'b1;
       endcase
-    end else if ((type_q == TYPE_MEM_LOCKED && !UPSTREAM) ||
-                 type_q == 5'b01100 || type_q == 5'b01101 || type_q == 5'b01110) begin
+    end else if (type_q == TYPE_MEM_LOCKED || type_q == 5'b01100 || type_q == 5'b01101 ||
+                 type_q == 5'b01110) begin
       result.kind = ROUTE_UNSUPPORTED;
+    end else if (type_q == TYPE_CPL_LOCKED) begin
+      result.kind = ROUTE_DROP;
+      result.unexpected_completion = 1'b1;
     end else begin
       // Address and ID routing through the bridges
       if (UPSTREAM) begin

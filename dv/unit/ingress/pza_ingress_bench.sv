@@ -262,6 +262,7 @@ module pza_ingress_bench
     logic unsupported;
     logic poisoned;
     logic malformed;
+    logic unexpected;
     logic [2:0] err_message;
     logic tracker;
     logic tracker_last;
@@ -414,6 +415,7 @@ module pza_ingress_bench
     tlp.unsupported = 1'b0;
     tlp.poisoned = 1'b0;
     tlp.malformed = 1'b0;
+    tlp.unexpected = 1'b0;
     tlp.err_message = '0;
     tlp.tracker = 1'b0;
     tlp.tracker_last = 1'b0;
@@ -789,7 +791,6 @@ module pza_ingress_bench
         if (ingress_error.receiver_overflow && !loose) begin
           fail("receiver overflow within advertised credits");
         end
-        if (ingress_error.unexpected_completion) fail("unexpected completion reported");
         if (loose) begin
           if (ingress_error.receiver_overflow) overflow_reports++;
           if (ingress_error.unsupported || ingress_error.malformed || ingress_error.poisoned) begin
@@ -801,16 +802,19 @@ module pza_ingress_bench
           tlp_t tlp;
           tlp = expect_error.pop_front();
           if (ingress_error.unsupported != tlp.unsupported ||
-              ingress_error.poisoned != tlp.poisoned || ingress_error.malformed != tlp.malformed) begin
+              ingress_error.poisoned != tlp.poisoned || ingress_error.malformed != tlp.malformed ||
+              ingress_error.unexpected_completion != tlp.unexpected) begin
             fail($sformatf(
-                 "TLP %0d errors unsupported %b poisoned %b malformed %b, expected %b %b %b",
+                 "TLP %0d errors unsupported %b poisoned %b malformed %b unexpected %b, expected %b %b %b %b",
                  tlp.id,
                  ingress_error.unsupported,
                  ingress_error.poisoned,
                  ingress_error.malformed,
+                 ingress_error.unexpected_completion,
                  tlp.unsupported,
                  tlp.poisoned,
-                 tlp.malformed
+                 tlp.malformed,
+                 tlp.unexpected
                  ));
           end
           if (!header_log.valid) fail("error without header log");
@@ -961,7 +965,7 @@ module pza_ingress_bench
         queue_desc.cpl_info.attr != {tlp.dws[0][18], tlp.dws[0][13:12]}) begin
       fail($sformatf("TLP %0d answer identity", tlp.id));
     end
-    if (tlp_type == TYPE_MEM) begin
+    if (tlp_type == TYPE_MEM || tlp_type == TYPE_MEM_LOCKED) begin
       int length;
       length = (tlp.dws[0][9:0] == 0) ? 1024 : int'(tlp.dws[0][9:0]);
       byte_count = length * 4;
@@ -1119,7 +1123,9 @@ module pza_ingress_bench
   task automatic queue_tlp(tlp_t tlp);
     tlp.id = next_id++;
     if (tlp.out != OUT_NONE) expect_out[tlp.out].push_back(tlp);
-    if (tlp.unsupported || tlp.poisoned || tlp.malformed) expect_error.push_back(tlp);
+    if (tlp.unsupported || tlp.poisoned || tlp.malformed || tlp.unexpected) begin
+      expect_error.push_back(tlp);
+    end
     if (tlp.tracker) expect_tracker.push_back(tlp);
     if (tlp.err_message != 0) expect_err_message.push_back(int'(tlp.err_message));
     if (tlp.out == OUT_NONE) retired_count++;
@@ -1388,6 +1394,47 @@ module pza_ingress_bench
 
   // The crossbar takes rows on random cycles, which holds rows in the reader
   // and keeps several bookings open against cut-through sources
+  // Locked reads are unsupported from every port and locked completions are unexpected
+  task automatic phase_locked(int count);
+    $display("ingress slot %0d: %0d locked reads and locked completions among good TLPs", SLOT,
+             count);
+    for (int n = 0; n < count; n++) begin
+      tlp_t tlp;
+      if (n % 2 == 0) begin
+        tlp = memory_tlp(
+            1'b0,
+            UPSTREAM ? window_address(
+                other_port()
+            ) : 64'h1000_0000,
+            $urandom_range(
+                1, 16
+            ),
+            1'b0
+        );
+        tlp.dws[0][28:24] = TYPE_MEM_LOCKED;
+        tlp.tlp_class = CLASS_NP;
+        expect_ur(tlp);
+      end else begin
+        tlp = completion_tlp(
+            UPSTREAM ? {8'(3 * other_port()), 8'($urandom)} : 16'h0000,
+            10'($urandom),
+            0,
+            12'd4,
+            7'd0
+        );
+        tlp.dws[0][28:24] = TYPE_CPL_LOCKED;
+        tlp.tlp_class = CLASS_CPL;
+        tlp.unexpected = 1'b1;
+        tlp.tracker = !UPSTREAM;
+        tlp.tracker_last = 1'b1;
+      end
+      queue_tlp(tlp);
+      queue_tlp(random_tlp());
+    end
+    drain("locked", 20000);
+    check_credits_returned("locked");
+  endtask
+
   task automatic phase_xbar_stall(int count);
     $display("ingress slot %0d: %0d random TLPs with random crossbar back-pressure", SLOT, count);
     xbar_stall = 1'b1;
@@ -1734,6 +1781,7 @@ module pza_ingress_bench
     // More writes than the 224 header entries of each quad
     phase_overrun(int'(QUADS) * 300);
     phase_xbar_stall(TLPS);
+    phase_locked(20);
     if (counted_tlps != driven_tlps || counted_dws != driven_dws) begin
       fail($sformatf(
            "counted %0d TLPs and %0d DWs in, %0d and %0d were sent with a good end",
