@@ -419,7 +419,22 @@ module pza_ingress_check
     case (state_q)
       ACT_START: begin
         if (routed_valid) begin
-          if (routed.cut_through && !tlp_bad) begin
+          if (tlp_good && !needs_data) begin
+            // A head that has already ended good leaves at once, so stored
+            // TLPs pass at one a cycle
+            if (to_queue) begin
+              queue_load = queue_free && (free_free || result.kind != ROUTE_UNSUPPORTED) &&
+                  (msg_free || !turn_off_head);
+              free_load = queue_load && (result.kind == ROUTE_UNSUPPORTED);
+              msg_load = queue_load && turn_off_head;
+              pop_done = queue_load;
+              report = queue_load;
+            end else begin
+              free_load = free_free;
+              pop_done = free_free;
+              report = free_free;
+            end
+          end else if (routed.cut_through && !tlp_bad) begin
             queue_load = queue_free;
           end
         end
@@ -478,7 +493,8 @@ module pza_ingress_check
     end else begin
       case (state_q)
         ACT_START: begin
-          if (routed_valid && (!routed.cut_through || tlp_bad || queue_free)) begin
+          if (routed_valid && !pop_done && (tlp_good ? needs_data :
+                                            (!routed.cut_through || tlp_bad || queue_free))) begin
             state_q <= ACT_WAIT_END;
             sent_q  <= routed.cut_through && !tlp_bad;
           end
