@@ -97,15 +97,21 @@ stream goes to sub-bank n mod 8 at that sub-bank's next free address, and a
 group table records the addresses of every eight consecutive granules, so a
 reader gets eight granules (1,024 bits) of a TLP in one cycle. A beat completes
 at most nine granules, and a one-granule skid keeps each sub-bank to one write
-a cycle. Headers go to eight interleaved header banks and wait there for the
+a cycle. The granules of a beat are put in stream order and rotated onto the
+sub-banks. Headers go to eight interleaved header banks and wait there for the
 check and route stage, which may stall without loss because the header store
-holds every header the credits allow.
+holds every header the credits allow. The end status of each stored header
+(ended, link good, length and overflow) is kept in flops by header bank. The
+TLPs that end in one beat sit in different banks, so each bank takes at most
+one end and one new header a cycle.
 
 The check and route stage classifies each TLP (good, malformed, poisoned or
 unsupported) and routes it with the table that the configuration unit
 broadcasts, the peer-to-peer masks and the port states. A configuration write
 is held at this stage until its good end and committed, and the next header of
-the upstream port waits for the commit. The descriptor (``desc_t``) then joins
+the upstream port waits for the commit. A head whose TLP has already ended good
+leaves the stage in its first cycle. A cut-through head is queued at once and
+leaves when its end is known. The descriptor (``desc_t``) then joins
 the ordering queue of its egress and class.
 
 Credits are dedicated per class with no lending, because advertised credits
