@@ -212,6 +212,9 @@ module pza_ingress_route
     logic [PORT_W:0] claim;
     logic upward;
     logic request;
+    logic message;
+    logic gated;
+    logic peer_allowed;
     logic posted;
     logic down_enable;
     logic up_enable;
@@ -235,6 +238,10 @@ module pza_ingress_route
     result.poisoned = hdr_ep(hdr_q);
     posted = (result.tlp_class == CLASS_P);
     request = (result.tlp_class != CLASS_CPL);
+
+    // Command enables gate requests only, and the peer-to-peer mask spares messages by address
+    message = (type_q[4:3] == 2'b10);
+    gated = request && !message;
     result.kind = ROUTE_UNSUPPORTED;
     result.egress = THIS_PORT;
     claim = '0;
@@ -242,6 +249,7 @@ module pza_ingress_route
     down_enable = 1'b0;
     up_enable = 1'b0;
     egress_down = 1'b0;
+    peer_allowed = 1'b0;
 
     if (type_q == TYPE_MEM || type_q == TYPE_MEM_LOCKED ||
         (type_q[4:3] == 2'b10 && message_route_q == MSG_ROUTE_ADDRESS)) begin
@@ -352,20 +360,20 @@ module pza_ingress_route
     end else begin
       // Address and ID routing through the bridges
       if (UPSTREAM) begin
-        if (!upward && claim[PORT_W] && (down_enable || !request) && (up_enable || !request)) begin
+        if (!upward && claim[PORT_W] && (down_enable || !gated) && (up_enable || !gated)) begin
           result.kind   = ROUTE_PORT;
           result.egress = claim[PORT_W-1:0];
         end
       end else begin
         if (upward) begin
-          if (!request || (own.bus_master_enable && up_bridge.bus_master_enable)) begin
+          if (!gated || (own.bus_master_enable && up_bridge.bus_master_enable)) begin
             result.kind   = ROUTE_PORT;
             result.egress = port_t'(UPSTREAM_PORT);
           end
         end else if (claim[PORT_W] && claim[PORT_W-1:0] != THIS_PORT) begin
-          if (!request || (own.bus_master_enable && down_enable && port_bit(
-                  p2p_allow_q[SLOT], claim[PORT_W-1:0]
-              ))) begin
+          peer_allowed = port_bit(p2p_allow_q[SLOT], claim[PORT_W-1:0]) ||
+              (message && message_route_q == MSG_ROUTE_ADDRESS);
+          if (!request || (peer_allowed && (!gated || (own.bus_master_enable && down_enable)))) begin
             result.kind   = ROUTE_PORT;
             result.egress = claim[PORT_W-1:0];
           end
