@@ -179,8 +179,13 @@ when the level above grants it, and only when the side it granted has finished
 its own round, so the tree serves its inputs in cyclic order and a requester
 that holds its request is granted within nine grants. Credit eligibility is
 computed a cycle ahead from registered counts less the bookings not yet
-debited, so each stage holds one carry chain. If the winner's TLP does not fit
-the credits, the egress holds that class for it until it does.
+debited, so each stage holds one carry chain. The egress debits a booking in
+the cycle it arrives and the crossbar output counts its rows then, so both
+counts show a booking two cycles after the scheduler registers it, and the
+scheduler subtracts the bookings of the last two cycles (``BOOK_TO_CREDIT`` and
+``BOOK_TO_ROWS`` of 1 in ``pza_top``). A longer window would subtract a booking
+twice and hold back a class that still has credit. If the winner's TLP does not
+fit the credits, the egress holds that class for it until it does.
 
 Crossbar (``pza_xbar``)
 -----------------------

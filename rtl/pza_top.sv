@@ -415,7 +415,12 @@ module pza_top
     );
   end
 
-  pza_sched u_sched (
+  // Each egress's credit count and each crossbar output's free rows show a
+  // booking two cycles after the scheduler registers it
+  pza_sched #(
+    .BOOK_TO_CREDIT(1),
+    .BOOK_TO_ROWS  (1)
+  ) u_sched (
     .clk(clk),
     .rst_n(core_rst_n),
     .queue_sched_req(queue_sched_req),
