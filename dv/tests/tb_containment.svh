@@ -101,7 +101,9 @@ class tb_containment extends pza_test_base;
     int i = 0;
     while (!stop && env.partners[victim].link_up) begin
       env.wait_cycles(50);
-      if (env.partners[victim].tx_queue.size() < 4 && env.agents[victim].tags_free())
+      // Check the link again, since containment may have dropped it during the wait
+      if (!stop && env.partners[victim].link_up && env.partners[victim].tx_queue.size() < 4 &&
+          env.agents[victim].tags_free())
         void'(env.agents[victim].read(
             64'h1000_0000 + 64'(victim) * 64'h0100_0000 + 64'(64 * i++), 16
         ));
