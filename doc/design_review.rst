@@ -70,7 +70,7 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
      - Output staging of 12, 6 and 4 rows by slot width in a two-port RAM,
        with booked rows counted. An ingress requests only when its current
        transfer ends within the booking lead.
-     - ``xbar_unit``, ``pza_queue_tb``; ``tb_throughput`` (known issue: 65% to 79%
+     - ``xbar_unit``, ``pza_queue_tb``; ``tb_throughput`` (known issue: 51.8% to 78.9%
        of egress beats against 90%)
    * - R6
      - Port 6's tracker frees an entry when the completion's header is
@@ -216,7 +216,7 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
      - moderate, throughput
      - Replaced by the dedicated class credits of R20: no class lends, so
        none strands another's credits.
-     - ``tb_credit_rate_scaled`` (known issue: posted writes reach 38.9% of
+     - ``tb_credit_rate_scaled`` (known issue: posted writes reach 35.0% of
        the link against 95%)
    * - R20
      - Credits lent from a shared pool to a class that then stops are
@@ -249,7 +249,7 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
      - Each header goes to a bank with the most free entries among those not
        written in its beat, and each bank has four spare entries per quad.
      - ``ingress_unit`` (held read); ``tb_header_banks`` (known issue: writes
-       fall to about 57% of the link while reads are held)
+       fall to about 50% of the link while reads are held)
    * - R23
      - Software contains port 5 while its 512-byte write crosses cut-through to
        port 6. Port 5 takes nothing more from its link, the write never ends,

@@ -34,7 +34,7 @@ What is built, and what the tests show of it:
 | Ordering queues: linked queues per egress and class, posted stamps, RO, IDO, broadcast list, UR answers, drain | `rtl/queue/` | `pza_queue_tb` |
 | Fabric scheduler: RTS/CTS trees of two-input round-robin cells, accept trees, pipelined credit eligibility, class hold | `rtl/sched/` | `pza_sched_tb`, proofs in `formal/sched` |
 | Crossbar: one held nine-to-one select per output, back-pressure to the ingress reader, up to three bookings per ingress, staging in a two-port RAM, width conversion | `rtl/xbar/`, `rtl/ingress/pza_ingress_reader*.sv` | `xbar_unit`, top-level tests |
-| Egress: partner credits, local TLP queue, INTx aggregation, tracker allocation, port-down stop | `rtl/egress/` | `egress_unit`, `tb_intx` |
+| Egress: partner credits, local TLP queue, INTx aggregation, tracker allocation, port-down stop, packed stream to the link layer | `rtl/egress/` | `egress_unit`, `tb_intx` |
 | Configuration: nine Type 1 bridges with PM, MSI, PCI Express with Slot registers and AER, routing table; VGA and ISA decode hardwired off | `rtl/cfg/` | `pza_cfg_tb`, `tb_config` |
 | Hot-plug and containment: port-down causes, drain, 256-entry trackers with completer-abort sweep and age-out | `rtl/hotplug/` | `hotplug_unit_x16`, `hotplug_unit_x4`, `tb_surprise_down`, `tb_hotplug`, proofs in `formal/tracker` |
 | Management: APB with crossing into `clk`, containment controls, counters | `rtl/mgmt/` | `mgmt_unit_x16`, `mgmt_unit_x4`, `mgmt_unit_fast_pclk`, `tb_config` |
@@ -45,9 +45,11 @@ configuration requests, then memory writes, reads and completions cross
 between the upstream port and the downstream ports, peer to peer, with
 unsupported, poisoned and malformed requests, small partner credits and random
 Ack delays, all checked by the scoreboard against the reference model.
-`tb_main_x16_scaled`, `tb_latency`, `tb_ordering`, `tb_link_faults`,
+`tb_main_x16_scaled`, `tb_latency`, `tb_link_faults`, `tb_routing`,
 `tb_window_move`, `tb_surprise_down`, `tb_hotplug`, `tb_intx`, `tb_broadcast`,
-`tb_config` and `tb_credit_rate_unscaled` pass as well. The other top-level tests are known issues.
+`tb_pme_gather`, `tb_config` and `tb_credit_rate_unscaled` pass as well, with
+the bound checkers of `rtl/checkers.f` compiled into the whole-switch model.
+The other top-level tests are known issues.
 
 ## Using it
 
@@ -91,72 +93,79 @@ of `dv/mutants.tsv` may be waived, and the stage fails on a third.
 
 | Figure | Value | Target | Make target |
 |---|---|---|---|
-| Idle latency, 64-byte write x16 to x16, first beat in to first beat out | 37 cycles (cut-through 16, queuing 1, fabric 20) | 40 cycles | `make test.tb_latency` |
-| Egress beats carrying TLP data, x4 strap, 95% offered, 40,000 cycles | 65% to 79% per egress | 90% | `make test.tb_throughput` |
-| Containment under 95% load: port quiet after the trigger | 12,013 cycles, tracked reads not all answered within 4,000 | 4,000 cycles | `make test.tb_containment` |
-| Containment under 95% load: traffic between the other ports, 4,000 cycles before and after | 9.39 and 8.99 DW per cycle, a 4.3% dip | dip at most 10% | `make test.tb_containment` |
+| Idle latency, 64-byte write x16 to x16, first beat in to first beat out | 38 cycles (cut-through 17, queuing 1, fabric 20) | 40 cycles | `make test.tb_latency` |
+| Egress beats carrying TLP data, x4 strap, 95% offered, 40,000 cycles | 51.8% to 78.9% per egress | 90% | `make test.tb_throughput` |
+| Containment under 95% load: contained port quiet after the software trigger | 1,379 cycles, every tracked read answered after 1,528 | 4,000 cycles | `make test.tb_containment` |
+| Containment under 95% load: traffic between the other ports, 4,000 cycles before and after | 8.48 and 8.40 DW per cycle, a 0.9% dip | dip at most 10% | `make test.tb_containment` |
 | Transmit beats per back-to-back TLP at x16, 64, 132 and 256 bytes | 1.000, 1.225, 2.192 | 1.000, 1.219, 2.188 (wire) | `make test.link_x16_packing` |
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
-| Scheduler tree, wait of a held request | at most 9 grants, proved unbounded (abc pdr) | 9 grants | `sby` in `formal/sched` |
+| SymbiYosys harnesses of the scheduler and the trackers | 8 tasks proved (bounded tasks to depth 12, 24 and 30) | | `make formal` |
+| Mutant rows 4, 17, 25 and 27 against the original from reset | 7 proofs, all equivalent | | `make equiv` |
+| Line and branch coverage of the unit tests, per unit | 92.4% to 100% of lines, 94.0% to 100% of branches | 90% | `make coverage` |
 
-The containment figures come from `tb_containment`, which fails (see the
-known issues). The throughput figure is the CI form of the
-test; `make test-full` runs the 200,000-cycle form, which has not been run.
+The throughput figure is the CI form of the test; `make test-full` runs the
+200,000-cycle form, which has not been run. The coverage figures were taken
+before the last changes to the ingress, egress and link, and cover the unit
+tests only. `make formal` proves every task but still fails, because seven
+assertions of the tracker harness have no matching concurrent assertion in a
+simulated checker.
 
 Pre-placement timing of single units at 533 MHz, ASAP7 slow corner (WC), from
 `make synth DESIGN=<unit>`. Each unit alone gets half the cycle on each side of
 its ports, so paths from an input to an output fail by construction; the
-register-to-register figure is the one that counts.
+register-to-register figure is the one that counts. The whole switch does not
+fit the build machine's memory, so every unit is synthesized alone at its
+widest slot (`make synth-all`).
 
 | Unit | Cells | Worst slack, all paths | Worst slack, register to register |
 |---|---|---|---|
-| `pza_ingress` (slot 0) | 794,600 | -23,740 ps | -1,737 ps |
-| `pza_link` (slot 0) | 289,871 | -1,169 ps | -348 ps |
-| `pza_hotplug` | 437,940 | -2,132 ps | -2,132 ps |
-| `pza_xbar` | 263,473 | | -850 ps |
-| `pza_queue` (slot 0) | 41,714 | -851 ps | -134 ps |
-| `pza_sched` | 67,459 | -576 ps | +242 ps |
+| `pza_ingress` (slot 0) | 912,803 | not reported | not reported |
+| `pza_link` (slot 0) | 238,040 | -879 ps | -269 ps |
+| `pza_hotplug` | 438,969 | +277 ps | +372 ps |
+| `pza_xbar` | 139,435 | +41 ps | +422 ps |
+| `pza_queue` (slot 0) | 43,094 | -925 ps | -244 ps |
+| `pza_sched` | 50,566 | -539 ps | +285 ps |
 | `pza_egress` (slot 0) | 19,905 | -463 ps | +215 ps |
 | `pza_cfg` | 40,223 | -191 ps | +935 ps |
 | `pza_mgmt` | 49,382 | +648 ps | +1,134 ps |
 
-The ingress figure predates the receive buffer change. The hot-plug figure was taken before each tracker got its own copy of the
-epoch counter, which removed the fan-out of the 20 worst paths; it has not
-been synthesized since. The scheduler figure predates the crossbar change, which
-left the scheduler's RTL as it was. The whole switch was not synthesized.
+The ingress run finished synthesis but was stopped before its timing step, and
+it predates the routing of address-routed messages without the Command enables.
+Its largest parts are the parser (227,675 cells), the reader's release stage
+(38,069), eight first-DW tables in flops of about 20,000 cells each and eight
+record FIFOs of about 13,700. The egress and configuration figures predate the
+packed transmit stream and the Master Data Parity Error report. The link figure
+predates its last change, which takes the replay row count off the frame-valid
+chain.
 
 ## Known issues
 
 Failing tests are listed with their reasons in `dv/known_issues.txt`; they run
 in CI and their failures do not fail it. Beyond those:
 
-- The containment target is missed: under 95% load the contained port is
-  quiet only 12,013 cycles after the trigger. The same test measured 334 cycles
-  before the receive buffer change; the cause has not been found.
-- The throughput target is missed (65% to 79% per egress in the CI form), and
-  against a root with a 600 ns credit round trip posted writes reach 38.9% of
-  the x16 link (`tb_credit_rate_scaled`).
-- Timing at 533 MHz is missed by the ingress, link layer, hot-plug unit,
-  crossbar and ordering queues (table above). The ingress figure was taken
-  before the receive buffer change, and the changed ingress has not been
-  synthesized; a plain Yosys pass counts 524,642 generic cells for one x16
-  slot, most of them in the end-status flop table of `pza_ingress_store_end.sv`
-  and in the parser, which belong behind the RAM wrapper or need a narrower
-  design. `pza_ingress_reader.sv` exceeds 600 lines of logic.
-- An ingress reader was seen holding four bookings not yet crossed in
-  `tb_main_x16`, one more than the architecture's three; no check bounds it.
-- The bound checkers in `rtl/checkers.f` run in the unit tests and in lint,
-  but the whole-switch model (`dv/pza_tb.f`) does not include them.
+- The throughput target is missed (51.8% to 78.9% per egress in the CI form),
+  and against a root with a 600 ns credit round trip posted writes reach 35.0%
+  of the x16 link (`tb_credit_rate_scaled`). The time goes between booking and
+  the first egress beat (about 24 cycles under load, which the 4 staging rows of
+  slots 5 to 8 cannot cover) and in the ingress reader, which keeps about two
+  packets in flight instead of three bookings.
+- Timing at 533 MHz is missed by the link layer (-269 ps register to register,
+  on the DL_Active term, the AND of the link state and `phy_link_up`, that
+  fans out to every stage) and the ordering queues (-244 ps, from the list
+  counts through the read-list select to the descriptor RAM address that drives
+  30 macros). The ingress timing was not reported.
+- `make formal` fails: four assertions of the tracker harness are unnamed, and
+  `a_pick_free`, `a_last_pick_reserved` and `a_prefetch_pointers` have no
+  concurrent assertion in a simulated checker. Its tracker task at depth 24
+  takes about 300 s. It is not part of CI.
+- Coverage is measured for the unit tests only. The top-level RTL
+  (`pza_top`, `pza_slice`, `pza_lane_map`, `pza_rx_align`, `pza_bank_pool`) is
+  compiled only into the whole-switch model, whose coverage run was not made.
+  Coverage is not part of CI.
+- A proof of `make equiv` is not repeated in CI, and a change to a proved
+  module needs the proof run again by hand.
 - Hierarchical Verilator builds fail with the testbench's `--timing`, so the
-  whole-switch model compiles as one. The last full run of `.ci/run`, on an
-  8-core build machine with a clean clone, took about 32 minutes against the
-  ten that CI aims at. That run predates the shared job server, the `-O0` unit
-  models and ccache, and `.ci/run` has not been timed on a clean clone since.
-  Four failing top-level tests (`tb_containment`, `tb_resets`, `tb_fabric_x8`
-  and `tb_fabric_x4`) took 160 to 310 s each in it, two of them until the
-  400,000-cycle watchdog.
-- Coverage, formal proofs in CI and `make pnr` are not built yet.
-- The configuration unit does not set Master Data Parity Error for a poisoned
-  request it sends.
+  whole-switch model compiles as one, with its C++ split over every core.
+- `make pnr` is not built.
 - The link layer's Ack latency against the AckNak limit is not tested.
