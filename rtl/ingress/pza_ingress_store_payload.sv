@@ -49,13 +49,20 @@ module pza_ingress_store_payload
   granule_addr_t [SUB_BANKS-1:0] second_addr;
   logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] second_data;
 
+  logic [SUB_BANKS-1:0] rotated_valid;
+  logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] rotated_data;
+
+  // Index only the first eight positions, so the select has no index past them
+  assign rotated_valid = ordered_valid[SUB_BANKS-1:0];
+  assign rotated_data  = ordered_data[SUB_BANKS-1:0];
+
   always_comb begin
     for (int unsigned bank = 0; bank < SUB_BANKS; bank++) begin
       logic [SUB_BANK_W-1:0] place;
       place = SUB_BANK_W'(bank) - position;
-      first_valid[bank] = ordered_valid[4'(place)];
+      first_valid[bank] = rotated_valid[place];
       first_addr[bank] = granule_head_addr[bank][0];
-      first_data[bank] = ordered_data[4'(place)];
+      first_data[bank] = rotated_data[place];
       second_valid[bank] = ordered_valid[SUB_BANKS] && (position == SUB_BANK_W'(bank));
       second_addr[bank] = granule_head_addr[bank][1];
       second_data[bank] = ordered_data[SUB_BANKS];
