@@ -84,6 +84,11 @@ through ccache with its cache in `build/ccache`, so a mutant's copy of a unit
 model recompiles only the files that its changed line touches. A mutant waits
 for its test's model in the main tree, which fills the cache for it.
 
+The last full run of `.ci/run`, on a clean clone with an empty HOME on an
+8-core build machine with 23 GB of memory, took 802 s against the ten minutes
+that CI aims at. The whole-switch model built in about 5 minutes of it, and the
+mutants ran last.
+
 A mutant passes when its test fails. A survivor passes only if `make equiv`
 proves it equivalent (its row is listed in `formal/mutants.txt`, and the proof
 runs outside CI) or its row carries a waiver with the reason. At most two rows
@@ -165,7 +170,14 @@ in CI and their failures do not fail it. Beyond those:
   Coverage is not part of CI.
 - A proof of `make equiv` is not repeated in CI, and a change to a proved
   module needs the proof run again by hand.
-- Hierarchical Verilator builds fail with the testbench's `--timing`, so the
+- CI takes 802 s on eight cores against the ten minutes it aims at.
+  Hierarchical Verilator builds fail with the testbench's `--timing`, so the
   whole-switch model compiles as one, with its C++ split over every core.
+- Three unit tests can pass a reset case without the event it names: the
+  egress bench with `RESET_AT` does not require a TLP in flight at the reset,
+  and the reset phases of `pza_sched_tb` and `pza_queue_tb` do not require a
+  request or booking in flight, nor `pza_sched_tb` a booking in each phase.
+- The testbench cannot train a link narrower or slower than its strap, so the
+  cut-through rule on the trained bandwidth is not tested at the top level.
 - `make pnr` is not built.
 - The link layer's Ack latency against the AckNak limit is not tested.
