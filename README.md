@@ -85,7 +85,7 @@ model recompiles only the files that its changed line touches. A mutant waits
 for its test's model in the main tree, which fills the cache for it.
 
 The last full run of `.ci/run`, on a clean clone with an empty HOME on an
-8-core build machine with 23 GB of memory, took 802 s against the ten minutes
+8-core build machine with 23 GB of memory, took 788 s against the ten minutes
 that CI aims at. The whole-switch model built in about 5 minutes of it, and the
 mutants ran last.
 
@@ -170,7 +170,7 @@ in CI and their failures do not fail it. Beyond those:
   Coverage is not part of CI.
 - A proof of `make equiv` is not repeated in CI, and a change to a proved
   module needs the proof run again by hand.
-- CI takes 802 s on eight cores against the ten minutes it aims at.
+- CI takes 788 s on eight cores against the ten minutes it aims at.
   Hierarchical Verilator builds fail with the testbench's `--timing`, so the
   whole-switch model compiles as one, with its C++ split over every core.
 - Three unit tests can pass a reset case without the event it names: the
