@@ -106,7 +106,7 @@ of `dv/mutants.tsv` may be waived, and the stage fails on a third.
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
 | SymbiYosys harnesses of the scheduler and the trackers | 8 tasks proved (bounded tasks to depth 12, 24 and 30) | | `make formal` |
-| Mutant rows 4, 17, 25 and 27 against the original from reset | 7 proofs, all equivalent | | `make equiv` |
+| Mutant rows 4, 17 and 25 against the original from reset | 5 proofs, all equivalent | | `make equiv` |
 | Line and branch coverage of the unit tests, per unit | 92.4% to 100% of lines, 94.0% to 100% of branches | 90% | `make coverage` |
 
 The throughput figure is the CI form of the test; `make test-full` runs the
@@ -169,7 +169,9 @@ in CI and their failures do not fail it. Beyond those:
   compiled only into the whole-switch model, whose coverage run was not made.
   Coverage is not part of CI.
 - A proof of `make equiv` is not repeated in CI, and a change to a proved
-  module needs the proof run again by hand.
+  module needs the proof run again by hand. The proof of mutant row 27 no
+  longer closes after the packed transmit change to `pza_egress`, so the row
+  is a known issue again.
 - CI takes 788 s on eight cores against the ten minutes it aims at.
   Hierarchical Verilator builds fail with the testbench's `--timing`, so the
   whole-switch model compiles as one, with its C++ split over every core.
