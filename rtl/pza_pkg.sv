@@ -39,6 +39,20 @@ package pza_pkg;
     return slot_dw(slot) / QUAD_DW;
   endfunction
 
+  // Bookings an ingress slot holds, sized for one-row packets at peak TLP rate
+  function automatic int unsigned slot_bookings(int unsigned slot);
+    if (slot <= 2) return 12;
+    if (slot <= 4) return 8;
+    return 5;
+  endfunction
+
+  // Output staging rows of an egress slot
+  function automatic int unsigned slot_staging_rows(int unsigned slot);
+    if (slot <= 2) return 20;
+    if (slot <= 4) return 10;
+    return 6;
+  endfunction
+
   // Strapped port width in quads (0 for an unused slot)
   function automatic int unsigned port_quads(lane_mode_e mode, int unsigned port);
     if (port == 0) return 4;

@@ -27,13 +27,6 @@ module pza_sched
     output sched_book_t [NUM_PORTS-1:0] sched_book
 );
 
-  // Staging rows of each egress slot
-  function automatic int unsigned staging_rows(int unsigned slot);
-    if (slot <= 2) return 20;
-    if (slot <= 4) return 10;
-    return 6;
-  endfunction
-
   port_mask_t [NUM_PORTS-1:0] accept_q;
   port_mask_t local_accept_q;
   port_mask_t ingress_blocked;
@@ -65,7 +58,7 @@ module pza_sched
 
     pza_sched_egress #(
         .EGRESS        (egress),
-        .ROWS_CAPACITY (staging_rows(egress)),
+        .ROWS_CAPACITY (slot_staging_rows(egress)),
         .BOOK_TO_CREDIT(BOOK_TO_CREDIT),
         .BOOK_TO_ROWS  (BOOK_TO_ROWS)
     ) u_egress (

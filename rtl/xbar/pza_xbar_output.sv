@@ -5,7 +5,7 @@ module pza_xbar_output
   import pza_xbar_pkg::*;
 #(
     parameter int unsigned SLOT = 0,
-    localparam int unsigned ROWS = stage_rows(SLOT),
+    localparam int unsigned ROWS = slot_staging_rows(SLOT),
     localparam int unsigned ORDER_DEPTH = 2 ** $clog2(ROWS),
     localparam int unsigned RowW = $clog2(ROWS)
 ) (

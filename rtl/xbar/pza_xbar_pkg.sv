@@ -10,13 +10,6 @@ package pza_xbar_pkg;
 
   typedef logic [BOOK_ROWS_W-1:0] book_rows_t;
 
-  // Staging rows per slot
-  function automatic int unsigned stage_rows(int unsigned slot);
-    if (slot <= 2) return 20;
-    if (slot <= 4) return 10;
-    return 6;
-  endfunction
-
   // Strapped beat width of a slot in DWs
   function automatic logic [5:0] beat_dw(lane_mode_e mode, int unsigned slot);
     int unsigned strapped;
