@@ -41,7 +41,7 @@ class tb_port_down_writes extends pza_test_base;
     peer_queued.push_back(tlp);
   endfunction
 
-  // Queue a 64-byte write every other cycle and a 64-byte read every eighth
+  // Queue a 64-byte write every cycle and a 64-byte read every eighth
   task peer_stream();
     int step = 0;
     while (feeding) begin
@@ -50,7 +50,7 @@ class tb_port_down_writes extends pza_test_base;
         tlp = env.agents[SOURCE].write(port_memory_base(TARGET) + 64'(64 * peer_writes.size()), 16);
         peer_writes.push_back(tlp);
         to_front(tlp);
-        if (step % 4 == 0 && env.agents[SOURCE].tags_free()) begin
+        if (step % 8 == 0 && env.agents[SOURCE].tags_free()) begin
           tlp = env.agents[SOURCE].read(
               port_memory_base(TARGET) + 64'h0080_0000 + 64'(64 * peer_reads.size()), 16);
           peer_reads.push_back(tlp);
@@ -58,7 +58,7 @@ class tb_port_down_writes extends pza_test_base;
         end
         step++;
       end
-      env.wait_cycles(2);
+      env.wait_cycles(1);
     end
   endtask
 
