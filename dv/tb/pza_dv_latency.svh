@@ -52,6 +52,8 @@ class pza_latency_split;
   // Long TLPs per ingress and egress requested before and after their last beat arrived
   int early_requests[9][9];
   int late_requests[9][9];
+  latency_record_t arriving_records[$];  // measured bookings whose TLP had not ended at its first egress beat
+  pza_tlp arriving_tlps[$];
 
   // Egress beat slots while measuring, by cause, and the largest TLP of each class seen
   longint slot_causes[9][NUM_SLOT_CAUSES];
@@ -153,8 +155,27 @@ class pza_latency_split;
     end
   endfunction
 
+  // Count a request as made before or after its TLP's last beat
+  function void count_request(latency_record_t record, pza_tlp tlp);
+    if (tlp.last_cycle - tlp.first_cycle < 2) return;
+    if (record.eligible < tlp.last_cycle) early_requests[record.requester][record.egress]++;
+    if (record.eligible > tlp.last_cycle) late_requests[record.requester][record.egress]++;
+  endfunction
+
   // Match each new record of the monitor with its arrival
   function void collect();
+    latency_record_t still_records[$];
+    pza_tlp still_tlps[$];
+
+    // Count cut-through TLPs that have ended since their first egress beat
+    foreach (arriving_tlps[i])
+      if (arriving_tlps[i].last_cycle < arriving_tlps[i].first_cycle) begin
+        still_records.push_back(arriving_records[i]);
+        still_tlps.push_back(arriving_tlps[i]);
+      end else count_request(arriving_records[i], arriving_tlps[i]);
+    arriving_records = still_records;
+    arriving_tlps = still_tlps;
+
     while (latency_records.size() > 0) begin
       latency_record_t record = latency_records.pop_front();
       pza_tlp tlp;
@@ -170,10 +191,10 @@ class pza_latency_split;
       tlp = arrivals[record.requester][record.egress][record.tlp_class].pop_front();
       arrival = tlp.first_cycle;
       if (!measuring) continue;
-      if (tlp.last_cycle - tlp.first_cycle >= 2) begin
-        if (record.eligible < tlp.last_cycle) early_requests[record.requester][record.egress]++;
-        if (record.eligible > tlp.last_cycle) late_requests[record.requester][record.egress]++;
-      end
+      if (tlp.last_cycle < tlp.first_cycle) begin
+        arriving_records.push_back(record);
+        arriving_tlps.push_back(tlp);
+      end else count_request(record, tlp);
       mode = width[record.requester] >= width[record.egress] ? 0 : 1;
       records++;
       count[record.tlp_class][mode]++;
