@@ -94,9 +94,12 @@ checks because the replayed TLPs already hold their credits. The link layer
 also runs InitFC, UpdateFC and the Data Link Feature exchange for Scaled Flow
 Control.
 
-DL_Active is registered three times, once each for the receive path, the
-transmit path and the packer, to keep the fan-out of each copy small enough
-for 533 MHz.
+The link state is registered three times to keep the fan-out of each copy
+small enough for 533 MHz. The transmit path and the packer each have a copy of
+DL_Active. The receive path has a copy of DL_Up (FC_INIT2 or DL_Active), since
+it takes TLPs in FC_INIT2. A TLP passed in FC_INIT2 reaches the ingress from a
+register, and the same register raises DL_Active toward the ingress in that
+cycle, one cycle ahead of the state register.
 
 Ingress transaction layer (``pza_ingress``, one per slot)
 ----------------------------------------------------------

@@ -441,10 +441,14 @@ The data link layer of a port is DL_Inactive while ``phy_link_up`` is low.
 When it rises the port enters DL_Init, exchanges Data Link Feature DLLPs
 (Scaled Flow Control is the only feature offered), then InitFC1 and InitFC2
 for P, NP and CPL, and becomes DL_Active as PCI Express Base Specification,
-Revision 5.0, Sections 3.2 to 3.4 give. TLPs are taken and sent only while
-DL_Active. When ``phy_link_up`` falls the port returns to DL_Inactive at once,
-and its sequence numbers, replay buffer, Ack state and partner credits are
-cleared.
+Revision 5.0, Sections 3.2 to 3.4 give. TLPs are sent only while DL_Active.
+Received TLPs are judged and acknowledged from FC_INIT2 on, because a partner
+can enter DL_Active and send its first TLP before the port has seen its
+InitFC2. Such a TLP completes initialization, and ``link_dl_state`` reads
+DL_Active from the cycle its first DW reaches the ingress, so the ingress never
+sees a TLP outside DL_Active. When ``phy_link_up`` falls the port returns to
+DL_Inactive at once, and its sequence numbers, replay buffer, Ack state and
+partner credits are cleared.
 
 Ack and Nak
 -----------

@@ -86,6 +86,7 @@ module pza_slice
 
   // Hot-plug and containment
   input  logic hotplug_port_down,
+  input  logic hotplug_ingress_closed,
   output logic ingress_hotplug_held,
   input  logic hotplug_upstream_discard,
   input  port_mask_t hotplug_queue_drain,
@@ -237,6 +238,7 @@ module pza_slice
     .phy_link_width(phy_link_width),
     .phy_link_rate(phy_link_rate),
     .link_phy_retrain_req(link_phy_retrain_req),
+    .cfg_link_max_payload_size(cfg_route_table[SLOT].max_payload_size),
     .link_replay_mem_req(link_replay_mem_req_used),
     .replay_link_mem_rdata(replay_link_mem_rdata[QUADS-1:0]),
     .link_ingress_valid(link_align_valid),
@@ -308,7 +310,7 @@ module pza_slice
     .rx_ingress_mem_rsp(rx_ingress_mem_rsp[QUADS-1:0]),
     .cfg_route_table(cfg_route_table),
     .route_state(route_state),
-    .hotplug_port_down(hotplug_port_down),
+    .hotplug_port_down(hotplug_ingress_closed),
     .ingress_hotplug_held(ingress_hotplug_held),
     .ingress_queue_valid(ingress_queue_valid),
     .ingress_queue_desc(ingress_queue_desc),

@@ -155,6 +155,7 @@ module pza_top
 
   // Hot-plug and containment
   port_mask_t hotplug_port_down;
+  port_mask_t hotplug_ingress_closed;
   port_mask_t ingress_hotplug_held;
   port_mask_t hotplug_queue_drain;
   logic hotplug_upstream_discard;
@@ -389,6 +390,7 @@ module pza_top
       .egress_cfg_poisoned_request(egress_cfg_poisoned_request[slot]),
       .cfg_link_d3hot(cfg_link_d3hot[slot]),
       .hotplug_port_down(hotplug_port_down[slot]),
+      .hotplug_ingress_closed(hotplug_ingress_closed[slot]),
       .ingress_hotplug_held(ingress_hotplug_held[slot]),
       .hotplug_upstream_discard(hotplug_upstream_discard),
       .hotplug_queue_drain(hotplug_queue_drain),
@@ -546,6 +548,7 @@ module pza_top
     .hp_attention_button(hp_attention_button_port),
     .hp_power_fault(hp_power_fault_port),
     .hotplug_port_down(hotplug_port_down),
+    .hotplug_ingress_closed(hotplug_ingress_closed),
     .hotplug_queue_drain(hotplug_queue_drain),
     .hotplug_upstream_discard(hotplug_upstream_discard),
     .hotplug_queue_intx_clear(hotplug_queue_intx_clear),

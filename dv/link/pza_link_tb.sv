@@ -41,6 +41,7 @@ module pza_link_tb
   logic phy_link_up;
   link_width_t phy_link_width;
   link_rate_t phy_link_rate;
+  logic [2:0] cfg_link_max_payload_size;
   logic link_phy_retrain_req;
   replay_mem_req_t [QUADS-1:0] link_replay_mem_req;
   logic [QUADS-1:0][REPLAY_ROW_BITS-1:0] replay_link_mem_rdata;
@@ -91,6 +92,7 @@ module pza_link_tb
       .phy_link_up(phy_link_up),
       .phy_link_width(phy_link_width),
       .phy_link_rate(phy_link_rate),
+      .cfg_link_max_payload_size(cfg_link_max_payload_size),
       .link_phy_retrain_req(link_phy_retrain_req),
       .link_replay_mem_req(link_replay_mem_req),
       .replay_link_mem_rdata(replay_link_mem_rdata),
@@ -559,7 +561,9 @@ module pza_link_tb
         );
       partner.take_beat(tx_sample_valid, tx_sample_ready, beat);
       if (tx_sample_valid && tx_sample_ready) watch_tx_dllps(beat);
-      if (ack_latency_test && tx_sample_valid && tx_sample_ready) ack_latency_tx(beat);
+      if ((ack_latency_test || (first_tlp_test && !first_tlp_bad)) && tx_sample_valid
+          && tx_sample_ready)
+        ack_latency_tx(beat);
 
       // Ingress and egress sides
       watch_ingress();
@@ -599,7 +603,8 @@ module pza_link_tb
       end
       if (stream_error_test && phase == 1 && beat.valid && stream_errors_made < 3 && cycle % 50 == 0)
         break_rx_beat(beat);
-      if (ack_latency_test) ack_latency_rx(beat);
+      if (ack_latency_test || (first_tlp_test && !first_tlp_bad)) ack_latency_rx(beat);
+      if (first_tlp_test) watch_first_tlp(beat);
       phy_link_rx_valid <= beat.valid;
       if (trace && beat.valid)
         $display(
@@ -670,6 +675,7 @@ module pza_link_tb
     partner = new("partner", int'(SLOT), lanes);
     phy_link_width = 5'(lanes / 2);
     phy_link_rate = 3'd5;
+    cfg_link_max_payload_size = 3'd0;
     phy_link_up = 1'b0;
     phy_link_rx_valid = 1'b0;
     phy_link_tx_ready = 1'b0;

@@ -40,6 +40,14 @@ int multi_row_replays;
 int drop_tx_acks;
 int dropped_acks;
 bit ack_latency_test;
+bit first_tlp_test;
+bit first_tlp_bad;
+bit first_tlp_seen;
+bit first_active_seen;
+int first_active_losses;
+longint first_tlp_cycle;
+longint partner_init2_cycle = -1;
+dl_state_e first_tlp_dl_state;
 
 // Packing batches: back-to-back writes of one size each
 localparam int PACK_COUNT = 120;
@@ -162,6 +170,18 @@ function automatic void test_setup();
       ack_latency_test = 1;
       tx_stall_percent = 0;
     end
+    "first_tlp": begin
+      first_tlp_test   = 1;
+      tx_stall_percent = 0;
+      partner.send(ack_latency_write());
+    end
+    "first_tlp_bad_lcrc": begin
+      first_tlp_test = 1;
+      first_tlp_bad = 1;
+      tx_stall_percent = 0;
+      partner.corrupt_next_lcrc = 1;
+      partner.send(ack_latency_write());
+    end
     "reset_link_up": begin
       link_up_at_reset = 1;
       traffic_count = 100;
@@ -195,6 +215,8 @@ function automatic void test_step();
           set_phase(1);
         end else if (ack_latency_test) begin
           set_phase(30);
+        end else if (first_tlp_test) begin
+          set_phase(1);
         end else if (lone_duplicate_test) begin
           note("partner sends one TLP, and the channel drops the switch's Ack of it");
           partner.send(random_tlp(8));
@@ -599,6 +621,7 @@ function automatic void test_finish();
   if (link_up_at_reset && (partner.scaled || delivered == 0 || partner.received.size() == 0))
     fail("traffic did not run unscaled after a reset with the link up");
   if (ack_latency_test) check_ack_latency();
+  if (first_tlp_test) check_first_tlp();
   if (errors == 0) $display("PASS %s", test_name);
   else $display("FAIL %s with %0d errors", test_name, errors);
 endfunction
@@ -795,4 +818,66 @@ function automatic void check_ack_latency();
          ACK_BURST_COUNT
          ));
   if (ack_waiting.size() != 0) fail($sformatf("%0d TLPs never acknowledged", ack_waiting.size()));
+endfunction
+
+// Note the partner's InitFC2 and its first TLP as they are handed to the switch
+function automatic void watch_first_tlp(beat_t beat);
+  // Count every withdrawal of DL_Active while the link stays up
+  if (link_dl_state == DL_ACTIVE) first_active_seen = 1;
+  else if (first_active_seen && phy_link_up) first_active_losses++;
+  if (!beat.valid || first_tlp_seen) return;
+  for (int k = 0; k < lanes; k++) begin
+    if (beat.dllp_start[k] && beat.data[k][31:30] == 2'b11) partner_init2_cycle = cycle;
+    if (beat.tlp_start[k] && !first_tlp_seen) begin
+      first_tlp_seen = 1;
+      first_tlp_cycle = cycle;
+      first_tlp_dl_state = link_dl_state;
+      note($sformatf(
+           "partner's first TLP reaches the switch %0d cycles after its last InitFC2, switch in %s",
+           cycle - partner_init2_cycle,
+           link_dl_state.name()
+           ));
+    end
+  end
+endfunction
+
+// The first TLP must arrive in FC_INIT2, be delivered once and be acknowledged in time. With a
+// bad LCRC it must draw one Nak and one replay, and DL_Active must stay.
+function automatic void check_first_tlp();
+  note($sformatf(
+       "first TLP: Ack after %0d cycles, limit %0d cycles, %0d delivered, %0d partner Naks, %0d replays",
+       ack_worst[0],
+       ack_limit_cycles(),
+       delivered,
+       partner.naks_received,
+       partner.replays
+       ));
+  if (!first_tlp_seen || partner_init2_cycle < 0) fail("no InitFC2 and TLP from the partner seen");
+  else if (first_tlp_dl_state != DL_INIT)
+    fail($sformatf(
+         "switch was in %s, not FC_INIT2, when the first TLP arrived", first_tlp_dl_state.name()));
+  if (first_tlp_seen && first_tlp_cycle - partner_init2_cycle > 2)
+    fail("the first TLP did not follow the partner's InitFC2 directly");
+  if (first_active_losses != 0)
+    fail($sformatf("DL_Active was withdrawn %0d times with the link up", first_active_losses));
+  if (delivered != 1 || partner.sent_log.size() != 1)
+    fail($sformatf(
+         "%0d TLPs delivered of %0d sent, one expected", delivered, partner.sent_log.size()));
+  if (first_tlp_bad) begin
+    if (partner.naks_received != 1 || partner.replays != 1 || bad_tlps != 1)
+      fail($sformatf(
+           "bad LCRC drew %0d Naks, %0d replays and %0d bad TLP reports, one each expected",
+           partner.naks_received,
+           partner.replays,
+           bad_tlps
+           ));
+  end else begin
+    if (ack_measured[0] != 1 || ack_waiting.size() != 0)
+      fail($sformatf(
+           "%0d TLPs acknowledged and %0d waiting, one sent", ack_measured[0], ack_waiting.size()));
+    if (partner.replays != 0 || partner.naks_received != 0)
+      fail($sformatf(
+           "partner replayed %0d times and received %0d Naks", partner.replays, partner.naks_received
+           ));
+  end
 endfunction

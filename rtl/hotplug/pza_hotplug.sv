@@ -25,6 +25,7 @@ module pza_hotplug
 
     // Port-down outputs
     output port_mask_t hotplug_port_down,
+    output port_mask_t hotplug_ingress_closed,
     output port_mask_t hotplug_queue_drain,
     output logic hotplug_upstream_discard,
     output port_mask_t hotplug_queue_intx_clear,
@@ -87,6 +88,7 @@ module pza_hotplug
 
   // Downstream ports
   port_mask_t port_down;
+  port_mask_t port_closed;
   port_mask_t port_recovered;
   port_mask_t port_finished;
   port_mask_t port_intx_clear;
@@ -184,6 +186,7 @@ module pza_hotplug
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     if (port == UPSTREAM_PORT) begin : g_upstream
       assign port_down[port] = upstream_cause;
+      assign port_closed[port] = upstream_hot_reset_q1;
       assign port_recovered[port] = 1'b0;
       assign port_finished[port] = 1'b0;
       assign port_intx_clear[port] = 1'b0;
@@ -242,6 +245,7 @@ module pza_hotplug
           .tracker_sweep_done(tracker_sweep_done),
           .tracker_empty(tracker_empty),
           .port_down(port_down[port]),
+          .closed(port_closed[port]),
           .intx_clear(port_intx_clear[port]),
           .sweep(sweep),
           .finished(port_finished[port]),
@@ -319,6 +323,7 @@ module pza_hotplug
 
   // Drive the outputs
   assign hotplug_port_down = port_down;
+  assign hotplug_ingress_closed = port_closed;
   assign hotplug_queue_drain = {port_down[NUM_PORTS-1:1], discard};
   assign hotplug_upstream_discard = discard;
   assign hotplug_queue_intx_clear = port_intx_clear;

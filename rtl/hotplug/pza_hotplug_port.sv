@@ -35,6 +35,7 @@ module pza_hotplug_port
 
     // Port-down and requests to the PHY
     output logic port_down,
+    output logic closed,
     output logic intx_clear,
     output logic sweep,
     output logic finished,
@@ -80,6 +81,8 @@ module pza_hotplug_port
   logic [SettleWidth-1:0] settle_q;
   logic seen_inactive_q;
   logic down_cause;
+  logic closed_cause;
+  logic closed_q;
   logic intx_clear_q;
 
   // Slot inputs after synchronization
@@ -213,6 +216,21 @@ module pza_hotplug_port
     end
   end
 
+  // Close the ingress on the causes other than the link
+  // A cause stays in force until the link has been seen down, so that a short Secondary Bus
+  // Reset cannot let the old session's TLPs in. The link state itself is judged by the ingress.
+  assign closed_cause = link_disable_q1 || secondary_reset_q1 || contained_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_q <= 1'b0;
+    end else if (closed_cause) begin
+      closed_q <= 1'b1;
+    end else if (dl_inactive_q1) begin
+      closed_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       intx_clear_q <= 1'b0;
@@ -222,6 +240,7 @@ module pza_hotplug_port
   end
 
   assign port_down = state_q != DOWN_IDLE;
+  assign closed = closed_cause || closed_q;
   assign intx_clear = intx_clear_q;
   assign sweep = state_q == DOWN_SWEEP || state_q == DOWN_DONE;
   assign finished = state_q == DOWN_DONE;

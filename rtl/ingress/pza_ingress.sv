@@ -34,6 +34,7 @@ module pza_ingress
     // Routing inputs
     input route_table_t cfg_route_table,
     input route_state_t route_state,
+    // Link Disable, Secondary Bus Reset and containment only, never the link state
     input logic hotplug_port_down,
 
     // Old-session TLPs still held, upstream port only
@@ -97,6 +98,9 @@ module pza_ingress
   localparam int unsigned WRITE_QUEUE = 4;
 
   // Port width and session state
+  // The link layer reports DL_Active no later than a TLP's first fragment, so the link state is
+  // taken from it directly. A port-down derived from it would fall some cycles late and drop
+  // TLPs that the link layer has acknowledged.
   logic [2:0] active_quads;
   logic port_closed;
 

@@ -36,6 +36,9 @@ module pza_link
     input link_rate_t phy_link_rate,
     output logic link_phy_retrain_req,
 
+    // Max_Payload_Size of the port's bridge
+    input logic [2:0] cfg_link_max_payload_size,
+
     // Replay buffer banks of the port's quads
     output replay_mem_req_t [QUADS-1:0] link_replay_mem_req,
     input logic [QUADS-1:0][REPLAY_ROW_BITS-1:0] replay_link_mem_rdata,
@@ -79,28 +82,68 @@ module pza_link
   localparam int unsigned COPY_RX = 0;
   localparam int unsigned COPY_TX = 1;
   localparam int unsigned COPY_PACK = 2;
+  localparam int unsigned LINK_UP_COPIES = 4;
+  localparam int unsigned COPY_FC = 3;
 
   logic [5:0] lane_dw;
+  logic [LINK_UP_COPIES-1:0] link_up_copy_q;
+  link_width_t link_width_q;
+  link_rate_t link_rate_q;
+  logic [2:0] max_payload_size_q;
   // Read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic dl_active;
   /* verilator lint_on UNUSEDSIGNAL */
   logic dl_active_next;
+  logic dl_up_next;
+  logic [ACTIVE_COPIES-1:0] copy_next;
   logic [ACTIVE_COPIES-1:0] dl_active_copy_q;
   logic block_new;
   logic [9:0] ack_coalesce_cycles;
   logic [15:0] replay_timer_limit;
 
+  // Register the PHY status at the input
+  // Every stage clears on link-down, so phy_link_up is taken into one register per unit and the
+  // link layer follows it a cycle later. Driving the clears from the port missed timing.
+  for (genvar copy = 0; copy < LINK_UP_COPIES; copy++) begin : g_link_up_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        link_up_copy_q[copy] <= 1'b0;
+      end else begin
+        link_up_copy_q[copy] <= phy_link_up;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_width_q <= '0;
+      link_rate_q <= '0;
+      max_payload_size_q <= '0;
+    end else begin
+      link_width_q <= phy_link_width;
+      link_rate_q <= phy_link_rate;
+      max_payload_size_q <= cfg_link_max_payload_size;
+    end
+  end
+
   // Register DL_Active once per unit
-  // The keep attribute stops synthesis from merging the receive, transmit and packer copies,
-  // because one shared register drove too wide a fan-out to meet timing.
+  // The receive copy holds DL_Up instead, because TLPs are taken from FC_INIT2 on. The keep
+  // attribute stops synthesis from merging the transmit and packer copies, because one shared
+  // register drove too wide a fan-out to meet timing.
+  always_comb begin
+    copy_next = {ACTIVE_COPIES{dl_active_next}};
+    copy_next[COPY_RX] = dl_up_next;
+  end
+
   for (genvar copy = 0; copy < ACTIVE_COPIES; copy++) begin : g_dl_active_copy
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         dl_active_copy_q[copy] <= 1'b0;
       end else begin
-        dl_active_copy_q[copy] <= dl_active_next;
+        dl_active_copy_q[copy] <= copy_next[copy];
       end
     end
   end
@@ -124,6 +167,7 @@ module pza_link
   logic rx_acknak_is_nak;
   logic tx_acknak_sent;
   logic rx_tlp_seen;
+  logic rx_tlp_received;
   logic rx_bad_tlp;
   logic rx_bad_dllp;
   logic rx_receiver_error;
@@ -134,8 +178,8 @@ module pza_link
       .clk(clk),
       .rst_n(rst_n),
       .lane_dw(lane_dw),
-      .link_up(phy_link_up),
-      .dl_active_q(dl_active_copy_q[COPY_RX]),
+      .link_up(link_up_copy_q[COPY_RX]),
+      .dl_up_q(dl_active_copy_q[COPY_RX]),
       .phy_link_rx_valid(phy_link_rx_valid),
       .phy_link_rx_data(phy_link_rx_data),
       .phy_link_rx_tlp_start(phy_link_rx_tlp_start),
@@ -164,6 +208,7 @@ module pza_link
       .tx_acknak_sent(tx_acknak_sent),
       .ack_coalesce_cycles(ack_coalesce_cycles),
       .rx_tlp_seen(rx_tlp_seen),
+      .rx_tlp_received(rx_tlp_received),
       .rx_bad_tlp(rx_bad_tlp),
       .rx_bad_dllp(rx_bad_dllp),
       .rx_receiver_error(rx_receiver_error)
@@ -201,7 +246,7 @@ module pza_link
       .clk(clk),
       .rst_n(rst_n),
       .lane_dw(lane_dw),
-      .link_up(phy_link_up),
+      .link_up(link_up_copy_q[COPY_TX]),
       .dl_active_q(dl_active_copy_q[COPY_TX]),
       .block_new(block_new),
       .egress_link_valid(egress_link_valid),
@@ -243,7 +288,7 @@ module pza_link
       .clk(clk),
       .rst_n(rst_n),
       .lane_dw(lane_dw),
-      .link_up(phy_link_up),
+      .link_up(link_up_copy_q[COPY_PACK]),
       .dl_active_q(dl_active_copy_q[COPY_PACK]),
       .tx_beat_valid(tx_beat_valid),
       .tx_beat_data(tx_beat_data),
@@ -275,10 +320,11 @@ module pza_link
   ) u_fc (
       .clk(clk),
       .rst_n(rst_n),
-      .link_up(phy_link_up),
+      .link_up(link_up_copy_q[COPY_FC]),
       .lane_dw(lane_dw),
-      .phy_link_width(phy_link_width),
-      .phy_link_rate(phy_link_rate),
+      .link_width(link_width_q),
+      .link_rate(link_rate_q),
+      .max_payload_size(max_payload_size_q),
       .rx_dllp_valid(rx_dllp_valid),
       .rx_dllp_fc_valid(rx_dllp_fc_valid),
       .rx_dllp_fc(rx_dllp_fc),
@@ -287,6 +333,7 @@ module pza_link
       .rx_dllp_pm_enter_l1(rx_dllp_pm_enter_l1),
       .rx_dllp_pm_request_ack(rx_dllp_pm_request_ack),
       .rx_tlp_seen(rx_tlp_seen),
+      .rx_tlp_received(rx_tlp_received),
       .rx_acknak_request(rx_acknak_request),
       .rx_acknak_is_nak(rx_acknak_is_nak),
       .rx_next_rcv_seq(rx_next_rcv_seq),
@@ -304,6 +351,7 @@ module pza_link
       .link_dl_state(link_dl_state),
       .dl_active(dl_active),
       .dl_active_next(dl_active_next),
+      .dl_up_next(dl_up_next),
       .block_new(block_new),
       .link_l1_active(link_l1_active),
       .ack_coalesce_cycles(ack_coalesce_cycles),

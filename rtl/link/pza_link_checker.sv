@@ -8,7 +8,7 @@ module pza_link_checker
 ) (
     input logic clk,
     input logic rst_n,
-    input logic phy_link_up,
+    input logic link_up_q,
     input logic dl_active,
 
     // Transmit stream
@@ -71,7 +71,7 @@ module pza_link_checker
 
   a_tx_holds_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (link_phy_tx_valid && !phy_link_tx_ready && phy_link_up) ##1 phy_link_up |->
+      (link_phy_tx_valid && !phy_link_tx_ready && link_up_q) ##1 link_up_q |->
       link_phy_tx_valid && $stable(
       link_phy_tx_data
   ) && $stable(
@@ -86,7 +86,7 @@ module pza_link_checker
   assert property (@(posedge clk) disable iff (!rst_n) !pack_underrun);
 
   a_quiet_while_down :
-  assert property (@(posedge clk) disable iff (!rst_n) !phy_link_up |-> !link_phy_tx_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !link_up_q |-> !link_phy_tx_valid);
 
   // Egress beats only in DL_Active
   a_egress_ready_active :
@@ -105,7 +105,7 @@ module pza_link_checker
       |-> !egress_link_end || egress_link_end_dw < egress_link_start_dw);
 
   a_active_needs_link :
-  assert property (@(posedge clk) disable iff (!rst_n) dl_active |-> phy_link_up);
+  assert property (@(posedge clk) disable iff (!rst_n) dl_active |-> link_up_q);
 
   // One-port replay RAM: a replay never meets a write of a new TLP
   a_replay_port :
@@ -141,6 +141,10 @@ module pza_link_checker
   a_ingress_good_with_end :
   assert property (@(posedge clk) disable iff (!rst_n) (link_ingress_end_good & ~link_ingress_end) == '0);
 
+  // The last beat of a TLP cut by a link drop still leaves stage 4 and is dropped by the ingress
+  a_ingress_in_dl_active :
+  assert property (@(posedge clk) disable iff (!rst_n) link_ingress_valid && link_up_q |-> dl_active);
+
   a_ingress_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       !link_ingress_valid |-> link_ingress_dw_valid == '0 && link_ingress_end == '0);
@@ -169,7 +173,7 @@ bind pza_link pza_link_checker #(
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .phy_link_up(phy_link_up),
+    .link_up_q(link_up_copy_q[COPY_FC]),
     .dl_active(dl_active),
     .link_phy_tx_valid(link_phy_tx_valid),
     .link_phy_tx_data(link_phy_tx_data),

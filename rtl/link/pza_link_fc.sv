@@ -9,8 +9,9 @@ module pza_link_fc
     input logic rst_n,
     input logic link_up,
     input logic [5:0] lane_dw,
-    input link_width_t phy_link_width,
-    input link_rate_t phy_link_rate,
+    input link_width_t link_width,
+    input link_rate_t link_rate,
+    input logic [2:0] max_payload_size,
 
     // DLLPs received
     input logic rx_dllp_valid,
@@ -24,6 +25,7 @@ module pza_link_fc
     input logic rx_dllp_pm_enter_l1,
     input logic rx_dllp_pm_request_ack,
     input logic rx_tlp_seen,
+    input logic rx_tlp_received,
 
     // Ack and Nak owed
     input  logic rx_acknak_request,
@@ -49,6 +51,7 @@ module pza_link_fc
     output dl_state_e link_dl_state,
     output logic dl_active,
     output logic dl_active_next,
+    output logic dl_up_next,
     output logic block_new,
     output logic link_l1_active,
     output logic [9:0] ack_coalesce_cycles,
@@ -92,27 +95,57 @@ module pza_link_fc
   logic [6:0] control_timer_q;
   logic enter_active;
 
-  // AckNak limits in core cycles, by rate and trained width
-  // These are the symbol times of PCI Express Base Specification, Revision 5.0, Section 3.6.3.1,
-  // for a Max_Payload_Size of 128 bytes, rounded down to cycles at 533 MHz. The 128-byte column
-  // is the shortest, so the limits hold whatever Max_Payload_Size software sets.
-  function automatic logic [9:0] ack_limit(link_rate_t rate, link_width_t width);
-    logic [4:0][9:0] row;
-    case (rate)
-      3'd1: row = {10'd102, 10'd142, 10'd155, 10'd272, 10'd505};
-      3'd2: row = {10'd105, 10'd125, 10'd132, 10'd190, 10'd307};
-      3'd3: row = {10'd76, 10'd86, 10'd90, 10'd119, 10'd177};
-      3'd4: row = {10'd38, 10'd43, 10'd45, 10'd59, 10'd88};
-      default: row = {10'd19, 10'd21, 10'd22, 10'd29, 10'd44};
-    endcase
-    case (width)
-      5'd1: return row[0];
-      5'd2: return row[1];
-      5'd4: return row[2];
-      5'd8: return row[3];
-      default: return row[4];
-    endcase
+  // AckNak latency limits in symbol times, by Max_Payload_Size (128, 256 and 512 bytes) and
+  // trained width (x1, x2, x4, x8, x16), from the tables of PCI Express Base Specification,
+  // Revision 5.0, Section 3.6.3.1. The 8.0 GT/s table also holds at 16.0 and 32.0 GT/s. Values
+  // of Max_Payload_Size above 512 bytes act as 512 bytes in this switch.
+  localparam int unsigned RATES = 5;
+  localparam int unsigned PAYLOAD_SIZES = 3;
+  localparam int unsigned WIDTHS = 5;
+
+  typedef int unsigned symbol_table_t[PAYLOAD_SIZES][WIDTHS];
+  typedef logic [RATES-1:0][PAYLOAD_SIZES-1:0][WIDTHS-1:0][9:0] cycle_table_t;
+
+  localparam symbol_table_t ACK_SYMBOLS_2G5 = '{
+      '{237, 128, 73, 67, 48},
+      '{416, 217, 118, 107, 72},
+      '{559, 289, 154, 86, 86}
+  };
+  localparam symbol_table_t ACK_SYMBOLS_5G0 = '{
+      '{288, 179, 124, 118, 99},
+      '{467, 268, 169, 158, 123},
+      '{610, 340, 205, 137, 137}
+  };
+  localparam symbol_table_t ACK_SYMBOLS_8G0 = '{
+      '{333, 224, 169, 163, 144},
+      '{512, 313, 214, 203, 168},
+      '{655, 385, 250, 182, 182}
+  };
+
+  // Convert to whole core cycles of 1,876 ps, rounded down
+  // A limit past 1,023 cycles is held there, because the coalescing timer is 10 bits wide and
+  // an earlier Ack is always allowed.
+  function automatic cycle_table_t ack_cycle_table();
+    cycle_table_t table_out;
+    int unsigned symbols;
+    int unsigned cycles;
+    for (int rate = 0; rate < RATES; rate++) begin
+      for (int size = 0; size < PAYLOAD_SIZES; size++) begin
+        for (int width = 0; width < WIDTHS; width++) begin
+          case (rate)
+            0: symbols = ACK_SYMBOLS_2G5[size][width];
+            1: symbols = ACK_SYMBOLS_5G0[size][width];
+            default: symbols = ACK_SYMBOLS_8G0[size][width];
+          endcase
+          cycles = (symbols * (4000 >> rate)) / 1876;
+          table_out[rate][size][width] = (cycles > 1023) ? 10'd1023 : 10'(cycles);
+        end
+      end
+    end
+    return table_out;
   endfunction
+
+  localparam cycle_table_t ACK_LIMIT_CYCLES = ack_cycle_table();
 
   // From a good TLP end to its Ack leaving, with the PHY's rate-matching slot
   localparam int unsigned ACK_PIPELINE_CYCLES = 8;
@@ -124,12 +157,17 @@ module pza_link_fc
   always_comb begin
     logic [2:0] width_index;
     logic [2:0] strap_index;
+    logic [2:0] rate_index;
+    logic [1:0] size_index;
     logic [4:0] rate_shift;
     logic [4:0] width_shift;
     logic [2:0] narrow_shift;
     logic [9:0] slot_wait;
     logic [9:0] ack_spare;
-    case (phy_link_width)
+    logic [9:0] ack_limit;
+
+    // Map the trained link to table indices
+    case (link_width)
       5'd1: width_index = 3'd0;
       5'd2: width_index = 3'd1;
       5'd4: width_index = 3'd2;
@@ -137,38 +175,37 @@ module pza_link_fc
       default: width_index = 3'd4;
     endcase
     strap_index = (lane_dw >= 6'd32) ? 3'd4 : (lane_dw >= 6'd16) ? 3'd3 : 3'd2;
-    case (phy_link_rate)
-      3'd5: rate_shift = 5'd0;
-      3'd4: rate_shift = 5'd1;
-      3'd3: rate_shift = 5'd2;
-      3'd2: rate_shift = 5'd3;
-      default: rate_shift = 5'd4;
+    case (link_rate)
+      3'd1: rate_index = 3'd0;
+      3'd2: rate_index = 3'd1;
+      3'd3: rate_index = 3'd2;
+      3'd4: rate_index = 3'd3;
+      default: rate_index = 3'd4;
     endcase
+    size_index = (max_payload_size >= 3'd2) ? 2'd2 : 2'(max_payload_size);
+    rate_shift = 5'(3'd4 - rate_index);
     width_shift = (width_index >= 3'd3) ? 5'd0 : 5'(3'd3 - width_index);
+    ack_limit = ACK_LIMIT_CYCLES[rate_index][size_index][width_index];
 
     // Leave room for the wait on a PHY transmit slot, which grows as the trained link
     // takes a smaller share of the strap's beats
     narrow_shift = (strap_index > width_index) ? strap_index - width_index : 3'd0;
     slot_wait = 10'd1 << (rate_shift + 5'(narrow_shift));
     ack_spare = 10'(ACK_PIPELINE_CYCLES) + slot_wait;
-    ack_coalesce_cycles_d = (ack_limit(phy_link_rate, phy_link_width) > ack_spare) ?
-        ack_limit(phy_link_rate, phy_link_width) - ack_spare : '0;
+    ack_coalesce_cycles_d = (ack_limit > ack_spare) ? ack_limit - ack_spare : '0;
 
     replay_unit = 16'd128 << (rate_shift + width_shift);
     replay_timer_limit_d = 16'(replay_unit * 3) + 16'd64;
   end
 
-  // Hold the limits while the link is active
-  // Width and rate are static while the link is up, and DL_Init lasts many cycles, so the
-  // registered limits have settled before any TLP or Ack is timed against them.
-  logic limit_load;
-  assign limit_load = (state_q != LINK_ACTIVE);
-
+  // Register the limits
+  // Max_Payload_Size can change while the link is active, so the limits load in every cycle.
+  // Width and rate are static while the link is up.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_coalesce_cycles <= '0;
       replay_timer_limit  <= '0;
-    end else if (limit_load) begin
+    end else begin
       ack_coalesce_cycles <= ack_coalesce_cycles_d;
       replay_timer_limit  <= replay_timer_limit_d;
     end
@@ -638,11 +675,20 @@ module pza_link_fc
   assign block_new = (pm_state_q != PM_NONE);
   assign link_l1_active = (pm_state_q == PM_L1) | (pm_state_q == PM_SEND_ACK);
   // The link state falls with phy_link_up in the same cycle
-  assign enter_active = (state_q == LINK_INIT2) & ((|fc_is_init2) | (|fc_is_update) | rx_tlp_seen);
-  assign dl_active = (state_q == LINK_ACTIVE) & link_up;
+  assign enter_active = (state_q == LINK_INIT2)
+                      & ((|fc_is_init2) | (|fc_is_update) | rx_tlp_received);
+  assign dl_up_next = link_up
+                    & ((state_q == LINK_INIT2) | (state_q == LINK_ACTIVE)
+                       | ((state_q == LINK_INIT1) & (&init_seen_q)));
+
+  // Report DL_Active in the cycle a TLP taken in FC_INIT2 reaches the ingress
+  // The state register follows one cycle later, and the ingress drops any beat it sees outside
+  // DL_Active.
+  assign dl_active = link_up
+                   & ((state_q == LINK_ACTIVE) | ((state_q == LINK_INIT2) & rx_tlp_received));
   assign dl_active_next = link_up & ((state_q == LINK_ACTIVE) | enter_active);
   assign link_dl_state = (state_q == LINK_INACTIVE || !link_up) ? DL_INACTIVE
-                       : (state_q == LINK_ACTIVE) ? DL_ACTIVE : DL_INIT;
+                       : dl_active ? DL_ACTIVE : DL_INIT;
   assign link_egress_fc_limit = limit_q;
   assign link_egress_fc_valid = dl_active;
   assign link_ingress_fc_scaled = scaled_q;

@@ -14,7 +14,7 @@ module pza_link_rx
     input logic rst_n,
     input logic [5:0] lane_dw,
     input logic link_up,
-    input logic dl_active_q,
+    input logic dl_up_q,
 
     // PHY receive stream
     input logic phy_link_rx_valid,
@@ -51,6 +51,7 @@ module pza_link_rx
     input logic tx_acknak_sent,
     input logic [9:0] ack_coalesce_cycles,
     output logic rx_tlp_seen,
+    output logic rx_tlp_received,
 
     // Error pulses
     output logic rx_bad_tlp,
@@ -444,7 +445,7 @@ module pza_link_rx
     end
     for (int j = 0; j <= EVENTS; j++) next_seq_plus[j] = next_rcv_seq_q + SEQ_W'(j);
 
-    // Walk the TLPs in wire order with a small count. DL_Active needs no
+    // Walk the TLPs in wire order with a small count. DL_Up needs no
     // phy_link_up term here, because the stage registers clear while it is low.
     accepted = '0;
     pass_d4 = '0;
@@ -460,8 +461,8 @@ module pza_link_rx
         for (int j = 0; j < EVENTS; j++) begin
           if (accepted == 4'(j)) matched = in_sequence[k][j];
         end
-        pass_d4[k] = event_start_q3[k] & matched & dl_active_q;
-        if (event_start_q3[k] & !matched & dl_active_q) event_d4[k] = EVENT_MISS;
+        pass_d4[k] = event_start_q3[k] & matched & dl_up_q;
+        if (event_start_q3[k] & !matched & dl_up_q) event_d4[k] = EVENT_MISS;
       end
       if (event_end_q3[k] & pass_d4[k]) begin
         if (event_good_q3[k]) begin
@@ -688,6 +689,8 @@ module pza_link_rx
   assign rx_acknak_request = nak_request_q | ack_request_q
                            | (ack_pending_q & (ack_timer_q >= ack_coalesce_cycles));
   assign rx_tlp_seen = valid_q4 & (|end_good_q4);
+  // Only a TLP that passed the sequence check ends FC_INIT2, whatever its LCRC
+  assign rx_tlp_received = valid_q4;
 
   // DLLPs
   pza_link_rx_dllp #(
