@@ -8,6 +8,8 @@ bit small_tlps;
 int quiet_cycles;
 bit expect_replay_rollover;
 bit expect_nullified;
+int partner_nullify_period;
+int partner_nullified;
 bit expect_bad_tlp;
 bit expect_link_drop;
 bit check_scaled;
@@ -111,8 +113,9 @@ function automatic void test_setup();
       traffic_count = 200;
     end
     "nullify": begin
-      nullify_percent  = 10;
+      nullify_percent = 10;
       expect_nullified = 1;
+      partner_nullify_period = 20;
     end
     "duplicate": force_replay_period = 97;
     "pm": begin
@@ -235,6 +238,12 @@ function automatic void test_step();
     // Traffic with the test's faults
     1: begin
       if (corrupt_period > 0 && cycle % corrupt_period == 0) partner.corrupt_next_lcrc = 1;
+      // Nullify the partner's next TLP, which it then sends again under the same sequence number
+      if (partner_nullify_period > 0 && cycle % partner_nullify_period == 0
+          && partner.nullify_next == 0 && partner.tx_queue.size() > 0) begin
+        partner.nullify_next = 1;
+        partner_nullified++;
+      end
       if (drop_period > 0 && cycle % drop_period == 0)
         partner.drop_next_dllps = 1 + $urandom_range(2);
       if (force_replay_period > 0 && cycle % force_replay_period == 0 && partner.replay_buffer.size() > 0
@@ -574,6 +583,23 @@ function automatic void test_finish();
     fail("replay timeouts did not roll REPLAY_NUM over with a retrain request");
   if (expect_bad_tlp && (bad_tlps == 0 || partner.naks_received == 0 || corrupted_tx == 0 || partner.naks_sent == 0))
     fail("LCRC corruption did not lead to Naks in both directions");
+  // A nullified TLP from the partner draws no error, Ack or Nak, and its copy is delivered once
+  if (partner_nullify_period > 0) begin
+    note($sformatf(
+         "partner nullified %0d TLPs, %0d reached the ingress with a bad end",
+         partner_nullified - int'(partner.nullify_next),
+         bad_ends
+         ));
+    if (partner_nullified - int'(partner.nullify_next) < 5)
+      fail("partner nullified fewer than 5 TLPs");
+    if (bad_tlps != 0 || partner.naks_received != 0 || partner.replays != 0)
+      fail($sformatf(
+           "nullified TLPs drew %0d bad TLP reports, %0d Naks and %0d replays",
+           bad_tlps,
+           partner.naks_received,
+           partner.replays
+           ));
+  end
   if (expect_nullified && (partner.nullified_received != egress_nullified || egress_nullified == 0))
     fail($sformatf(
          "partner saw %0d nullified TLPs, %0d were sent",
