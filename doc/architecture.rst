@@ -77,10 +77,13 @@ combined in a pipeline. The sequence number is compared when the TLP starts, so
 a duplicate is discarded before the ingress sees it and takes no storage. The
 TLP is passed on before its LCRC is known, and the good or bad result follows
 on its end DW. Acks are coalesced by a timer that starts with the first TLP
-owed an Ack. Its limit is loaded while the link is not DL_Active, from a table
-of the AckNak latency limits by trained rate and width, less 8 cycles for the
-path from the TLP's end to the PHY and less the longest wait for a transmit
-slot of the trained link. That wait is one cycle at the strap's width and
+owed an Ack. Its limit is reloaded in every cycle from a table of the AckNak
+latency limits by trained rate, trained width and the Max_Payload_Size of the
+port's bridge, which the route table carries. Three allowances are taken off
+the limit: 8 cycles for the path from the TLP's end to the PHY, the longest
+wait for a transmit slot of the trained link, and the time to send one TLP of
+Max_Payload_Size, because an Ack never interrupts a TLP and can fall due just
+after one has started. The slot wait is one cycle at the strap's width and
 32 GT/s, and doubles for each step down in rate and for each halving of the
 width.
 
@@ -94,12 +97,25 @@ checks because the replayed TLPs already hold their credits. The link layer
 also runs InitFC, UpdateFC and the Data Link Feature exchange for Scaled Flow
 Control.
 
-The link state is registered three times to keep the fan-out of each copy
-small enough for 533 MHz. The transmit path and the packer each have a copy of
-DL_Active. The receive path has a copy of DL_Up (FC_INIT2 or DL_Active), since
-it takes TLPs in FC_INIT2. A TLP passed in FC_INIT2 reaches the ingress from a
-register, and the same register raises DL_Active toward the ingress in that
-cycle, one cycle ahead of the state register.
+The PHY status inputs are registered where they enter the link layer.
+``phy_link_up`` clears every pipeline stage, so it is registered four times,
+once each for the receive path, the transmit path, the packer and the flow
+control, and the link layer follows the PHY one cycle later. The link state is
+likewise registered three times to keep the fan-out of each copy small enough
+for 533 MHz. The transmit path and the packer each have a copy of DL_Active.
+The receive path has a copy of DL_Up (FC_INIT2 or DL_Active), since it takes
+TLPs in FC_INIT2. A TLP passed in FC_INIT2 reaches the ingress from a register,
+and the same register raises DL_Active toward the ingress in that cycle, one
+cycle ahead of the state register.
+
+The ingress judges the link state of an arriving TLP from ``link_dl_state``
+itself. Port-down is derived from the link state through the hot-plug unit's
+registers and falls a few cycles after DL_Active, which is too late for the
+first TLP of a session. The hot-plug unit therefore gives the ingress a second
+signal per port that carries only Link Disable, Secondary Bus Reset and
+containment (hot reset on port 0), held until the link has been DL_Inactive.
+The ingress credit logic starts the session's allocation from the same two
+signals.
 
 Ingress transaction layer (``pza_ingress``, one per slot)
 ----------------------------------------------------------

@@ -8,8 +8,10 @@ errors and resets in mid-operation, with its budgets recomputed. Every fault
 below was shown with a failing case and holds for the plan as it stood before
 the fix. R1 to R14 come from the first review, R15 to R19 from the second, and
 R20 to R23 from a review of the changed receive buffer credits, crossbar
-staging and transmit packing. Each was fixed in the architecture as the table
-says, and the interface specification describes the RTL as built. The tests
+staging and transmit packing. R27 comes from the review of the change that
+takes the first TLP of a session in FC_INIT2. Each was fixed in the
+architecture as the table says, and the interface specification describes the
+RTL as built. The tests
 of R19, R20 and R22 still fail on their rates and are listed as known issues.
 
 .. list-table::
@@ -259,3 +261,16 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
        bad, so the crossing is nullified and the path freed.
      - ``ingress_unit`` (port-down inside a TLP), ``tb_containment``,
        ``tb_contain_cut_through``
+   * - R27
+     - In FC_INIT2 the link layer hands the first fragment of a partner's TLP
+       to the ingress before its LCRC is known, so DL_Active must be reported
+       by then. If a bad LCRC then withdrew DL_Active, the hot-plug unit would
+       see a surprise down.
+     - minor
+     - The start of a TLP with the expected sequence number ends FC_INIT2
+       whatever its LCRC, and a bad LCRC draws a Nak as in DL_Active. The
+       ingress takes the link state from the link layer, not from port-down,
+       which falls a few cycles after DL_Active and dropped the acknowledged
+       TLP.
+     - ``link_x16_first_tlp``, ``link_x16_first_tlp_bad_lcrc``,
+       ``link_slot5_x4_first_tlp_bad_lcrc``, ``tb_resets``

@@ -325,9 +325,8 @@ hold up to 7 TLP starts and 16 DLLPs (4 and 8 for x8, 2 and 4 for x4), and the
 switch takes every one of them. The PHY model delivers beats in 12 of 13
 cycles, which is the Gen5 rate after 128b/130b coding.
 
-The stream is expected only while ``phy_link_up`` is high. The data link layer
-of a port is DL_Inactive while ``phy_link_up`` is low, and everything received
-then is ignored. ``phy_link_width`` and ``phy_link_rate`` are sampled while
+The stream is expected only while ``phy_link_up`` is high. Everything
+received while it is low, and in the cycle in which it rises, is ignored. ``phy_link_width`` and ``phy_link_rate`` are sampled while
 ``phy_link_up`` is high and are expected to stay constant until it falls.
 
 A beat that breaks these rules (an end outside a TLP, a start inside a packet)
@@ -341,8 +340,8 @@ A transmit beat moves in every cycle in which ``phy_tx_valid`` and
 ``phy_tx_ready`` are both high. Once the beat with a TLP's start has moved,
 every cycle with ``phy_tx_ready`` high carries the next beat of that TLP
 (``phy_tx_valid`` high) until its end. A beat carries at most one TLP start
-and at most two DLLP starts. ``phy_tx_valid`` is low while ``phy_link_up`` is
-low. When the link leaves DL_Active in the middle of a TLP, the rest of the TLP
+and at most two DLLP starts. ``phy_tx_valid`` is low from the cycle after
+``phy_link_up`` falls until the cycle after it rises. When the link leaves DL_Active in the middle of a TLP, the rest of the TLP
 is not sent.
 
 TLPs are packed. A TLP that is waiting when the one before it ends starts in
@@ -437,18 +436,37 @@ Data link layer
 Link states
 -----------
 
-The data link layer of a port is DL_Inactive while ``phy_link_up`` is low.
-When it rises the port enters DL_Init, exchanges Data Link Feature DLLPs
-(Scaled Flow Control is the only feature offered), then InitFC1 and InitFC2
-for P, NP and CPL, and becomes DL_Active as PCI Express Base Specification,
-Revision 5.0, Sections 3.2 to 3.4 give. TLPs are sent only while DL_Active.
-Received TLPs are judged and acknowledged from FC_INIT2 on, because a partner
-can enter DL_Active and send its first TLP before the port has seen its
-InitFC2. Such a TLP completes initialization, and ``link_dl_state`` reads
-DL_Active from the cycle its first DW reaches the ingress, so the ingress never
-sees a TLP outside DL_Active. When ``phy_link_up`` falls the port returns to
-DL_Inactive at once, and its sequence numbers, replay buffer, Ack state and
-partner credits are cleared.
+The data link layer of a port registers ``phy_link_up``, ``phy_link_width``,
+``phy_link_rate`` and the Max_Payload_Size of its bridge at its inputs, so it
+follows each of them one cycle later. It is DL_Inactive while the registered
+``phy_link_up`` is low. When it rises the port enters DL_Init, exchanges Data
+Link Feature DLLPs (Scaled Flow Control is the only feature offered), then
+InitFC1 and InitFC2 for P, NP and CPL, and becomes DL_Active as PCI Express
+Base Specification, Revision 5.0, Sections 3.2 to 3.4 give. TLPs are sent only
+while DL_Active. In the cycle after ``phy_link_up`` falls the port returns to
+DL_Inactive, and its sequence numbers, replay buffer, Ack state and partner
+credits are cleared.
+
+A partner can enter DL_Active and send its first TLP before the port has seen
+its InitFC2, so received TLPs are judged and acknowledged from FC_INIT2 on. A
+TLP that starts with the sequence number NEXT_RCV_SEQ ends FC_INIT2, as an
+InitFC2 or UpdateFC DLLP would, whatever its LCRC turns out to be.
+``link_dl_state`` reads DL_Active no later than the cycle in which the first
+DWs of that TLP reach the ingress. If its LCRC is bad it is answered with a Nak
+as in DL_Active, and the port stays DL_Active. A TLP with any other sequence
+number is handled as the table under Ack and Nak gives and does not end
+FC_INIT2.
+
+The ingress of a port takes the DWs of a TLP in every cycle in which
+``link_dl_state`` reads DL_Active and the port is not closed. The ingress reads
+the link state from its link layer in the same cycle, not from port-down,
+which falls a few cycles after DL_Active. A TLP that the link layer
+acknowledges is therefore never dropped because port-down has not yet
+followed the link. A downstream port is closed while Link Disable or Secondary
+Bus Reset is set or containment is in force, and from then until its link has
+been DL_Inactive. Port 0 is closed while ``phy_hot_reset`` is high. A TLP that
+has started when the port closes or leaves DL_Active ends bad at the ingress,
+which frees what it took.
 
 Ack and Nak
 -----------
@@ -2851,8 +2869,8 @@ rises, whatever the causes and however many arrive together, the same
 handling runs once:
 
 1. The port accepts nothing more from its link. A TLP counts as accepted when
-   its good end reaches the ingress in a cycle before port-down rises. TLPs
-   accepted before that are forwarded normally. A cut-through TLP from the
+   its good end reaches the ingress while the ingress takes TLPs (Link
+   states). TLPs accepted before that are forwarded normally. A cut-through TLP from the
    port that has not ended is ended bad at its egress.
 2. The scheduler books nothing more to the port. Packets already booked still
    cross the crossbar and reach its egress, which discards them. A TLP that

@@ -42,6 +42,7 @@ int multi_row_replays;
 int drop_tx_acks;
 int dropped_acks;
 bit ack_latency_test;
+bit ack_loaded_test;
 bit first_tlp_test;
 bit first_tlp_bad;
 bit first_tlp_seen;
@@ -173,6 +174,12 @@ function automatic void test_setup();
       ack_latency_test = 1;
       tx_stall_percent = 0;
     end
+    "ack_latency_loaded": begin
+      ack_latency_test = 1;
+      ack_loaded_test = 1;
+      tx_stall_percent = 0;
+      cfg_link_max_payload_size = MPS_256;
+    end
     "first_tlp": begin
       first_tlp_test   = 1;
       tx_stall_percent = 0;
@@ -216,6 +223,14 @@ function automatic void test_step();
         end else if (replay_rows_test) begin
           queue_large_writes(60, 64);
           set_phase(1);
+        end else if (ack_loaded_test) begin
+          note($sformatf(
+               "switch sends %0d-byte writes back to back, partner a %0d-byte write every %0d cycles",
+               loaded_payload_dw * 4,
+               ACK_PAYLOAD_DW * 4,
+               ACK_LOADED_GAP
+               ));
+          set_phase(40);
         end else if (ack_latency_test) begin
           set_phase(30);
         end else if (first_tlp_test) begin
@@ -404,6 +419,21 @@ function automatic void test_step();
         fail("the lone duplicate TLP was not Acked within 2000 cycles");
         finished = 1;
       end
+    end
+    // Ack latency under load: Max_Payload_Size goes from 256 to 512 bytes halfway
+    40: begin
+      if (egress_queue.size() < 4) queue_large_writes(4, loaded_payload_dw);
+      if (egress_queue.size() == 0 && !egress_busy) loaded_idle_cycles++;
+      if (loaded_sent < ACK_LOADED_COUNT && cycle % ACK_LOADED_GAP == 0) begin
+        partner.send(ack_latency_write());
+        loaded_sent++;
+      end
+      if (loaded_sent == ACK_LOADED_COUNT / 2 && cfg_link_max_payload_size == MPS_256) begin
+        note("Max_Payload_Size set to 512 bytes, the switch's writes grow to 512 bytes");
+        cfg_link_max_payload_size <= MPS_512;
+        loaded_payload_dw = 128;
+      end
+      if (loaded_sent == ACK_LOADED_COUNT) set_phase(1);
     end
     // Ack latency: single TLPs after idle, then back-to-back TLPs
     30: begin
@@ -741,17 +771,28 @@ function automatic void drop_acks(ref beat_t beat);
   end
 endfunction
 
-// Ack latency against the AckNak limit of PCI Express Base Specification, Revision 5.0,
-// Section 3.6.3.1, at 32 GT/s with a Max_Payload_Size of 128 bytes, the smallest and so the
-// tightest column. A symbol time is 0.25 ns at 32 GT/s and a core cycle 1.876 ns at 533 MHz.
+// Ack latency against the AckNak latency limits of PCI Express Base Specification, Revision 5.0,
+// Section 3.6.3.1, at 32 GT/s, in the Max_Payload_Size column programmed when the TLP ends. A
+// symbol time is 0.25 ns at 32 GT/s and a core cycle 1.876 ns at 533 MHz.
 localparam int ACK_SINGLE_COUNT = 24;
 localparam int ACK_BURST_COUNT = 300;
 localparam int ACK_PAYLOAD_DW = 32;
 localparam int ACK_IDLE_CYCLES = 100;
+localparam int ACK_LOADED_COUNT = 160;
+localparam int ACK_LOADED_GAP = 7;
+localparam logic [2:0] MPS_128 = 3'd0;
+localparam logic [2:0] MPS_256 = 3'd1;
+localparam logic [2:0] MPS_512 = 3'd2;
+
+int loaded_payload_dw = 64;
+int loaded_sent;
+int loaded_idle_cycles;
 
 typedef struct {
   int seq;
   longint end_cycle;
+  int limit;
+  int kind;
 } ack_wait_t;
 
 ack_wait_t ack_waiting[$];
@@ -759,8 +800,9 @@ longint ack_idle_since;
 bit ack_burst;
 int ack_rx_seq = -1;
 int ack_expected_seq;
-int ack_measured[2];
-int ack_worst[2];
+// Kinds: after idle, back to back, and under load at 256 and 512 bytes
+int ack_measured[4];
+int ack_worst[4];
 
 function automatic pza_tlp ack_latency_write();
   bit [31:0] data[$];
@@ -768,17 +810,33 @@ function automatic pza_tlp ack_latency_write();
   return pza_tlp::mem_write(64'h8000_0000 + 64'($urandom_range(1023)) * 64, data, 16'h0200);
 endfunction
 
-// Limit in symbol times for the trained width, then whole core cycles rounded down
-function automatic int ack_limit_symbols();
-  case (lanes / 2)
-    16: return 144;
-    8: return 163;
-    default: return 169;
+// Limit in symbol times for the trained width and Max_Payload_Size, then whole core cycles
+// rounded down
+function automatic int ack_limit_symbols(logic [2:0] size = cfg_link_max_payload_size);
+  case (size)
+    MPS_128:
+    case (lanes / 2)
+      16: return 144;
+      8: return 163;
+      default: return 169;
+    endcase
+    MPS_256:
+    case (lanes / 2)
+      16: return 168;
+      8: return 203;
+      default: return 214;
+    endcase
+    default:
+    case (lanes / 2)
+      16: return 182;
+      8: return 182;
+      default: return 250;
+    endcase
   endcase
 endfunction
 
-function automatic int ack_limit_cycles();
-  return (ack_limit_symbols() * 533) / 4000;
+function automatic int ack_limit_cycles(logic [2:0] size = cfg_link_max_payload_size);
+  return (ack_limit_symbols(size) * 533) / 4000;
 endfunction
 
 // Note every good TLP end the PHY hands over
@@ -793,6 +851,9 @@ function automatic void ack_latency_rx(beat_t beat);
       ack_expected_seq = (ack_rx_seq + 1) % 4096;
       item.seq = ack_rx_seq;
       item.end_cycle = cycle;
+      item.limit = ack_limit_cycles();
+      if (!ack_loaded_test) item.kind = int'(ack_burst);
+      else item.kind = (cfg_link_max_payload_size == MPS_256) ? 2 : 3;
       ack_waiting.push_back(item);
       ack_rx_seq = -1;
     end
@@ -808,16 +869,16 @@ function automatic void ack_latency_tx(beat_t beat);
       while (ack_waiting.size() > 0 && ((acked - ack_waiting[0].seq + 4096) % 4096) < 2048) begin
         ack_wait_t item = ack_waiting.pop_front();
         int latency = int'(cycle - 1 - item.end_cycle);
-        int kind = int'(ack_burst);
+        int kind = item.kind;
         ack_measured[kind]++;
         if (latency > ack_worst[kind]) ack_worst[kind] = latency;
-        if (latency > ack_limit_cycles())
+        if (latency > item.limit)
           fail($sformatf(
-               "TLP %03x acknowledged %0d cycles after its end, the limit is %0d cycles (%s)",
+               "TLP %03x acknowledged %0d cycles after its end, the limit is %0d cycles (kind %0d)",
                item.seq,
                latency,
-               ack_limit_cycles(),
-               ack_burst ? "back to back" : "after idle"
+               item.limit,
+               kind
                ));
       end
     end
@@ -825,6 +886,10 @@ function automatic void ack_latency_tx(beat_t beat);
 endfunction
 
 function automatic void check_ack_latency();
+  if (ack_loaded_test) begin
+    check_ack_latency_loaded();
+    return;
+  end
   note($sformatf(
        "Ack latency x%0d: after idle %0d cycles worst over %0d TLPs, back to back %0d cycles worst over %0d TLPs, limit %0d symbol times or %0d cycles",
        lanes / 2,
@@ -843,6 +908,33 @@ function automatic void check_ack_latency();
          ACK_SINGLE_COUNT,
          ACK_BURST_COUNT
          ));
+  if (ack_waiting.size() != 0) fail($sformatf("%0d TLPs never acknowledged", ack_waiting.size()));
+endfunction
+
+// Every partner TLP is acknowledged within the limit of its column, half of them with the switch
+// sending 512-byte writes back to back
+function automatic void check_ack_latency_loaded();
+  note($sformatf(
+       "Ack latency x%0d under load: %0d cycles worst over %0d TLPs at 256 bytes, limit %0d; %0d cycles worst over %0d TLPs at 512 bytes, limit %0d; egress idle %0d cycles",
+       lanes / 2,
+       ack_worst[2],
+       ack_measured[2],
+       ack_limit_cycles(MPS_256),
+       ack_worst[3],
+       ack_measured[3],
+       ack_limit_cycles(MPS_512),
+       loaded_idle_cycles
+       ));
+  if (ack_measured[2] + ack_measured[3] != ACK_LOADED_COUNT || ack_measured[2] == 0
+      || ack_measured[3] == 0)
+    fail($sformatf(
+         "%0d and %0d TLPs acknowledged at 256 and 512 bytes, %0d sent",
+         ack_measured[2],
+         ack_measured[3],
+         ACK_LOADED_COUNT
+         ));
+  if (loaded_idle_cycles != 0)
+    fail($sformatf("the switch's transmit queue ran dry for %0d cycles", loaded_idle_cycles));
   if (ack_waiting.size() != 0) fail($sformatf("%0d TLPs never acknowledged", ack_waiting.size()));
 endfunction
 

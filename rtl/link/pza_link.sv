@@ -167,6 +167,7 @@ module pza_link
   logic rx_acknak_is_nak;
   logic tx_acknak_sent;
   logic rx_tlp_seen;
+  logic rx_ack_soon;
   logic rx_tlp_received;
   logic rx_bad_tlp;
   logic rx_bad_dllp;
@@ -207,6 +208,7 @@ module pza_link
       .rx_acknak_is_nak(rx_acknak_is_nak),
       .tx_acknak_sent(tx_acknak_sent),
       .ack_coalesce_cycles(ack_coalesce_cycles),
+      .rx_ack_soon(rx_ack_soon),
       .rx_tlp_seen(rx_tlp_seen),
       .rx_tlp_received(rx_tlp_received),
       .rx_bad_tlp(rx_bad_tlp),
@@ -273,6 +275,7 @@ module pza_link
       .pack_ready(pack_ready),
       .pack_empty(pack_empty),
       .dllp_waiting(dllp_valid[0]),
+      .ack_soon(rx_ack_soon),
       .dllp_starved(dllp_starved),
       .replay_timer_limit(replay_timer_limit),
       .tx_all_acked(tx_all_acked),

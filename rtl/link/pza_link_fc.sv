@@ -125,7 +125,7 @@ module pza_link_fc
   // Convert to whole core cycles of 1,876 ps, rounded down
   // A limit past 1,023 cycles is held there, because the coalescing timer is 10 bits wide and
   // an earlier Ack is always allowed.
-  function automatic cycle_table_t ack_cycle_table();
+  function automatic cycle_table_t ack_limit_table();
     cycle_table_t table_out;
     int unsigned symbols;
     int unsigned cycles;
@@ -145,7 +145,27 @@ module pza_link_fc
     return table_out;
   endfunction
 
-  localparam cycle_table_t ACK_LIMIT_CYCLES = ack_cycle_table();
+  // Cycles to send a TLP of Max_Payload_Size with its 28 bytes of overhead, rounded up, and one
+  // more for a rate-matching slot. An Ack that falls due just after such a TLP has started
+  // waits for its end, so the coalescing time leaves room for it.
+  function automatic cycle_table_t tlp_time_table();
+    cycle_table_t table_out;
+    int unsigned picoseconds;
+    int unsigned cycles;
+    for (int rate = 0; rate < RATES; rate++) begin
+      for (int size = 0; size < PAYLOAD_SIZES; size++) begin
+        for (int width = 0; width < WIDTHS; width++) begin
+          picoseconds = ((128 << size) + 28) * (4000 >> rate) / (1 << width);
+          cycles = (picoseconds + 1875) / 1876 + 1;
+          table_out[rate][size][width] = (cycles > 1023) ? 10'd1023 : 10'(cycles);
+        end
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam cycle_table_t ACK_LIMIT_CYCLES = ack_limit_table();
+  localparam cycle_table_t TLP_TIME_CYCLES = tlp_time_table();
 
   // From a good TLP end to its Ack leaving, with the PHY's rate-matching slot
   localparam int unsigned ACK_PIPELINE_CYCLES = 8;
@@ -163,8 +183,9 @@ module pza_link_fc
     logic [4:0] width_shift;
     logic [2:0] narrow_shift;
     logic [9:0] slot_wait;
-    logic [9:0] ack_spare;
+    logic [10:0] ack_spare;
     logic [9:0] ack_limit;
+    logic [9:0] tlp_time;
 
     // Map the trained link to table indices
     case (link_width)
@@ -186,13 +207,14 @@ module pza_link_fc
     rate_shift = 5'(3'd4 - rate_index);
     width_shift = (width_index >= 3'd3) ? 5'd0 : 5'(3'd3 - width_index);
     ack_limit = ACK_LIMIT_CYCLES[rate_index][size_index][width_index];
+    tlp_time = TLP_TIME_CYCLES[rate_index][size_index][width_index];
 
     // Leave room for the wait on a PHY transmit slot, which grows as the trained link
     // takes a smaller share of the strap's beats
     narrow_shift = (strap_index > width_index) ? strap_index - width_index : 3'd0;
     slot_wait = 10'd1 << (rate_shift + 5'(narrow_shift));
-    ack_spare = 10'(ACK_PIPELINE_CYCLES) + slot_wait;
-    ack_coalesce_cycles_d = (ack_limit > ack_spare) ? ack_limit - ack_spare : '0;
+    ack_spare = 11'(ACK_PIPELINE_CYCLES) + 11'(slot_wait) + 11'(tlp_time);
+    ack_coalesce_cycles_d = (11'(ack_limit) > ack_spare) ? 10'(11'(ack_limit) - ack_spare) : '0;
 
     replay_unit = 16'd128 << (rate_shift + width_shift);
     replay_timer_limit_d = 16'(replay_unit * 3) + 16'd64;

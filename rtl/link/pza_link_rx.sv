@@ -50,6 +50,7 @@ module pza_link_rx
     output logic rx_acknak_is_nak,
     input logic tx_acknak_sent,
     input logic [9:0] ack_coalesce_cycles,
+    output logic rx_ack_soon,
     output logic rx_tlp_seen,
     output logic rx_tlp_received,
 
@@ -689,6 +690,14 @@ module pza_link_rx
   assign rx_acknak_request = nak_request_q | ack_request_q
                            | (ack_pending_q & (ack_timer_q >= ack_coalesce_cycles));
   assign rx_tlp_seen = valid_q4 & (|end_good_q4);
+
+  // Warn the transmit side before an Ack falls due
+  // Beats already packed behind a TLP end take this long to reach the PHY, and an Ack that found
+  // them packed would wait for one more TLP.
+  localparam int unsigned ACK_LEAD_CYCLES = 8;
+  assign rx_ack_soon = nak_request_q | ack_request_q
+                     | (ack_pending_q
+                        & ({1'b0, ack_timer_q} + 11'(ACK_LEAD_CYCLES) >= {1'b0, ack_coalesce_cycles}));
   // Only a TLP that passed the sequence check ends FC_INIT2, whatever its LCRC
   assign rx_tlp_received = valid_q4;
 

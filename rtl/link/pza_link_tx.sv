@@ -47,6 +47,7 @@ module pza_link_tx
     input logic pack_ready,
     input logic pack_empty,
     input logic dllp_waiting,
+    input logic ack_soon,
     input logic dllp_starved,
 
     // Replay timer and status
@@ -324,12 +325,12 @@ module pza_link_tx
     end
   end
 
-  // Offer packing only while a new start is allowed and no DLLP waits for free DWs
+  // Offer packing only while a new start is allowed and no DLLP waits or an Ack is about to
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_egress_pack <= 1'b0;
     end else begin
-      link_egress_pack <= start_allowed & !dllp_waiting;
+      link_egress_pack <= start_allowed & !dllp_waiting & !ack_soon;
     end
   end
 

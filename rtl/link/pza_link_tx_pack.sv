@@ -92,6 +92,12 @@ module pza_link_tx_pack
   logic underrun;
   logic tlp_active_d;
   logic boundary;
+  logic hold_start;
+  logic acknak_waiting;
+
+  assign acknak_waiting = dllp_valid[0]
+                        & ((dllp_body[0][31:24] == DLLP_ACK)
+                           | (dllp_body[0][31:24] == DLLP_NAK));
 
   // Head beat as it stands, DLLPs after the last packet in it
   always_comb begin
@@ -110,7 +116,13 @@ module pza_link_tx_pack
     wire_bad_end = '0;
     tlp_active_d = tlp_active_q;
 
-    if (dl_active && head_valid) begin
+    // Hold a TLP that would start at DW 0 while an Ack or Nak waits, and send the DLLP alone.
+    // Otherwise the Ack, which missed the end of the TLP before, would wait for this whole TLP
+    // as well and could pass the AckNak latency limit.
+    hold_start = dl_active && head_valid && head.first && (head.first_dw == '0) && !tlp_active_q
+               && acknak_waiting;
+
+    if (dl_active && head_valid && !hold_start) begin
       take = 1'b1;
       if (head.first) wire_tlp_start[head.first_dw] = 1'b1;
       if (head.last) begin
