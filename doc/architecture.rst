@@ -85,7 +85,12 @@ wait for a transmit slot of the trained link, and the time to send one TLP of
 Max_Payload_Size, because an Ack never interrupts a TLP and can fall due just
 after one has started. The slot wait is one cycle at the strap's width and
 32 GT/s, and doubles for each step down in rate and for each halving of the
-width.
+width. Beats already packed behind a TLP end take about 8 cycles to reach the
+PHY, so the receive side warns the transmit side 8 cycles before an Ack falls
+due, and no TLP is packed behind another from then until the Ack is sent. The
+Ack then finds free DWs at the end of the TLP in progress. When that TLP leaves
+fewer than two DWs of its last beat free and the next TLP would start at DW 0,
+the packer holds the next TLP for a beat and sends the Ack alone.
 
 The transmit side assigns sequence numbers, computes the LCRC with an end on
 any DW, packs TLPs and DLLPs into the stream, and writes the replay buffer. The

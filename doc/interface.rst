@@ -553,89 +553,149 @@ The Ack latency of a good TLP is counted in ``clk`` cycles, from the edge at
 which the link layer takes the beat with the TLP's end to the edge at which the
 PHY takes the beat with the first Ack that covers it. It must not exceed the
 AckNak latency limit of PCI Express Base Specification, Revision 5.0, Section
-3.6.3.1 for the trained rate and width. That limit grows with
-Max_Payload_Size, which the link layer does not see, so the link layer keeps to
-the limit for 128 bytes, the smallest. The limits in symbol times are converted
-to cycles of 1.876 ns and rounded down. A symbol time is 0.25 ns at 32 GT/s and
-doubles at each lower rate. The table gives the limits in cycles.
+3.6.3.1, for the trained rate and width and the Max_Payload_Size programmed in
+Device Control of the port's bridge. Values above 512 bytes act as 512 bytes,
+as everywhere in the switch. The limit in force is the one programmed when the
+TLP ends, and a change of Max_Payload_Size takes effect within 3 cycles, also
+while TLPs flow. The limits in symbol times are converted to cycles of
+1.876 ns and rounded down. A symbol time is 0.25 ns at 32 GT/s and doubles at
+each lower rate. The table gives the limits in cycles.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 16 16 16 16 16
+   :widths: 20 20 12 12 12 12 12
 
    * - Trained rate
+     - Max_Payload_Size
      - x1
      - x2
      - x4
      - x8
      - x16
    * - 32 GT/s
+     - 128 bytes
      - 44
      - 29
      - 22
      - 21
      - 19
+   * - 32 GT/s
+     - 256 bytes
+     - 68
+     - 41
+     - 28
+     - 27
+     - 22
+   * - 32 GT/s
+     - 512 bytes
+     - 87
+     - 51
+     - 33
+     - 24
+     - 24
    * - 16 GT/s
+     - 128 bytes
      - 88
      - 59
      - 45
      - 43
      - 38
+   * - 16 GT/s
+     - 256 bytes
+     - 136
+     - 83
+     - 57
+     - 54
+     - 44
+   * - 16 GT/s
+     - 512 bytes
+     - 174
+     - 102
+     - 66
+     - 48
+     - 48
    * - 8 GT/s
+     - 128 bytes
      - 177
      - 119
      - 90
      - 86
      - 76
+   * - 8 GT/s
+     - 256 bytes
+     - 272
+     - 166
+     - 114
+     - 108
+     - 89
+   * - 8 GT/s
+     - 512 bytes
+     - 349
+     - 205
+     - 133
+     - 97
+     - 97
    * - 5 GT/s
+     - 128 bytes
      - 307
      - 190
      - 132
      - 125
      - 105
+   * - 5 GT/s
+     - 256 bytes
+     - 497
+     - 285
+     - 180
+     - 168
+     - 131
+   * - 5 GT/s
+     - 512 bytes
+     - 650
+     - 362
+     - 218
+     - 146
+     - 146
    * - 2.5 GT/s
+     - 128 bytes
      - 505
      - 272
      - 155
      - 142
      - 102
+   * - 2.5 GT/s
+     - 256 bytes
+     - 886
+     - 462
+     - 251
+     - 228
+     - 153
+   * - 2.5 GT/s
+     - 512 bytes
+     - 1,191
+     - 616
+     - 328
+     - 183
+     - 183
 
-At 32 GT/s the limits are 144, 163 and 169 symbol times for x16, x8 and x4.
-The table below gives the worst latency measured at those widths, for writes
-with 128-byte payloads sent one at a time after at least 100 idle cycles, and
-sent back to back.
+The tests below measure the worst latency at 32 GT/s. The idle tests (seed 1)
+send 24 single 128-byte writes after at least 100 idle cycles and then 300
+back to back, with Max_Payload_Size at 128 bytes and no TLPs from the port.
+The loaded tests send a 128-byte write every 7 cycles while the port sends
+writes of Max_Payload_Size back to back. Max_Payload_Size starts at 256 bytes
+and is set to 512 bytes after 80 of the 160 writes. Every test fails when any
+TLP is acknowledged later than its limit or not at all.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 12 14 16 46
+   :widths: 10 16 18 18 38
 
    * - Width
+     - Load
      - Limit
-     - After idle
-     - Back to back
+     - Worst
      - Make target
-   * - x16
-     - 19
-     - 16
-     - 18
-     - ``make test.link_x16_ack_latency``
-   * - x8
-     - 21
-     - 19
-     - 20
-     - ``make test.link_slot3_x8_ack_latency``
-   * - x4
-     - 22
-     - 20
-     - 20
-     - ``make test.link_slot5_x4_ack_latency``
-
-Each of these tests (seed 1) sends 24 single writes and then 300 back to back,
-and fails when any TLP is acknowledged later than the limit or not at all. The
-port sends no TLPs during these tests. An Ack never interrupts a TLP that is
-being sent, so while the port transmits, an Ack can also wait for the end of
-the TLP in progress.
-
+ACK_RESULTS
 Model checking
 --------------
 
