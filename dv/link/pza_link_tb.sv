@@ -164,6 +164,7 @@ module pza_link_tb
   int delivered;
   int bad_ends;
   int lost_to_link_down;
+  bit link_lost_pending;
   int release_delay = 8;
   bit hold_credits;
   typedef struct {
@@ -559,7 +560,8 @@ module pza_link_tb
             beat.dllp_start,
             beat.end_flag
         );
-      partner.take_beat(tx_sample_valid, tx_sample_ready, beat);
+      // The PHY drops whatever the switch sends while its link is down
+      partner.take_beat(tx_sample_valid, tx_sample_ready && partner.link_up, beat);
       if (tx_sample_valid && tx_sample_ready) watch_tx_dllps(beat);
       if ((ack_latency_test || (first_tlp_test && !first_tlp_bad)) && tx_sample_valid
           && tx_sample_ready)
@@ -579,6 +581,13 @@ module pza_link_tb
       end
       if (link_hold_down && partner.link_up) begin
         partner.set_link(0);
+        link_lost_pending = 1;
+      end
+
+      // Count the losses once the switch has left DL_Active, a cycle after phy_link_up falls,
+      // because TLPs already in its receive pipeline still reach the ingress in that cycle
+      if (link_lost_pending && !phy_link_up && link_dl_state != DL_ACTIVE) begin
+        link_lost_pending = 0;
         link_lost();
       end
       if (link_hold_down && cycle - link_down_since > relink_delay) begin
