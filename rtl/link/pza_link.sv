@@ -90,6 +90,8 @@ module pza_link
   link_width_t link_width_q;
   link_rate_t link_rate_q;
   logic [2:0] max_payload_size_q;
+  fc_credit_set_t fc_init_q;
+  fc_credit_set_t fc_allocated_q;
   // Read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic dl_active;
@@ -102,7 +104,7 @@ module pza_link
   logic [9:0] ack_coalesce_cycles;
   logic [15:0] replay_timer_limit;
 
-  // Register the PHY status at the input
+  // Register the PHY status and the ingress credits at the input
   // Every stage clears on link-down, so phy_link_up is taken into one register per unit and the
   // link layer follows it a cycle later. Driving the clears from the port missed timing.
   for (genvar copy = 0; copy < LINK_UP_COPIES; copy++) begin : g_link_up_copy
@@ -121,10 +123,14 @@ module pza_link
       link_width_q <= '0;
       link_rate_q <= '0;
       max_payload_size_q <= '0;
+      fc_init_q <= '0;
+      fc_allocated_q <= '0;
     end else begin
       link_width_q <= phy_link_width;
       link_rate_q <= phy_link_rate;
       max_payload_size_q <= cfg_link_max_payload_size;
+      fc_init_q <= ingress_link_fc_init;
+      fc_allocated_q <= ingress_link_fc_allocated;
     end
   end
 
@@ -341,8 +347,8 @@ module pza_link
       .rx_acknak_is_nak(rx_acknak_is_nak),
       .rx_next_rcv_seq(rx_next_rcv_seq),
       .tx_acknak_sent(tx_acknak_sent),
-      .ingress_link_fc_init(ingress_link_fc_init),
-      .ingress_link_fc_allocated(ingress_link_fc_allocated),
+      .ingress_link_fc_init(fc_init_q),
+      .ingress_link_fc_allocated(fc_allocated_q),
       .link_egress_fc_limit(link_egress_fc_limit),
       .link_egress_fc_valid(link_egress_fc_valid),
       .link_ingress_fc_scaled(link_ingress_fc_scaled),

@@ -599,12 +599,83 @@ module pza_link_rx
   end
 
   // Stage 5: Nak scheduling and Acks owed, in wire order
+  typedef struct packed {
+    logic nak_scheduled;
+    logic nak_request;
+    logic ack_request;
+    logic ack_pending;
+    logic ahead;
+  } ack_state_t;
+
   logic nak_scheduled_q;
   logic nak_request_q;
   logic ack_request_q;
   logic ack_pending_q;
   logic [9:0] ack_timer_q;
   logic ahead_seen_q5;
+  ack_state_t ack_kept_d5;
+  ack_state_t ack_cleared_d5;
+  ack_state_t ack_next_d5;
+
+  // Apply the events of the beat to the requests owed
+  function automatic ack_state_t apply_events(ack_state_t start);
+    ack_state_t next;
+    seq_t distance;
+    next = start;
+    next.ahead = 1'b0;
+    for (int k = 0; k < EVENTS; k++) begin
+      distance = event_base_q4 + SEQ_W'(event_accepted_q4[k]) - event_seq_q4[k];
+      case (event_q4[k])
+        EVENT_GOOD: begin
+          next.nak_scheduled = 1'b0;
+          next.nak_request   = 1'b0;
+          next.ack_pending   = 1'b1;
+        end
+        EVENT_BAD: begin
+          if (!next.nak_scheduled) begin
+            next.nak_scheduled = 1'b1;
+            next.nak_request   = 1'b1;
+          end
+        end
+        EVENT_MISS: begin
+          if (distance != '0 && distance <= seq_t'(2048)) begin
+            next.ack_request = 1'b1;
+          end else begin
+            next.ahead = 1'b1;
+            if (!next.nak_scheduled) begin
+              next.nak_scheduled = 1'b1;
+              next.nak_request   = 1'b1;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+    return next;
+  endfunction
+
+  // Prepare both outcomes and select on the DLLP sent this cycle
+  // The sent flag comes from the packer late in the cycle, so it only picks the result. The DLLP
+  // carried NEXT_RCV_SEQ of the cycle before, and a TLP accepted since then has its event in this
+  // cycle and sets ack_pending again.
+  always_comb begin
+    ack_state_t kept;
+    ack_state_t cleared;
+    kept = '{
+        nak_scheduled: nak_scheduled_q,
+        nak_request: nak_request_q,
+        ack_request: ack_request_q,
+        ack_pending: ack_pending_q,
+        ahead: 1'b0
+    };
+    cleared = kept;
+    cleared.nak_request = 1'b0;
+    cleared.ack_request = 1'b0;
+    cleared.ack_pending = 1'b0;
+    ack_kept_d5 = apply_events(kept);
+    ack_cleared_d5 = apply_events(cleared);
+    ack_next_d5 = tx_acknak_sent ? ack_cleared_d5 : ack_kept_d5;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -622,62 +693,12 @@ module pza_link_rx
       ack_timer_q <= '0;
       ahead_seen_q5 <= 1'b0;
     end else begin
-      logic nak_scheduled;
-      logic nak_request;
-      logic ack_request;
-      logic ack_pending;
-      logic ahead;
-      seq_t distance;
-      nak_scheduled = nak_scheduled_q;
-      nak_request = nak_request_q;
-      ack_request = ack_request_q;
-      ack_pending = ack_pending_q;
-      ahead = 1'b0;
-
-      // Clear what the DLLP sent this cycle answered
-      // It carried NEXT_RCV_SEQ of the cycle before. A TLP accepted since then has its event
-      // in this cycle and sets ack_pending again below.
-      if (tx_acknak_sent) begin
-        nak_request = 1'b0;
-        ack_request = 1'b0;
-        ack_pending = 1'b0;
-      end
-
-      for (int k = 0; k < EVENTS; k++) begin
-        distance = event_base_q4 + SEQ_W'(event_accepted_q4[k]) - event_seq_q4[k];
-        case (event_q4[k])
-          EVENT_GOOD: begin
-            nak_scheduled = 1'b0;
-            nak_request   = 1'b0;
-            ack_pending   = 1'b1;
-          end
-          EVENT_BAD: begin
-            if (!nak_scheduled) begin
-              nak_scheduled = 1'b1;
-              nak_request   = 1'b1;
-            end
-          end
-          EVENT_MISS: begin
-            if (distance != '0 && distance <= seq_t'(2048)) begin
-              ack_request = 1'b1;
-            end else begin
-              ahead = 1'b1;
-              if (!nak_scheduled) begin
-                nak_scheduled = 1'b1;
-                nak_request   = 1'b1;
-              end
-            end
-          end
-          default: ;
-        endcase
-      end
-
-      nak_scheduled_q <= nak_scheduled;
-      nak_request_q   <= nak_request;
-      ack_request_q   <= ack_request;
-      ack_pending_q   <= ack_pending;
-      ahead_seen_q5   <= ahead;
-      if (!ack_pending | tx_acknak_sent) begin
+      nak_scheduled_q <= ack_next_d5.nak_scheduled;
+      nak_request_q   <= ack_next_d5.nak_request;
+      ack_request_q   <= ack_next_d5.ack_request;
+      ack_pending_q   <= ack_next_d5.ack_pending;
+      ahead_seen_q5   <= ack_next_d5.ahead;
+      if (!ack_next_d5.ack_pending | tx_acknak_sent) begin
         ack_timer_q <= '0;
       end else if (ack_timer_q != '1) begin
         ack_timer_q <= ack_timer_q + 1'b1;
