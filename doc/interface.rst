@@ -688,14 +688,87 @@ TLP is acknowledged later than its limit or not at all.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 16 18 18 38
+   :widths: 8 20 16 10 10 36
 
    * - Width
-     - Load
+     - Partner writes
+     - Max_Payload_Size
      - Limit
      - Worst
      - Make target
-ACK_RESULTS
+   * - x16
+     - single, after idle
+     - 128 bytes
+     - 19
+     - 14
+     - ``make test.link_x16_ack_latency``
+   * - x16
+     - back to back
+     - 128 bytes
+     - 19
+     - 15
+     - ``make test.link_x16_ack_latency``
+   * - x16
+     - port sending
+     - 256 bytes
+     - 22
+     - 17
+     - ``make test.link_x16_ack_latency_loaded``
+   * - x16
+     - port sending
+     - 512 bytes
+     - 24
+     - 19
+     - ``make test.link_x16_ack_latency_loaded``
+   * - x8
+     - single, after idle
+     - 128 bytes
+     - 21
+     - 15
+     - ``make test.link_slot3_x8_ack_latency``
+   * - x8
+     - back to back
+     - 128 bytes
+     - 21
+     - 16
+     - ``make test.link_slot3_x8_ack_latency``
+   * - x8
+     - port sending
+     - 256 bytes
+     - 27
+     - 22
+     - ``make test.link_slot3_x8_ack_latency_loaded``
+   * - x8
+     - port sending
+     - 512 bytes
+     - 24
+     - 22
+     - ``make test.link_slot3_x8_ack_latency_loaded``
+   * - x4
+     - single, after idle
+     - 128 bytes
+     - 22
+     - 13
+     - ``make test.link_slot5_x4_ack_latency``
+   * - x4
+     - back to back
+     - 128 bytes
+     - 22
+     - 13
+     - ``make test.link_slot5_x4_ack_latency``
+   * - x4
+     - port sending
+     - 256 bytes
+     - 28
+     - 21
+     - ``make test.link_slot5_x4_ack_latency_loaded``
+   * - x4
+     - port sending
+     - 512 bytes
+     - 33
+     - 28
+     - ``make test.link_slot5_x4_ack_latency_loaded``
+
 Model checking
 --------------
 
