@@ -618,40 +618,46 @@ module pza_link_rx
   ack_state_t ack_next_d5;
 
   // Apply the events of the beat to the requests owed
-  function automatic ack_state_t apply_events(ack_state_t start);
-    ack_state_t next;
+  function automatic ack_state_t apply_events(logic nak_scheduled, logic nak_request,
+                                              logic ack_request, logic ack_pending);
+    logic ahead;
     seq_t distance;
-    next = start;
-    next.ahead = 1'b0;
+    ahead = 1'b0;
     for (int k = 0; k < EVENTS; k++) begin
       distance = event_base_q4 + SEQ_W'(event_accepted_q4[k]) - event_seq_q4[k];
       case (event_q4[k])
         EVENT_GOOD: begin
-          next.nak_scheduled = 1'b0;
-          next.nak_request   = 1'b0;
-          next.ack_pending   = 1'b1;
+          nak_scheduled = 1'b0;
+          nak_request   = 1'b0;
+          ack_pending   = 1'b1;
         end
         EVENT_BAD: begin
-          if (!next.nak_scheduled) begin
-            next.nak_scheduled = 1'b1;
-            next.nak_request   = 1'b1;
+          if (!nak_scheduled) begin
+            nak_scheduled = 1'b1;
+            nak_request   = 1'b1;
           end
         end
         EVENT_MISS: begin
           if (distance != '0 && distance <= seq_t'(2048)) begin
-            next.ack_request = 1'b1;
+            ack_request = 1'b1;
           end else begin
-            next.ahead = 1'b1;
-            if (!next.nak_scheduled) begin
-              next.nak_scheduled = 1'b1;
-              next.nak_request   = 1'b1;
+            ahead = 1'b1;
+            if (!nak_scheduled) begin
+              nak_scheduled = 1'b1;
+              nak_request   = 1'b1;
             end
           end
         end
         default: ;
       endcase
     end
-    return next;
+    return '{
+        nak_scheduled: nak_scheduled,
+        nak_request: nak_request,
+        ack_request: ack_request,
+        ack_pending: ack_pending,
+        ahead: ahead
+    };
   endfunction
 
   // Prepare both outcomes and select on the DLLP sent this cycle
@@ -659,21 +665,8 @@ module pza_link_rx
   // carried NEXT_RCV_SEQ of the cycle before, and a TLP accepted since then has its event in this
   // cycle and sets ack_pending again.
   always_comb begin
-    ack_state_t kept;
-    ack_state_t cleared;
-    kept = '{
-        nak_scheduled: nak_scheduled_q,
-        nak_request: nak_request_q,
-        ack_request: ack_request_q,
-        ack_pending: ack_pending_q,
-        ahead: 1'b0
-    };
-    cleared = kept;
-    cleared.nak_request = 1'b0;
-    cleared.ack_request = 1'b0;
-    cleared.ack_pending = 1'b0;
-    ack_kept_d5 = apply_events(kept);
-    ack_cleared_d5 = apply_events(cleared);
+    ack_kept_d5 = apply_events(nak_scheduled_q, nak_request_q, ack_request_q, ack_pending_q);
+    ack_cleared_d5 = apply_events(nak_scheduled_q, 1'b0, 1'b0, 1'b0);
     ack_next_d5 = tx_acknak_sent ? ack_cleared_d5 : ack_kept_d5;
   end
 
