@@ -167,6 +167,23 @@ module pza_link_fc
   localparam cycle_table_t ACK_LIMIT_CYCLES = ack_limit_table();
   localparam cycle_table_t TLP_TIME_CYCLES = tlp_time_table();
 
+  // Read one entry, with no index past the table's end
+  function automatic logic [9:0] table_entry(cycle_table_t cycles, logic [2:0] rate_index,
+                                             logic [1:0] size_index, logic [2:0] width_index);
+    logic [9:0] entry;
+    entry = '0;
+    for (int rate = 0; rate < RATES; rate++) begin
+      for (int size = 0; size < PAYLOAD_SIZES; size++) begin
+        for (int width = 0; width < WIDTHS; width++) begin
+          if (rate_index == 3'(rate) && size_index == 2'(size) && width_index == 3'(width)) begin
+            entry = cycles[rate][size][width];
+          end
+        end
+      end
+    end
+    return entry;
+  endfunction
+
   // From a good TLP end to its Ack leaving, with the PHY's rate-matching slot
   localparam int unsigned ACK_PIPELINE_CYCLES = 8;
 
@@ -206,8 +223,8 @@ module pza_link_fc
     size_index = (max_payload_size >= 3'd2) ? 2'd2 : 2'(max_payload_size);
     rate_shift = 5'(3'd4 - rate_index);
     width_shift = (width_index >= 3'd3) ? 5'd0 : 5'(3'd3 - width_index);
-    ack_limit = ACK_LIMIT_CYCLES[rate_index][size_index][width_index];
-    tlp_time = TLP_TIME_CYCLES[rate_index][size_index][width_index];
+    ack_limit = table_entry(ACK_LIMIT_CYCLES, rate_index, size_index, width_index);
+    tlp_time = table_entry(TLP_TIME_CYCLES, rate_index, size_index, width_index);
 
     // Leave room for the wait on a PHY transmit slot, which grows as the trained link
     // takes a smaller share of the strap's beats
