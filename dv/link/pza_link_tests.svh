@@ -814,24 +814,12 @@ endfunction
 // rounded down
 function automatic int ack_limit_symbols(logic [2:0] size = cfg_link_max_payload_size);
   case (size)
-    MPS_128:
-    case (lanes / 2)
-      16: return 144;
-      8: return 163;
-      default: return 169;
-    endcase
-    MPS_256:
-    case (lanes / 2)
-      16: return 168;
-      8: return 203;
-      default: return 214;
-    endcase
-    default:
-    case (lanes / 2)
-      16: return 182;
-      8: return 182;
-      default: return 250;
-    endcase
+    MPS_128: case (lanes / 2) 16: return 144; 8: return 163; default: return 169;
+ endcase
+    MPS_256: case (lanes / 2) 16: return 168; 8: return 203; default: return 214;
+ endcase
+    default: case (lanes / 2) 16: return 182; 8: return 182; default: return 250;
+ endcase
   endcase
 endfunction
 
@@ -919,10 +907,14 @@ function automatic void check_ack_latency_loaded();
        lanes / 2,
        ack_worst[2],
        ack_measured[2],
-       ack_limit_cycles(MPS_256),
+       ack_limit_cycles(
+           MPS_256
+       ),
        ack_worst[3],
        ack_measured[3],
-       ack_limit_cycles(MPS_512),
+       ack_limit_cycles(
+           MPS_512
+       ),
        loaded_idle_cycles
        ));
   if (ack_measured[2] + ack_measured[3] != ACK_LOADED_COUNT || ack_measured[2] == 0
@@ -962,14 +954,21 @@ endfunction
 // The first TLP must arrive in FC_INIT2, be delivered once and be acknowledged in time. With a
 // bad LCRC it must draw one Nak and one replay, and DL_Active must stay.
 function automatic void check_first_tlp();
-  note($sformatf(
-       "first TLP: Ack after %0d cycles, limit %0d cycles, %0d delivered, %0d partner Naks, %0d replays",
-       ack_worst[0],
-       ack_limit_cycles(),
-       delivered,
-       partner.naks_received,
-       partner.replays
-       ));
+  if (first_tlp_bad)
+    note($sformatf(
+         "first TLP with a bad LCRC: %0d delivered, %0d partner Naks, %0d replays",
+         delivered,
+         partner.naks_received,
+         partner.replays
+         ));
+  else
+    note($sformatf(
+         "first TLP: Ack after %0d cycles, limit %0d cycles, %0d delivered, %0d partner replays",
+         ack_worst[0],
+         ack_limit_cycles(),
+         delivered,
+         partner.replays
+         ));
   if (!first_tlp_seen || partner_init2_cycle < 0) fail("no InitFC2 and TLP from the partner seen");
   else if (first_tlp_dl_state != DL_INIT)
     fail($sformatf(
@@ -994,8 +993,9 @@ function automatic void check_first_tlp();
       fail($sformatf(
            "%0d TLPs acknowledged and %0d waiting, one sent", ack_measured[0], ack_waiting.size()));
     if (partner.replays != 0 || partner.naks_received != 0)
-      fail($sformatf(
-           "partner replayed %0d times and received %0d Naks", partner.replays, partner.naks_received
-           ));
+      fail(
+          $sformatf(
+          "partner replayed %0d times and received %0d Naks", partner.replays, partner.naks_received
+          ));
   end
 endfunction

@@ -127,8 +127,8 @@ module pza_link_fc
   // an earlier Ack is always allowed.
   function automatic cycle_table_t ack_limit_table();
     cycle_table_t table_out;
-    int unsigned symbols;
-    int unsigned cycles;
+    int unsigned  symbols;
+    int unsigned  cycles;
     for (int rate = 0; rate < RATES; rate++) begin
       for (int size = 0; size < PAYLOAD_SIZES; size++) begin
         for (int width = 0; width < WIDTHS; width++) begin
@@ -150,8 +150,8 @@ module pza_link_fc
   // waits for its end, so the coalescing time leaves room for it.
   function automatic cycle_table_t tlp_time_table();
     cycle_table_t table_out;
-    int unsigned picoseconds;
-    int unsigned cycles;
+    int unsigned  picoseconds;
+    int unsigned  cycles;
     for (int rate = 0; rate < RATES; rate++) begin
       for (int size = 0; size < PAYLOAD_SIZES; size++) begin
         for (int width = 0; width < WIDTHS; width++) begin
@@ -192,17 +192,17 @@ module pza_link_fc
   logic [ 9:0] ack_coalesce_cycles_d;
   logic [15:0] replay_timer_limit_d;
   always_comb begin
-    logic [2:0] width_index;
-    logic [2:0] strap_index;
-    logic [2:0] rate_index;
-    logic [1:0] size_index;
-    logic [4:0] rate_shift;
-    logic [4:0] width_shift;
-    logic [2:0] narrow_shift;
-    logic [9:0] slot_wait;
+    logic [ 2:0] width_index;
+    logic [ 2:0] strap_index;
+    logic [ 2:0] rate_index;
+    logic [ 1:0] size_index;
+    logic [ 4:0] rate_shift;
+    logic [ 4:0] width_shift;
+    logic [ 2:0] narrow_shift;
+    logic [ 9:0] slot_wait;
     logic [10:0] ack_spare;
-    logic [9:0] ack_limit;
-    logic [9:0] tlp_time;
+    logic [ 9:0] ack_limit;
+    logic [ 9:0] tlp_time;
 
     // Map the trained link to table indices
     case (link_width)

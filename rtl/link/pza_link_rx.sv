@@ -651,13 +651,15 @@ module pza_link_rx
         default: ;
       endcase
     end
-    return '{
+    return
+    '{
         nak_scheduled: nak_scheduled,
         nak_request: nak_request,
         ack_request: ack_request,
         ack_pending: ack_pending,
         ahead: ahead
-    };
+    }
+    ;
   endfunction
 
   // Prepare both outcomes and select on the DLLP sent this cycle
