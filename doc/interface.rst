@@ -1376,7 +1376,8 @@ These fields drive routing and port state:
   through the bridge, and MSI), SERR# Enable (error messages).
 * Bridge Control: SERR# Enable (error messages from the secondary side),
   Secondary Bus Reset (reset and port-down).
-* Device Control: Max_Payload_Size (Malformed check of the port's ingress).
+* Device Control: Max_Payload_Size (Malformed check of the port's ingress,
+  Ack latency limit of its link).
 * Device Control 2: ARI Forwarding Enable (device number rule).
 * Link Control: Link Disable (port-down).
 * PMCSR: PowerState. While a bridge is in D3hot, routing treats its I/O Space,
@@ -1994,8 +1995,8 @@ every bridge.
      - Device Control: Max_Payload_Size
      - RW
      - 0
-     - 128 bytes. Payload above it is Malformed at this port. Values above 2
-       act as 2.
+     - 128 bytes. Payload above it is Malformed at this port, and it selects
+       the Ack latency limit of the port's link. Values above 2 act as 2.
    * - 0x50
      - 8
      - Device Control: Extended Tag Field Enable
