@@ -325,9 +325,8 @@ hold up to 7 TLP starts and 16 DLLPs (4 and 8 for x8, 2 and 4 for x4), and the
 switch takes every one of them. The PHY model delivers beats in 12 of 13
 cycles, which is the Gen5 rate after 128b/130b coding.
 
-The stream is expected only while ``phy_link_up`` is high. The data link layer
-of a port is DL_Inactive while ``phy_link_up`` is low, and everything received
-then is ignored. ``phy_link_width`` and ``phy_link_rate`` are sampled while
+The stream is expected only while ``phy_link_up`` is high. Everything
+received while it is low, and in the cycle in which it rises, is ignored. ``phy_link_width`` and ``phy_link_rate`` are sampled while
 ``phy_link_up`` is high and are expected to stay constant until it falls.
 
 A beat that breaks these rules (an end outside a TLP, a start inside a packet)
@@ -341,8 +340,8 @@ A transmit beat moves in every cycle in which ``phy_tx_valid`` and
 ``phy_tx_ready`` are both high. Once the beat with a TLP's start has moved,
 every cycle with ``phy_tx_ready`` high carries the next beat of that TLP
 (``phy_tx_valid`` high) until its end. A beat carries at most one TLP start
-and at most two DLLP starts. ``phy_tx_valid`` is low while ``phy_link_up`` is
-low. When the link leaves DL_Active in the middle of a TLP, the rest of the TLP
+and at most two DLLP starts. ``phy_tx_valid`` is low from the cycle after
+``phy_link_up`` falls until the cycle after it rises. When the link leaves DL_Active in the middle of a TLP, the rest of the TLP
 is not sent.
 
 TLPs are packed. A TLP that is waiting when the one before it ends starts in
@@ -437,14 +436,37 @@ Data link layer
 Link states
 -----------
 
-The data link layer of a port is DL_Inactive while ``phy_link_up`` is low.
-When it rises the port enters DL_Init, exchanges Data Link Feature DLLPs
-(Scaled Flow Control is the only feature offered), then InitFC1 and InitFC2
-for P, NP and CPL, and becomes DL_Active as PCI Express Base Specification,
-Revision 5.0, Sections 3.2 to 3.4 give. TLPs are taken and sent only while
-DL_Active. When ``phy_link_up`` falls the port returns to DL_Inactive at once,
-and its sequence numbers, replay buffer, Ack state and partner credits are
-cleared.
+The data link layer of a port registers ``phy_link_up``, ``phy_link_width``,
+``phy_link_rate`` and the Max_Payload_Size of its bridge at its inputs, so it
+follows each of them one cycle later. It is DL_Inactive while the registered
+``phy_link_up`` is low. When it rises the port enters DL_Init, exchanges Data
+Link Feature DLLPs (Scaled Flow Control is the only feature offered), then
+InitFC1 and InitFC2 for P, NP and CPL, and becomes DL_Active as PCI Express
+Base Specification, Revision 5.0, Sections 3.2 to 3.4 give. TLPs are sent only
+while DL_Active. In the cycle after ``phy_link_up`` falls the port returns to
+DL_Inactive, and its sequence numbers, replay buffer, Ack state and partner
+credits are cleared.
+
+A partner can enter DL_Active and send its first TLP before the port has seen
+its InitFC2, so received TLPs are judged and acknowledged from FC_INIT2 on. A
+TLP that starts with the sequence number NEXT_RCV_SEQ ends FC_INIT2, as an
+InitFC2 or UpdateFC DLLP would, whatever its LCRC turns out to be.
+``link_dl_state`` reads DL_Active no later than the cycle in which the first
+DWs of that TLP reach the ingress. If its LCRC is bad it is answered with a Nak
+as in DL_Active, and the port stays DL_Active. A TLP with any other sequence
+number is handled as the table under Ack and Nak gives and does not end
+FC_INIT2.
+
+The ingress of a port takes the DWs of a TLP in every cycle in which
+``link_dl_state`` reads DL_Active and the port is not closed. The ingress reads
+the link state from its link layer in the same cycle, not from port-down,
+which falls a few cycles after DL_Active. A TLP that the link layer
+acknowledges is therefore never dropped because port-down has not yet
+followed the link. A downstream port is closed while Link Disable or Secondary
+Bus Reset is set or containment is in force, and from then until its link has
+been DL_Inactive. Port 0 is closed while ``phy_hot_reset`` is high. A TLP that
+has started when the port closes or leaves DL_Active ends bad at the ingress,
+which frees what it took.
 
 Ack and Nak
 -----------
@@ -531,88 +553,221 @@ The Ack latency of a good TLP is counted in ``clk`` cycles, from the edge at
 which the link layer takes the beat with the TLP's end to the edge at which the
 PHY takes the beat with the first Ack that covers it. It must not exceed the
 AckNak latency limit of PCI Express Base Specification, Revision 5.0, Section
-3.6.3.1 for the trained rate and width. That limit grows with
-Max_Payload_Size, which the link layer does not see, so the link layer keeps to
-the limit for 128 bytes, the smallest. The limits in symbol times are converted
-to cycles of 1.876 ns and rounded down. A symbol time is 0.25 ns at 32 GT/s and
-doubles at each lower rate. The table gives the limits in cycles.
+3.6.3.1, for the trained rate and width and the Max_Payload_Size programmed in
+Device Control of the port's bridge. Values above 512 bytes act as 512 bytes,
+as everywhere in the switch. The limit in force is the one programmed when the
+TLP ends, and a change of Max_Payload_Size takes effect within 3 cycles, also
+while TLPs flow. The limits in symbol times are converted to cycles of
+1.876 ns and rounded down. A symbol time is 0.25 ns at 32 GT/s and doubles at
+each lower rate. The table gives the limits in cycles.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 16 16 16 16 16
+   :widths: 20 20 12 12 12 12 12
 
    * - Trained rate
+     - Max_Payload_Size
      - x1
      - x2
      - x4
      - x8
      - x16
    * - 32 GT/s
+     - 128 bytes
      - 44
      - 29
      - 22
      - 21
      - 19
+   * - 32 GT/s
+     - 256 bytes
+     - 68
+     - 41
+     - 28
+     - 27
+     - 22
+   * - 32 GT/s
+     - 512 bytes
+     - 87
+     - 51
+     - 33
+     - 24
+     - 24
    * - 16 GT/s
+     - 128 bytes
      - 88
      - 59
      - 45
      - 43
      - 38
+   * - 16 GT/s
+     - 256 bytes
+     - 136
+     - 83
+     - 57
+     - 54
+     - 44
+   * - 16 GT/s
+     - 512 bytes
+     - 174
+     - 102
+     - 66
+     - 48
+     - 48
    * - 8 GT/s
+     - 128 bytes
      - 177
      - 119
      - 90
      - 86
      - 76
+   * - 8 GT/s
+     - 256 bytes
+     - 272
+     - 166
+     - 114
+     - 108
+     - 89
+   * - 8 GT/s
+     - 512 bytes
+     - 349
+     - 205
+     - 133
+     - 97
+     - 97
    * - 5 GT/s
+     - 128 bytes
      - 307
      - 190
      - 132
      - 125
      - 105
+   * - 5 GT/s
+     - 256 bytes
+     - 497
+     - 285
+     - 180
+     - 168
+     - 131
+   * - 5 GT/s
+     - 512 bytes
+     - 650
+     - 362
+     - 218
+     - 146
+     - 146
    * - 2.5 GT/s
+     - 128 bytes
      - 505
      - 272
      - 155
      - 142
      - 102
+   * - 2.5 GT/s
+     - 256 bytes
+     - 886
+     - 462
+     - 251
+     - 228
+     - 153
+   * - 2.5 GT/s
+     - 512 bytes
+     - 1,191
+     - 616
+     - 328
+     - 183
+     - 183
 
-At 32 GT/s the limits are 144, 163 and 169 symbol times for x16, x8 and x4.
-The table below gives the worst latency measured at those widths, for writes
-with 128-byte payloads sent one at a time after at least 100 idle cycles, and
-sent back to back.
+The tests below measure the worst latency at 32 GT/s. The idle tests (seed 1)
+send 24 single 128-byte writes after at least 100 idle cycles and then 300
+back to back, with Max_Payload_Size at 128 bytes and no TLPs from the port.
+The loaded tests send a 128-byte write every 7 cycles while the port sends
+writes of Max_Payload_Size back to back. Max_Payload_Size starts at 256 bytes
+and is set to 512 bytes after 80 of the 160 writes. Every test fails when any
+TLP is acknowledged later than its limit or not at all.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 12 14 16 46
+   :widths: 8 20 16 10 10 36
 
    * - Width
+     - Partner writes
+     - Max_Payload_Size
      - Limit
-     - After idle
-     - Back to back
+     - Worst
      - Make target
    * - x16
+     - single, after idle
+     - 128 bytes
      - 19
-     - 16
-     - 18
+     - 14
      - ``make test.link_x16_ack_latency``
-   * - x8
-     - 21
+   * - x16
+     - back to back
+     - 128 bytes
      - 19
-     - 20
-     - ``make test.link_slot3_x8_ack_latency``
-   * - x4
+     - 15
+     - ``make test.link_x16_ack_latency``
+   * - x16
+     - port sending
+     - 256 bytes
      - 22
-     - 20
-     - 20
+     - 17
+     - ``make test.link_x16_ack_latency_loaded``
+   * - x16
+     - port sending
+     - 512 bytes
+     - 24
+     - 19
+     - ``make test.link_x16_ack_latency_loaded``
+   * - x8
+     - single, after idle
+     - 128 bytes
+     - 21
+     - 15
+     - ``make test.link_slot3_x8_ack_latency``
+   * - x8
+     - back to back
+     - 128 bytes
+     - 21
+     - 16
+     - ``make test.link_slot3_x8_ack_latency``
+   * - x8
+     - port sending
+     - 256 bytes
+     - 27
+     - 22
+     - ``make test.link_slot3_x8_ack_latency_loaded``
+   * - x8
+     - port sending
+     - 512 bytes
+     - 24
+     - 22
+     - ``make test.link_slot3_x8_ack_latency_loaded``
+   * - x4
+     - single, after idle
+     - 128 bytes
+     - 22
+     - 13
      - ``make test.link_slot5_x4_ack_latency``
-
-Each of these tests (seed 1) sends 24 single writes and then 300 back to back,
-and fails when any TLP is acknowledged later than the limit or not at all. The
-port sends no TLPs during these tests. An Ack never interrupts a TLP that is
-being sent, so while the port transmits, an Ack can also wait for the end of
-the TLP in progress.
+   * - x4
+     - back to back
+     - 128 bytes
+     - 22
+     - 13
+     - ``make test.link_slot5_x4_ack_latency``
+   * - x4
+     - port sending
+     - 256 bytes
+     - 28
+     - 21
+     - ``make test.link_slot5_x4_ack_latency_loaded``
+   * - x4
+     - port sending
+     - 512 bytes
+     - 33
+     - 28
+     - ``make test.link_slot5_x4_ack_latency_loaded``
 
 Model checking
 --------------
@@ -1221,7 +1376,8 @@ These fields drive routing and port state:
   through the bridge, and MSI), SERR# Enable (error messages).
 * Bridge Control: SERR# Enable (error messages from the secondary side),
   Secondary Bus Reset (reset and port-down).
-* Device Control: Max_Payload_Size (Malformed check of the port's ingress).
+* Device Control: Max_Payload_Size (Malformed check of the port's ingress,
+  Ack latency limit of its link).
 * Device Control 2: ARI Forwarding Enable (device number rule).
 * Link Control: Link Disable (port-down).
 * PMCSR: PowerState. While a bridge is in D3hot, routing treats its I/O Space,
@@ -1839,8 +1995,8 @@ every bridge.
      - Device Control: Max_Payload_Size
      - RW
      - 0
-     - 128 bytes. Payload above it is Malformed at this port. Values above 2
-       act as 2.
+     - 128 bytes. Payload above it is Malformed at this port, and it selects
+       the Ack latency limit of the port's link. Values above 2 act as 2.
    * - 0x50
      - 8
      - Device Control: Extended Tag Field Enable
@@ -2847,8 +3003,8 @@ rises, whatever the causes and however many arrive together, the same
 handling runs once:
 
 1. The port accepts nothing more from its link. A TLP counts as accepted when
-   its good end reaches the ingress in a cycle before port-down rises. TLPs
-   accepted before that are forwarded normally. A cut-through TLP from the
+   its good end reaches the ingress while the ingress takes TLPs (Link
+   states). TLPs accepted before that are forwarded normally. A cut-through TLP from the
    port that has not ended is ended bad at its egress.
 2. The scheduler books nothing more to the port. Packets already booked still
    cross the crossbar and reach its egress, which discards them. A TLP that

@@ -8,6 +8,8 @@ bit small_tlps;
 int quiet_cycles;
 bit expect_replay_rollover;
 bit expect_nullified;
+int partner_nullify_period;
+int partner_nullified;
 bit expect_bad_tlp;
 bit expect_link_drop;
 bit check_scaled;
@@ -40,6 +42,15 @@ int multi_row_replays;
 int drop_tx_acks;
 int dropped_acks;
 bit ack_latency_test;
+bit ack_loaded_test;
+bit first_tlp_test;
+bit first_tlp_bad;
+bit first_tlp_seen;
+bit first_active_seen;
+int first_active_losses;
+longint first_tlp_cycle;
+longint partner_init2_cycle = -1;
+dl_state_e first_tlp_dl_state;
 
 // Packing batches: back-to-back writes of one size each
 localparam int PACK_COUNT = 120;
@@ -103,8 +114,9 @@ function automatic void test_setup();
       traffic_count = 200;
     end
     "nullify": begin
-      nullify_percent  = 10;
+      nullify_percent = 10;
       expect_nullified = 1;
+      partner_nullify_period = 20;
     end
     "duplicate": force_replay_period = 97;
     "pm": begin
@@ -162,6 +174,24 @@ function automatic void test_setup();
       ack_latency_test = 1;
       tx_stall_percent = 0;
     end
+    "ack_latency_loaded": begin
+      ack_latency_test = 1;
+      ack_loaded_test = 1;
+      tx_stall_percent = 0;
+      cfg_link_max_payload_size = MPS_256;
+    end
+    "first_tlp": begin
+      first_tlp_test   = 1;
+      tx_stall_percent = 0;
+      partner.send(ack_latency_write());
+    end
+    "first_tlp_bad_lcrc": begin
+      first_tlp_test = 1;
+      first_tlp_bad = 1;
+      tx_stall_percent = 0;
+      partner.corrupt_next_lcrc = 1;
+      partner.send(ack_latency_write());
+    end
     "reset_link_up": begin
       link_up_at_reset = 1;
       traffic_count = 100;
@@ -193,8 +223,18 @@ function automatic void test_step();
         end else if (replay_rows_test) begin
           queue_large_writes(60, 64);
           set_phase(1);
+        end else if (ack_loaded_test) begin
+          note($sformatf(
+               "switch sends %0d-byte writes back to back, partner a %0d-byte write every %0d cycles",
+               loaded_payload_dw * 4,
+               ACK_PAYLOAD_DW * 4,
+               ACK_LOADED_GAP
+               ));
+          set_phase(40);
         end else if (ack_latency_test) begin
           set_phase(30);
+        end else if (first_tlp_test) begin
+          set_phase(1);
         end else if (lone_duplicate_test) begin
           note("partner sends one TLP, and the channel drops the switch's Ack of it");
           partner.send(random_tlp(8));
@@ -213,6 +253,12 @@ function automatic void test_step();
     // Traffic with the test's faults
     1: begin
       if (corrupt_period > 0 && cycle % corrupt_period == 0) partner.corrupt_next_lcrc = 1;
+      // Nullify the partner's next TLP, which it then sends again under the same sequence number
+      if (partner_nullify_period > 0 && cycle % partner_nullify_period == 0
+          && partner.nullify_next == 0 && partner.tx_queue.size() > 0) begin
+        partner.nullify_next = 1;
+        partner_nullified++;
+      end
       if (drop_period > 0 && cycle % drop_period == 0)
         partner.drop_next_dllps = 1 + $urandom_range(2);
       if (force_replay_period > 0 && cycle % force_replay_period == 0 && partner.replay_buffer.size() > 0
@@ -373,6 +419,21 @@ function automatic void test_step();
         fail("the lone duplicate TLP was not Acked within 2000 cycles");
         finished = 1;
       end
+    end
+    // Ack latency under load: Max_Payload_Size goes from 256 to 512 bytes halfway
+    40: begin
+      if (egress_queue.size() < 4) queue_large_writes(4, loaded_payload_dw);
+      if (egress_queue.size() == 0 && !egress_busy) loaded_idle_cycles++;
+      if (loaded_sent < ACK_LOADED_COUNT && cycle % ACK_LOADED_GAP == 0) begin
+        partner.send(ack_latency_write());
+        loaded_sent++;
+      end
+      if (loaded_sent == ACK_LOADED_COUNT / 2 && cfg_link_max_payload_size == MPS_256) begin
+        note("Max_Payload_Size set to 512 bytes, the switch's writes grow to 512 bytes");
+        cfg_link_max_payload_size <= MPS_512;
+        loaded_payload_dw = 128;
+      end
+      if (loaded_sent == ACK_LOADED_COUNT) set_phase(1);
     end
     // Ack latency: single TLPs after idle, then back-to-back TLPs
     30: begin
@@ -552,6 +613,23 @@ function automatic void test_finish();
     fail("replay timeouts did not roll REPLAY_NUM over with a retrain request");
   if (expect_bad_tlp && (bad_tlps == 0 || partner.naks_received == 0 || corrupted_tx == 0 || partner.naks_sent == 0))
     fail("LCRC corruption did not lead to Naks in both directions");
+  // A nullified TLP from the partner draws no error, Ack or Nak, and its copy is delivered once
+  if (partner_nullify_period > 0) begin
+    note($sformatf(
+         "partner nullified %0d TLPs, %0d reached the ingress with a bad end",
+         partner_nullified - int'(partner.nullify_next),
+         bad_ends
+         ));
+    if (partner_nullified - int'(partner.nullify_next) < 5)
+      fail("partner nullified fewer than 5 TLPs");
+    if (bad_tlps != 0 || partner.naks_received != 0 || partner.replays != 0)
+      fail($sformatf(
+           "nullified TLPs drew %0d bad TLP reports, %0d Naks and %0d replays",
+           bad_tlps,
+           partner.naks_received,
+           partner.replays
+           ));
+  end
   if (expect_nullified && (partner.nullified_received != egress_nullified || egress_nullified == 0))
     fail($sformatf(
          "partner saw %0d nullified TLPs, %0d were sent",
@@ -599,6 +677,7 @@ function automatic void test_finish();
   if (link_up_at_reset && (partner.scaled || delivered == 0 || partner.received.size() == 0))
     fail("traffic did not run unscaled after a reset with the link up");
   if (ack_latency_test) check_ack_latency();
+  if (first_tlp_test) check_first_tlp();
   if (errors == 0) $display("PASS %s", test_name);
   else $display("FAIL %s with %0d errors", test_name, errors);
 endfunction
@@ -692,17 +771,28 @@ function automatic void drop_acks(ref beat_t beat);
   end
 endfunction
 
-// Ack latency against the AckNak limit of PCI Express Base Specification, Revision 5.0,
-// Section 3.6.3.1, at 32 GT/s with a Max_Payload_Size of 128 bytes, the smallest and so the
-// tightest column. A symbol time is 0.25 ns at 32 GT/s and a core cycle 1.876 ns at 533 MHz.
+// Ack latency against the AckNak latency limits of PCI Express Base Specification, Revision 5.0,
+// Section 3.6.3.1, at 32 GT/s, in the Max_Payload_Size column programmed when the TLP ends. A
+// symbol time is 0.25 ns at 32 GT/s and a core cycle 1.876 ns at 533 MHz.
 localparam int ACK_SINGLE_COUNT = 24;
 localparam int ACK_BURST_COUNT = 300;
 localparam int ACK_PAYLOAD_DW = 32;
 localparam int ACK_IDLE_CYCLES = 100;
+localparam int ACK_LOADED_COUNT = 160;
+localparam int ACK_LOADED_GAP = 7;
+localparam logic [2:0] MPS_128 = 3'd0;
+localparam logic [2:0] MPS_256 = 3'd1;
+localparam logic [2:0] MPS_512 = 3'd2;
+
+int loaded_payload_dw = 64;
+int loaded_sent;
+int loaded_idle_cycles;
 
 typedef struct {
   int seq;
   longint end_cycle;
+  int limit;
+  int kind;
 } ack_wait_t;
 
 ack_wait_t ack_waiting[$];
@@ -710,8 +800,9 @@ longint ack_idle_since;
 bit ack_burst;
 int ack_rx_seq = -1;
 int ack_expected_seq;
-int ack_measured[2];
-int ack_worst[2];
+// Kinds: after idle, back to back, and under load at 256 and 512 bytes
+int ack_measured[4];
+int ack_worst[4];
 
 function automatic pza_tlp ack_latency_write();
   bit [31:0] data[$];
@@ -719,17 +810,21 @@ function automatic pza_tlp ack_latency_write();
   return pza_tlp::mem_write(64'h8000_0000 + 64'($urandom_range(1023)) * 64, data, 16'h0200);
 endfunction
 
-// Limit in symbol times for the trained width, then whole core cycles rounded down
-function automatic int ack_limit_symbols();
-  case (lanes / 2)
-    16: return 144;
-    8: return 163;
-    default: return 169;
+// Limit in symbol times for the trained width and Max_Payload_Size, then whole core cycles
+// rounded down
+function automatic int ack_limit_symbols(logic [2:0] size = cfg_link_max_payload_size);
+  case (size)
+    MPS_128: case (lanes / 2) 16: return 144; 8: return 163; default: return 169;
+ endcase
+    MPS_256: case (lanes / 2) 16: return 168; 8: return 203; default: return 214;
+ endcase
+    default: case (lanes / 2) 16: return 182; 8: return 182; default: return 250;
+ endcase
   endcase
 endfunction
 
-function automatic int ack_limit_cycles();
-  return (ack_limit_symbols() * 533) / 4000;
+function automatic int ack_limit_cycles(logic [2:0] size = cfg_link_max_payload_size);
+  return (ack_limit_symbols(size) * 533) / 4000;
 endfunction
 
 // Note every good TLP end the PHY hands over
@@ -744,6 +839,9 @@ function automatic void ack_latency_rx(beat_t beat);
       ack_expected_seq = (ack_rx_seq + 1) % 4096;
       item.seq = ack_rx_seq;
       item.end_cycle = cycle;
+      item.limit = ack_limit_cycles();
+      if (!ack_loaded_test) item.kind = int'(ack_burst);
+      else item.kind = (cfg_link_max_payload_size == MPS_256) ? 2 : 3;
       ack_waiting.push_back(item);
       ack_rx_seq = -1;
     end
@@ -759,16 +857,16 @@ function automatic void ack_latency_tx(beat_t beat);
       while (ack_waiting.size() > 0 && ((acked - ack_waiting[0].seq + 4096) % 4096) < 2048) begin
         ack_wait_t item = ack_waiting.pop_front();
         int latency = int'(cycle - 1 - item.end_cycle);
-        int kind = int'(ack_burst);
+        int kind = item.kind;
         ack_measured[kind]++;
         if (latency > ack_worst[kind]) ack_worst[kind] = latency;
-        if (latency > ack_limit_cycles())
+        if (latency > item.limit)
           fail($sformatf(
-               "TLP %03x acknowledged %0d cycles after its end, the limit is %0d cycles (%s)",
+               "TLP %03x acknowledged %0d cycles after its end, the limit is %0d cycles (kind %0d)",
                item.seq,
                latency,
-               ack_limit_cycles(),
-               ack_burst ? "back to back" : "after idle"
+               item.limit,
+               kind
                ));
       end
     end
@@ -776,6 +874,10 @@ function automatic void ack_latency_tx(beat_t beat);
 endfunction
 
 function automatic void check_ack_latency();
+  if (ack_loaded_test) begin
+    check_ack_latency_loaded();
+    return;
+  end
   note($sformatf(
        "Ack latency x%0d: after idle %0d cycles worst over %0d TLPs, back to back %0d cycles worst over %0d TLPs, limit %0d symbol times or %0d cycles",
        lanes / 2,
@@ -795,4 +897,105 @@ function automatic void check_ack_latency();
          ACK_BURST_COUNT
          ));
   if (ack_waiting.size() != 0) fail($sformatf("%0d TLPs never acknowledged", ack_waiting.size()));
+endfunction
+
+// Every partner TLP is acknowledged within the limit of its column, half of them with the switch
+// sending 512-byte writes back to back
+function automatic void check_ack_latency_loaded();
+  note($sformatf(
+       "Ack latency x%0d under load: %0d cycles worst over %0d TLPs at 256 bytes, limit %0d; %0d cycles worst over %0d TLPs at 512 bytes, limit %0d; egress idle %0d cycles",
+       lanes / 2,
+       ack_worst[2],
+       ack_measured[2],
+       ack_limit_cycles(
+           MPS_256
+       ),
+       ack_worst[3],
+       ack_measured[3],
+       ack_limit_cycles(
+           MPS_512
+       ),
+       loaded_idle_cycles
+       ));
+  if (ack_measured[2] + ack_measured[3] != ACK_LOADED_COUNT || ack_measured[2] == 0
+      || ack_measured[3] == 0)
+    fail($sformatf(
+         "%0d and %0d TLPs acknowledged at 256 and 512 bytes, %0d sent",
+         ack_measured[2],
+         ack_measured[3],
+         ACK_LOADED_COUNT
+         ));
+  if (loaded_idle_cycles != 0)
+    fail($sformatf("the switch's transmit queue ran dry for %0d cycles", loaded_idle_cycles));
+  if (ack_waiting.size() != 0) fail($sformatf("%0d TLPs never acknowledged", ack_waiting.size()));
+endfunction
+
+// Note the partner's InitFC2 and its first TLP as they are handed to the switch
+function automatic void watch_first_tlp(beat_t beat);
+  // Count every withdrawal of DL_Active while the link stays up
+  if (link_dl_state == DL_ACTIVE) first_active_seen = 1;
+  else if (first_active_seen && phy_link_up) first_active_losses++;
+  if (!beat.valid || first_tlp_seen) return;
+  for (int k = 0; k < lanes; k++) begin
+    if (beat.dllp_start[k] && beat.data[k][31:30] == 2'b11) partner_init2_cycle = cycle;
+    if (beat.tlp_start[k] && !first_tlp_seen) begin
+      first_tlp_seen = 1;
+      first_tlp_cycle = cycle;
+      first_tlp_dl_state = link_dl_state;
+      note($sformatf(
+           "partner's first TLP reaches the switch %0d cycles after its last InitFC2, switch in %s",
+           cycle - partner_init2_cycle,
+           link_dl_state.name()
+           ));
+    end
+  end
+endfunction
+
+// The first TLP must arrive in FC_INIT2, be delivered once and be acknowledged in time. With a
+// bad LCRC it must draw one Nak and one replay, and DL_Active must stay.
+function automatic void check_first_tlp();
+  if (first_tlp_bad)
+    note($sformatf(
+         "first TLP with a bad LCRC: %0d delivered, %0d partner Naks, %0d replays",
+         delivered,
+         partner.naks_received,
+         partner.replays
+         ));
+  else
+    note($sformatf(
+         "first TLP: Ack after %0d cycles, limit %0d cycles, %0d delivered, %0d partner replays",
+         ack_worst[0],
+         ack_limit_cycles(),
+         delivered,
+         partner.replays
+         ));
+  if (!first_tlp_seen || partner_init2_cycle < 0) fail("no InitFC2 and TLP from the partner seen");
+  else if (first_tlp_dl_state != DL_INIT)
+    fail($sformatf(
+         "switch was in %s, not FC_INIT2, when the first TLP arrived", first_tlp_dl_state.name()));
+  if (first_tlp_seen && first_tlp_cycle - partner_init2_cycle > 2)
+    fail("the first TLP did not follow the partner's InitFC2 directly");
+  if (first_active_losses != 0)
+    fail($sformatf("DL_Active was withdrawn %0d times with the link up", first_active_losses));
+  if (delivered != 1 || partner.sent_log.size() != 1)
+    fail($sformatf(
+         "%0d TLPs delivered of %0d sent, one expected", delivered, partner.sent_log.size()));
+  if (first_tlp_bad) begin
+    if (partner.naks_received != 1 || partner.replays != 1 || bad_tlps != 1)
+      fail($sformatf(
+           "bad LCRC drew %0d Naks, %0d replays and %0d bad TLP reports, one each expected",
+           partner.naks_received,
+           partner.replays,
+           bad_tlps
+           ));
+  end else begin
+    if (ack_measured[0] != 1 || ack_waiting.size() != 0)
+      fail($sformatf(
+           "%0d TLPs acknowledged and %0d waiting, one sent", ack_measured[0], ack_waiting.size()));
+    if (partner.replays != 0 || partner.naks_received != 0)
+      fail(
+          $sformatf(
+          "partner replayed %0d times and received %0d Naks", partner.replays, partner.naks_received
+          ));
+  end
 endfunction

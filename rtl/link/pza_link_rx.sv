@@ -14,7 +14,7 @@ module pza_link_rx
     input logic rst_n,
     input logic [5:0] lane_dw,
     input logic link_up,
-    input logic dl_active_q,
+    input logic dl_up_q,
 
     // PHY receive stream
     input logic phy_link_rx_valid,
@@ -50,7 +50,9 @@ module pza_link_rx
     output logic rx_acknak_is_nak,
     input logic tx_acknak_sent,
     input logic [9:0] ack_coalesce_cycles,
+    output logic rx_ack_soon,
     output logic rx_tlp_seen,
+    output logic rx_tlp_received,
 
     // Error pulses
     output logic rx_bad_tlp,
@@ -444,7 +446,7 @@ module pza_link_rx
     end
     for (int j = 0; j <= EVENTS; j++) next_seq_plus[j] = next_rcv_seq_q + SEQ_W'(j);
 
-    // Walk the TLPs in wire order with a small count. DL_Active needs no
+    // Walk the TLPs in wire order with a small count. DL_Up needs no
     // phy_link_up term here, because the stage registers clear while it is low.
     accepted = '0;
     pass_d4 = '0;
@@ -460,8 +462,8 @@ module pza_link_rx
         for (int j = 0; j < EVENTS; j++) begin
           if (accepted == 4'(j)) matched = in_sequence[k][j];
         end
-        pass_d4[k] = event_start_q3[k] & matched & dl_active_q;
-        if (event_start_q3[k] & !matched & dl_active_q) event_d4[k] = EVENT_MISS;
+        pass_d4[k] = event_start_q3[k] & matched & dl_up_q;
+        if (event_start_q3[k] & !matched & dl_up_q) event_d4[k] = EVENT_MISS;
       end
       if (event_end_q3[k] & pass_d4[k]) begin
         if (event_good_q3[k]) begin
@@ -597,12 +599,78 @@ module pza_link_rx
   end
 
   // Stage 5: Nak scheduling and Acks owed, in wire order
+  typedef struct packed {
+    logic nak_scheduled;
+    logic nak_request;
+    logic ack_request;
+    logic ack_pending;
+    logic ahead;
+  } ack_state_t;
+
   logic nak_scheduled_q;
   logic nak_request_q;
   logic ack_request_q;
   logic ack_pending_q;
   logic [9:0] ack_timer_q;
   logic ahead_seen_q5;
+  ack_state_t ack_kept_d5;
+  ack_state_t ack_cleared_d5;
+  ack_state_t ack_next_d5;
+
+  // Apply the events of the beat to the requests owed
+  function automatic ack_state_t apply_events(logic nak_scheduled, logic nak_request,
+                                              logic ack_request, logic ack_pending);
+    logic ahead;
+    seq_t distance;
+    ahead = 1'b0;
+    for (int k = 0; k < EVENTS; k++) begin
+      distance = event_base_q4 + SEQ_W'(event_accepted_q4[k]) - event_seq_q4[k];
+      case (event_q4[k])
+        EVENT_GOOD: begin
+          nak_scheduled = 1'b0;
+          nak_request   = 1'b0;
+          ack_pending   = 1'b1;
+        end
+        EVENT_BAD: begin
+          if (!nak_scheduled) begin
+            nak_scheduled = 1'b1;
+            nak_request   = 1'b1;
+          end
+        end
+        EVENT_MISS: begin
+          if (distance != '0 && distance <= seq_t'(2048)) begin
+            ack_request = 1'b1;
+          end else begin
+            ahead = 1'b1;
+            if (!nak_scheduled) begin
+              nak_scheduled = 1'b1;
+              nak_request   = 1'b1;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+    return
+    '{
+        nak_scheduled: nak_scheduled,
+        nak_request: nak_request,
+        ack_request: ack_request,
+        ack_pending: ack_pending,
+        ahead: ahead
+    }
+    ;
+  endfunction
+
+  // Prepare both outcomes and select on the DLLP sent this cycle
+  // The sent flag comes from the packer late in the cycle, so it only picks the result. The DLLP
+  // carried NEXT_RCV_SEQ of the cycle before, and a TLP accepted since then has its event in this
+  // cycle and sets ack_pending again.
+  always_comb begin
+    ack_kept_d5 = apply_events(nak_scheduled_q, nak_request_q, ack_request_q, ack_pending_q);
+    ack_cleared_d5 = apply_events(nak_scheduled_q, 1'b0, 1'b0, 1'b0);
+    ack_next_d5 = tx_acknak_sent ? ack_cleared_d5 : ack_kept_d5;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -620,62 +688,12 @@ module pza_link_rx
       ack_timer_q <= '0;
       ahead_seen_q5 <= 1'b0;
     end else begin
-      logic nak_scheduled;
-      logic nak_request;
-      logic ack_request;
-      logic ack_pending;
-      logic ahead;
-      seq_t distance;
-      nak_scheduled = nak_scheduled_q;
-      nak_request = nak_request_q;
-      ack_request = ack_request_q;
-      ack_pending = ack_pending_q;
-      ahead = 1'b0;
-
-      // Clear what the DLLP sent this cycle answered
-      // It carried NEXT_RCV_SEQ of the cycle before. A TLP accepted since then has its event
-      // in this cycle and sets ack_pending again below.
-      if (tx_acknak_sent) begin
-        nak_request = 1'b0;
-        ack_request = 1'b0;
-        ack_pending = 1'b0;
-      end
-
-      for (int k = 0; k < EVENTS; k++) begin
-        distance = event_base_q4 + SEQ_W'(event_accepted_q4[k]) - event_seq_q4[k];
-        case (event_q4[k])
-          EVENT_GOOD: begin
-            nak_scheduled = 1'b0;
-            nak_request   = 1'b0;
-            ack_pending   = 1'b1;
-          end
-          EVENT_BAD: begin
-            if (!nak_scheduled) begin
-              nak_scheduled = 1'b1;
-              nak_request   = 1'b1;
-            end
-          end
-          EVENT_MISS: begin
-            if (distance != '0 && distance <= seq_t'(2048)) begin
-              ack_request = 1'b1;
-            end else begin
-              ahead = 1'b1;
-              if (!nak_scheduled) begin
-                nak_scheduled = 1'b1;
-                nak_request   = 1'b1;
-              end
-            end
-          end
-          default: ;
-        endcase
-      end
-
-      nak_scheduled_q <= nak_scheduled;
-      nak_request_q   <= nak_request;
-      ack_request_q   <= ack_request;
-      ack_pending_q   <= ack_pending;
-      ahead_seen_q5   <= ahead;
-      if (!ack_pending | tx_acknak_sent) begin
+      nak_scheduled_q <= ack_next_d5.nak_scheduled;
+      nak_request_q   <= ack_next_d5.nak_request;
+      ack_request_q   <= ack_next_d5.ack_request;
+      ack_pending_q   <= ack_next_d5.ack_pending;
+      ahead_seen_q5   <= ack_next_d5.ahead;
+      if (!ack_next_d5.ack_pending | tx_acknak_sent) begin
         ack_timer_q <= '0;
       end else if (ack_timer_q != '1) begin
         ack_timer_q <= ack_timer_q + 1'b1;
@@ -688,6 +706,16 @@ module pza_link_rx
   assign rx_acknak_request = nak_request_q | ack_request_q
                            | (ack_pending_q & (ack_timer_q >= ack_coalesce_cycles));
   assign rx_tlp_seen = valid_q4 & (|end_good_q4);
+
+  // Warn the transmit side before an Ack falls due
+  // Beats already packed behind a TLP end take this long to reach the PHY, and an Ack that found
+  // them packed would wait for one more TLP.
+  localparam int unsigned ACK_LEAD_CYCLES = 8;
+  assign rx_ack_soon = nak_request_q | ack_request_q
+                     | (ack_pending_q
+                        & ({1'b0, ack_timer_q} + 11'(ACK_LEAD_CYCLES) >= {1'b0, ack_coalesce_cycles}));
+  // Only a TLP that passed the sequence check ends FC_INIT2, whatever its LCRC
+  assign rx_tlp_received = valid_q4;
 
   // DLLPs
   pza_link_rx_dllp #(
