@@ -37,6 +37,7 @@ module pza_hotplug_tb;
   logic [NUM_PORTS-1:0] hp_attention_button;
   logic [NUM_PORTS-1:0] hp_power_fault;
   port_mask_t hotplug_port_down;
+  port_mask_t hotplug_ingress_closed;
   port_mask_t hotplug_queue_drain;
   logic hotplug_upstream_discard;
   port_mask_t hotplug_queue_intx_clear;
