@@ -7,3 +7,4 @@ dv/tb/pza_apb_if.sv
 dv/tb/pza_dv_pkg.sv
 dv/tb/pza_tb.sv
 dv/tb/pza_dv_latency_monitor.sv
+dv/tb/pza_dv_cover_monitor.sv

@@ -12,6 +12,7 @@ import sys
 from known_issues import KnownIssuesError, read_known_issues
 
 TARGET = 90.0
+COVERGROUP_SOURCE = "dv/tb/pza_dv_cover.svh"
 
 
 def read_exclusions(path):
@@ -84,6 +85,12 @@ def read_points(merged, excluded):
         page = fields.get("page", "").split("/")[0]
         line_number = int(fields.get("l", 0))
 
+        # Name a covergroup bin by its group, coverpoint and bin
+        if page.startswith("v_covergroup"):
+            name = re.sub(r"^__vlAnonCG_", "", fields.get("h", ""))
+            covers[name] += count
+            continue
+
         # Name a cover point by its checker and its label, else its line
         if page == "v_user" and path.startswith(("rtl/", "dv/")):
             label = fields.get("o", "") if fields.get("o", "") not in ("", "cover") else line_number
@@ -113,6 +120,19 @@ def read_points(merged, excluded):
         files[point[0]][2] += count > 0
         files[point[0]][3] += 1
     return files, covers
+
+
+def declared_groups(path):
+    """Covergroups of the test plan, each of which must reach the merged data"""
+    if not os.path.exists(path):
+        sys.exit(f"coverage: FAIL {path} is missing")
+    return re.findall(r"^\s*covergroup\s+(\w+)\s*;", open(path).read(), re.M)
+
+
+def known_name(name, known):
+    """A cover point is named in the known issues by itself or by its coverpoint"""
+    parts = name.split(".")
+    return any(".".join(parts[:length]) in known for length in range(2, len(parts) + 1))
 
 
 def percent(hit, total):
@@ -194,26 +214,32 @@ def main():
     for unit in sorted({unit_of(path) for path in sources} - set(units)):
         problems.append((f"coverage-{unit}", f"{unit} is in no test run"))
 
-    # Every cover point must be reached
+    # Every cover point must be reached, and every covergroup must be in the data
     print("coverage: cover points, times reached")
     if not covers:
         problems.append(("coverage-cover", "no cover point was compiled into a test run"))
+    for group in declared_groups(COVERGROUP_SOURCE):
+        if not any(name.startswith(group + ".") for name in covers):
+            problems.append((f"cover-{group}", f"covergroup {group} is in no test run"))
     for name in sorted(covers):
         print(f"  {covers[name]:8} {name}")
         if not covers[name]:
             problems.append((f"cover-{name}", f"cover point {name} was never reached"))
+    reached = sum(1 for count in covers.values() if count)
+    print(f"coverage: {reached} of {len(covers)} cover points reached")
 
     # A shortfall in the known issues is reported, any other fails
     failed = 0
     for name, text in problems:
-        if name in known:
+        if name in known or (name.startswith("cover-") and known_name(name, known)):
             print(f"coverage: KNOWN ISSUE {name}: {text}")
         else:
             print(f"coverage: FAIL {name}: {text}")
             failed += 1
     names = {name for name, _ in problems}
     for name in sorted(known):
-        if name.startswith(("coverage-", "cover-")) and name not in names:
+        listed = any(problem == name or problem.startswith(name + ".") for problem in names)
+        if name.startswith(("coverage-", "cover-")) and not listed:
             print(f"coverage: {name} is listed as a known issue but meets the target: remove it "
                   f"from {known_issues_file}")
     print(f"known issues: {len(problems) - failed}")

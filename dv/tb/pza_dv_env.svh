@@ -175,6 +175,31 @@ class pza_env;
 
   bit partner_was_active[9];
 
+  // Partner state of the previous cycle, for the cover points
+  pza_cover points;
+  int seen_naks_received[9];
+  int seen_naks_sent[9];
+  int seen_replays[9];
+  int seen_duplicates[9];
+  int seen_nullified[9];
+  int seen_used_up[9][3];
+  longint seen_bad_start[9];
+  longint seen_credit_limit[9][3];
+  longint last_nak_sent[9];
+  longint last_credit_update[9][3];
+  longint room_before_update[9][3];
+  bit seen_link_up[9];
+  bit seen_drop_now[9];
+  bit seen_disable_request[9];
+  bit seen_hot_reset_request[9];
+  bit seen_core_reset;
+  bit seen_apb_reset;
+  bit reset_mid_traffic;
+  longint reset_end_cycle = -1;
+  cover_reset_e reset_ending;
+  bit reset_pending[9];
+  cover_reset_e port_reset_kind[9];
+
   // Hot-plug sideband, driven and sampled by the testbench top (index p - 1)
   bit [7:0] hp_presence;
   bit [7:0] hp_attention_button;
@@ -208,6 +233,12 @@ class pza_env;
     latency_split = new(widths);
     scoreboard = new(model);
     vectors = new(vector_dir);
+    points = pza_cover::get();
+    for (int p = 0; p < 9; p++) begin
+      seen_bad_start[p] = -1;
+      last_nak_sent[p] = -1;
+      for (int c = 0; c < 3; c++) last_credit_update[p][c] = -1;
+    end
     for (int p = 0; p < 9; p++) begin
       partners[p] = new(p == 0 ? "root" : $sformatf("endpoint%0d", p), p, 2 * model.port_width(p));
       partners[p].offer_scaled_fc = $test$plusargs("scaled_fc");
@@ -242,7 +273,9 @@ class pza_env;
       partner_was_active[p] = partners[p].link_up && partners[p].dl_state >= 2 && partners[p].dl_state != 4;
       take_sent(p);
       take_received(p);
+      watch_partner(p);
     end
+    watch_resets();
     if (model_switch != null) model_switch.step(now);
     latency_split.collect();
   endfunction
@@ -252,6 +285,9 @@ class pza_env;
     while (partners[p].sent_log.size() > 0) begin
       pza_tlp   sent = partners[p].sent_log.pop_front();
       pza_route route = scoreboard.on_sent(p, sent);
+      if (route.outcome == OUT_PORT && sent.has_data() && sent.payload.size() >= 16)
+        points.sample_forwarding(trained_lanes[p], rate_weight(trained_rate[p]),
+                                trained_lanes[route.egress], rate_weight(trained_rate[route.egress]));
       if (route.outcome == OUT_PORT)
         latency_split.arrived(p, route.egress, int'(route.forwarded.fc_class()), sent);
       else if (route.outcome == OUT_BROADCAST)
@@ -272,6 +308,7 @@ class pza_env;
         latency_tlp.push_back(tlp);
       end
       scoreboard.on_received(p, tlp);
+      cover_credits(p, tlp);
       if (keep_received[p]) kept[p].push_back(tlp);
       agents[p].handle(tlp);
 
@@ -280,6 +317,140 @@ class pza_env;
       if (tlp.is_cpl() && !agents[p].outstanding.exists(int'(tlp.tag)))
         drop_optional_answer(p, tlp.requester_id, tlp.tag);
     end
+  endfunction
+
+  // Lane rate in units of 0.5 GT/s, from the rate code of phy_link_rate
+  static function int rate_weight(int rate);
+    case (rate)
+      1: return 5;
+      2: return 10;
+      3: return 16;
+      4: return 32;
+      default: return 64;
+    endcase
+  endfunction
+
+  // Credit cases of the class of a TLP the switch sent to partner p
+  function void cover_credits(int p, pza_tlp tlp);
+    fc_class_e fc_class = tlp.fc_class();
+    pza_link_partner partner = partners[p];
+    if (partner.adv_hdr[fc_class] == 0) points.sample_credit(fc_class, CREDIT_INFINITE);
+    if (partner.scaled) points.sample_credit(fc_class, CREDIT_SCALED);
+
+    // A TLP that the credits before the last UpdateFC could not take, sent soon after it
+    if (last_credit_update[p][fc_class] >= 0 && cycle - last_credit_update[p][fc_class] < 64 &&
+        partner.adv_data[fc_class] != 0 && room_before_update[p][fc_class] < tlp.data_credits())
+      points.sample_credit(fc_class, CREDIT_HELD_UNTIL_RETURN);
+  endfunction
+
+  // Link events of partner p since the last cycle
+  function void watch_partner(int p);
+    pza_link_partner partner = partners[p];
+    bit starved = 0;
+    bit at_wrap;
+    bit down_now;
+    bit disable_now = link_disable_requested[p] && !seen_disable_request[p];
+    bit hot_reset_now = hot_reset_requested[p] && !seen_hot_reset_request[p];
+    for (int c = 0; c < 3; c++) if (!partner.class_fits(fc_class_e'(c), 1, 0)) starved = 1;
+    points.port_ack_delay[p] = partner.ack_delay_max;
+
+    // Nak from the switch, with the TLPs behind the bad one out of sequence
+    if (partner.naks_received != seen_naks_received[p]) begin
+      at_wrap = partner.acked_seq >= 12'hFFC || partner.acked_seq <= 12'h002;
+      points.sample_replay(REPLAY_NAK, partner.ack_delay_max);
+      points.sample_error(ERROR_KIND_BAD_TLP);
+      if (at_wrap && starved) points.sample_replay(REPLAY_NAK_AT_WRAP_STARVED, partner.ack_delay_max);
+      if (partner.replay_buffer.size() > 1)
+        points.sample_replay(REPLAY_OUT_OF_SEQUENCE, partner.ack_delay_max);
+    end else if (partner.replays != seen_replays[p]) begin
+      points.sample_replay(REPLAY_PARTNER_TIMER, partner.ack_delay_max);
+    end
+
+    // Nak from the partner, at the wrap while it withholds credits
+    if (partner.naks_sent != seen_naks_sent[p]) begin
+      bit withheld = partner.hold_release[0] || partner.hold_release[1] || partner.hold_release[2];
+      at_wrap = partner.next_rx_seq >= 12'hFFD || partner.next_rx_seq <= 12'h001;
+      last_nak_sent[p] = cycle;
+      points.sample_replay(REPLAY_NAK, partner.ack_delay_max);
+      if (at_wrap && withheld) points.sample_replay(REPLAY_NAK_AT_WRAP_STARVED, partner.ack_delay_max);
+    end
+
+    // Duplicates from a replay of the switch; without a recent Nak its timer ran out
+    if (partner.duplicates != seen_duplicates[p]) begin
+      points.sample_replay(REPLAY_DUPLICATE, partner.ack_delay_max);
+      if (last_nak_sent[p] < 0 || cycle - last_nak_sent[p] > int'(partner.ack_delay_max) + 200) begin
+        points.sample_replay(REPLAY_SWITCH_TIMER, partner.ack_delay_max);
+        points.sample_error(ERROR_KIND_REPLAY_TIMEOUT);
+      end
+    end
+
+    // Bad ends on both sides of a crossing
+    if (partner.bad_end_cycle != seen_bad_start[p] && partner.bad_end_cycle >= 0)
+      points.sample_ending(ENDING_SOURCE_BAD);
+    if (partner.drop_link_now && !seen_drop_now[p]) points.sample_ending(ENDING_SOURCE_LINK_LOST);
+    if (partner.nullified_received != seen_nullified[p]) points.sample_ending(ENDING_NULLIFIED_AT_EGRESS);
+
+    // Credits used up, and the room each class had before its limit last grew
+    for (int c = 0; c < 3; c++) begin
+      if (partner.credits_used_up[c] != seen_used_up[p][c])
+        points.sample_credit(fc_class_e'(c), CREDIT_EXHAUSTED);
+      if (partner.rx_sent_data[c] > seen_credit_limit[p][c] && partner.link_up) begin
+        last_credit_update[p][c] = cycle;
+        room_before_update[p][c] = seen_credit_limit[p][c] - partner.rx_used_data[c];
+      end
+      seen_used_up[p][c] = partner.credits_used_up[c];
+      seen_credit_limit[p][c] = partner.rx_sent_data[c];
+    end
+
+    // Port-down causes of a downstream port, with what was in flight
+    down_now = seen_link_up[p] && !partner.link_up && !link_disable_requested[p] &&
+        !hot_reset_requested[p] && !core_reset_request;
+    if (p != 0 && (down_now || disable_now || hot_reset_now)) begin
+      bit cut_through = partner.tlp_open || partner.in_tlp;
+      bit tracked = 0;
+      cover_down_e cause = DOWN_LINK_LOST;
+      foreach (scoreboard.delivered_np[key]) if (scoreboard.delivered_np[key].egress == p) tracked = 1;
+      if (hot_reset_now) cause = DOWN_SECONDARY_BUS_RESET;
+      else if (disable_now) cause = model.bridge[p].link_disable() ? DOWN_LINK_DISABLE : DOWN_CONTAINMENT;
+      points.sample_port_down(cause, cut_through, tracked);
+      if (cause == DOWN_LINK_LOST && !hold_link_down[p]) points.sample_error(ERROR_KIND_SURPRISE_DOWN);
+    end
+
+    // Link resets, ended when the partner is DL_Active again
+    if ((down_now || disable_now || hot_reset_now) && !reset_pending[p]) begin
+      reset_pending[p] = 1;
+      port_reset_kind[p] = p == 0 ? (hot_reset[0] ? RESET_UPSTREAM_HOT : RESET_UPSTREAM_LINK) :
+          hot_reset_now ? RESET_DOWNSTREAM_HOT : disable_now ? RESET_DOWNSTREAM_DISABLE :
+          RESET_DOWNSTREAM_LINK;
+      if (scoreboard.outstanding() > 0)
+        points.sample_reset(port_reset_kind[p], AFTER_MID_TRAFFIC, lane_mode);
+    end
+    if (reset_pending[p] && partner.active() && !core_reset_request) begin
+      reset_pending[p] = 0;
+      if (partner.tx_queue.size() > 0)
+        points.sample_reset(port_reset_kind[p], AFTER_FIRST_CYCLE_ACCESS, lane_mode);
+    end
+
+    seen_naks_received[p] = partner.naks_received;
+    seen_naks_sent[p] = partner.naks_sent;
+    seen_replays[p] = partner.replays;
+    seen_duplicates[p] = partner.duplicates;
+    seen_nullified[p] = partner.nullified_received;
+    seen_bad_start[p] = partner.bad_end_cycle;
+    seen_link_up[p] = partner.link_up;
+    seen_drop_now[p] = partner.drop_link_now;
+    seen_disable_request[p] = link_disable_requested[p];
+    seen_hot_reset_request[p] = hot_reset_requested[p];
+  endfunction
+
+  // Core and APB resets in mid-traffic; the monitor reports the first access after them
+  function void watch_resets();
+    if (core_reset_request && !seen_core_reset && scoreboard.outstanding() > 0)
+      points.sample_reset(RESET_CORE, AFTER_MID_TRAFFIC, lane_mode);
+    if (apb_reset_request && !seen_apb_reset && scoreboard.outstanding() > 0)
+      points.sample_reset(RESET_APB, AFTER_MID_TRAFFIC, lane_mode);
+    seen_core_reset = core_reset_request;
+    seen_apb_reset  = apb_reset_request;
   endfunction
 
   function void drop_optional_answer(int p, bit [15:0] requester, bit [9:0] tag);

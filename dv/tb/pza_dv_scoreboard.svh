@@ -1,5 +1,7 @@
 // Scoreboard of the three invariants
 
+`include "pza_dv_cover.svh"
+
 class pza_expect;
   int ingress;
   int egress;
@@ -9,6 +11,7 @@ class pza_expect;
   bit is_answer;
   bit [31:0] data_unknown;
   string reason;
+  longint sent_cycle;
   bit delivered;
   bit optional;  // may be lost because its port went down
   pza_expect alternative;  // the other acceptable outcome of a request to a port going down
@@ -23,6 +26,7 @@ class pza_scoreboard;
   bit check_completer_id = 1;
   bit port_uncertain[9];  // port going down or coming back, so its TLPs may be lost or answered
   longint upstream_reset_order = -1;  // root requests recorded before it get no answer
+  longint last_port_down_cycle = -1;
 
   // Pending expectations by egress and content key, and per stream in order
   pza_expect by_key[string];
@@ -90,6 +94,7 @@ class pza_scoreboard;
     item.ingress = ingress;
     item.egress = egress;
     item.order = next_order++;
+    item.sent_cycle = cycle;
     item.source = source;
     item.expected = expected;
     item.is_answer = is_answer;
@@ -116,6 +121,8 @@ class pza_scoreboard;
     last_route = route;
     accepted++;
     cover_route(ingress, tlp, route);
+    pza_cover::get().sample_route(tlp, route);
+    if (tlp.is_cfg() && tlp.has_data() && route.outcome == OUT_ANSWER) cover_config_write(route);
     if (ingress != 0 && tlp.is_cpl()) begin
       string key = answer_key(ingress, tlp.requester_id, tlp.tag);
       int bytes = 4 * tlp.payload.size() - int'(tlp.lower_address[1:0]);
@@ -148,6 +155,7 @@ class pza_scoreboard;
   function void on_received(int egress, pza_tlp tlp);
     string key = content_key(egress, tlp);
     pza_expect item;
+    if (egress == 0 && tlp.is_msg() && tlp.msg_code >= 8'h20 && tlp.msg_code <= 8'h27) cover_intx(tlp);
     if (by_key.exists(key)) begin
       item = by_key[key];
       by_key.delete(key);
@@ -160,6 +168,7 @@ class pza_scoreboard;
       item = answers[key];
       answers.delete(key);
       compare_answer(item, tlp);
+      if (item.alternative_ids.size() > 0) pza_cover::get().sample_down_answer(item.source, tlp);
       answered++;
       withdraw(item.alternative);
     end else if (match_switch_message(egress, tlp)) begin
@@ -221,6 +230,7 @@ class pza_scoreboard;
   function void port_down(int p, pza_tlp unacknowledged[$]);
     pza_expect pending[$];
     port_uncertain[p] = 1;
+    last_port_down_cycle = cycle;
     if (switch_messages.exists(p)) switch_messages[p].delete();
     foreach (by_key[key])
     if (by_key[key].egress == p || by_key[key].ingress == p && is_in(
@@ -375,6 +385,7 @@ class pza_scoreboard;
     pza_expect queue[$] = stream[item.ingress][item.egress];
     bit [15:0] posted_ids[$];
     int position = -1;
+    cover_held(item, queue);
     foreach (queue[i]) begin
       if (queue[i] == item || queue[i].order > item.order) break;
       if (queue[i].source.is_posted()) posted_ids.push_back(queue[i].source.requester_id);
@@ -387,9 +398,10 @@ class pza_scoreboard;
       if (queue[i].order > item.order) break;
       ordering_checks++;
       legal_passes++;
-      if (pza_ref_model::may_pass(item.source, queue[i].source, posted_ids))
+      if (pza_ref_model::may_pass(item.source, queue[i].source, posted_ids)) begin
         passes_by_rule[pza_ref_model::pass_rule(item.source, queue[i].source)]++;
-      else
+        cover_pass(item.source, queue[i].source);
+      end else
         fail($sformatf(
              "port %0d delivered %s ahead of %s from port %0d",
              item.egress,
@@ -399,6 +411,83 @@ class pza_scoreboard;
              ));
     end
     if (position >= 0) stream[item.ingress][item.egress].delete(position);
+  endfunction
+
+  // Name the rule that let a later TLP pass an earlier one
+  function void cover_pass(pza_tlp later, pza_tlp earlier);
+    pza_cover points = pza_cover::get();
+    if (later.is_posted())
+      points.sample_order(earlier.is_cpl() ? PASS_POSTED_PAST_COMPLETION : PASS_POSTED_PAST_REQUEST);
+    else if (!earlier.is_posted())
+      points.sample_order(later.is_cpl() ? PASS_COMPLETION_PAST_REQUEST : PASS_REQUEST_PAST_COMPLETION);
+    else if (later.is_cpl() && later.attr[1]) points.sample_order(PASS_RELAXED_COMPLETION);
+    else if (later.is_cpl()) points.sample_order(PASS_DATALESS_COMPLETION);
+    else points.sample_order(PASS_IDO_REQUEST);
+  endfunction
+
+  // A later TLP of the stream that had waited in the switch for HELD_CYCLES when an earlier one
+  // it may not pass left counts as a forbidden pass that was tried and held. Only the first
+  // entries behind the delivered one are looked at, to keep long streams cheap.
+  localparam int HELD_CYCLES = 64;
+  localparam int HELD_LOOKAHEAD = 16;
+
+  function void cover_held(pza_expect item, pza_expect queue[$]);
+    pza_cover points = pza_cover::get();
+    bit [15:0] no_ids[$];
+    int looked = 0;
+    bit behind = 0;
+    foreach (queue[i]) begin
+      pza_tlp later = queue[i].source;
+      pza_tlp earlier = item.source;
+      if (queue[i] == item) begin
+        behind = 1;
+        continue;
+      end
+      if (!behind || queue[i].order < item.order) continue;
+      if (looked++ >= HELD_LOOKAHEAD) break;
+      if (cycle - queue[i].sent_cycle < HELD_CYCLES) continue;
+      if (later.fc_class() == earlier.fc_class()) begin
+        points.sample_order(later.is_posted() ? HELD_POSTED_BEHIND_POSTED : later.is_cpl() ?
+                           HELD_COMPLETION_BEHIND_COMPLETION : HELD_REQUEST_BEHIND_REQUEST);
+      end else if (earlier.is_posted() && !pza_ref_model::may_pass(later, earlier, no_ids)) begin
+        if (later.attr[2])
+          points.sample_order(later.is_cpl() ? HELD_IDO_COMPLETION_BEHIND_POSTED :
+                             HELD_IDO_REQUEST_BEHIND_POSTED);
+        else
+          points.sample_order(later.is_cpl() ? HELD_COMPLETION_BEHIND_POSTED :
+                             HELD_REQUEST_BEHIND_POSTED);
+      end
+    end
+  endfunction
+
+  // Window and Secondary Bus Reset writes that meet queued traffic of their port
+  function void cover_config_write(pza_route route);
+    int register_offset;
+    int target;
+    bit window_queued = 0;
+    bit peer_writes_queued = 0;
+    if ($sscanf(route.reason, "register %h of bridge %d", register_offset, target) != 2) return;
+    if (target < 1 || target > 8) return;
+    foreach (by_key[key]) begin
+      pza_expect item = by_key[key];
+      if (item.egress != target || item.optional || item.delivered) continue;
+      if (item.source.is_mem() && !item.source.is_msg()) window_queued = 1;
+      if (item.ingress != 0 && item.source.is_posted() && item.source.is_mem()) peer_writes_queued = 1;
+    end
+    if (window_queued && register_offset >= 'h20 && register_offset <= 'h2C)
+      pza_cover::get().sample_corner(0);
+    if (peer_writes_queued && register_offset == 'h3C && model.bridge[target].secondary_bus_reset())
+      pza_cover::get().sample_corner(1);
+  endfunction
+
+  // INTx wire changes at the upstream port, and those a port going down caused
+  function void cover_intx(pza_tlp tlp);
+    int wire_index = int'(tlp.msg_code[1:0]);
+    bit deassert = tlp.msg_code[2];
+    pza_cover points = pza_cover::get();
+    points.sample_intx(wire_index, int'(deassert));
+    if (deassert && last_port_down_cycle >= 0 && cycle - last_port_down_cycle < 4000)
+      points.sample_intx(wire_index, 2);
   endfunction
 
   function int outstanding();

@@ -117,6 +117,37 @@ module pza_hotplug_checker
         (hotplug_error[port] & ~reported_kinds) == '0);
   end
 
+  // Containment causes and a full tracker
+  logic contained_by_error;
+  logic contained_by_surprise_down;
+  logic contained_by_software;
+  logic tracker_full;
+
+  always_comb begin
+    contained_by_error = 1'b0;
+    contained_by_surprise_down = 1'b0;
+    contained_by_software = 1'b0;
+    tracker_full = 1'b0;
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      contained_by_error |= hotplug_mgmt_status[port].triggered &&
+          hotplug_mgmt_status[port].cause == CONTAIN_CAUSE_ERROR;
+      contained_by_surprise_down |= hotplug_mgmt_status[port].triggered &&
+          hotplug_mgmt_status[port].cause == CONTAIN_CAUSE_SURPRISE_DOWN;
+      contained_by_software |= hotplug_mgmt_status[port].triggered &&
+          hotplug_mgmt_status[port].cause == CONTAIN_CAUSE_SOFTWARE;
+      tracker_full |= active[port] && tracker_egress_free_count[port] == '0;
+    end
+  end
+
+  c_contained_by_error :
+  cover property (@(posedge clk) disable iff (!rst_n) contained_by_error);
+  c_contained_by_surprise_down :
+  cover property (@(posedge clk) disable iff (!rst_n) contained_by_surprise_down);
+  c_contained_by_software :
+  cover property (@(posedge clk) disable iff (!rst_n) contained_by_software);
+  c_tracker_full :
+  cover property (@(posedge clk) disable iff (!rst_n) tracker_full);
+
 endmodule
 
 bind pza_hotplug pza_hotplug_checker u_checker (

@@ -97,6 +97,14 @@ module pza_ingress_credit_checker
     end
   end
 
+  // Advertisement held back by the fullest bank
+  c_header_at_bank_bound :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      session_q && 17'(outstanding_sum[0]) + 17'd8 > 17'(bound[0]));
+  c_data_at_bank_bound :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      session_q && 17'(outstanding_sum[1]) + 17'd8 > 17'(bound[1]));
+
 endmodule
 
 bind pza_ingress_credit pza_ingress_credit_checker u_credit_checker (
