@@ -136,6 +136,8 @@ typedef enum int {
 class pza_cover;
   static local pza_cover collector;
   int unsigned port_ack_delay[9];  // Ack delay of each partner, for events seen at the ports
+  longint last_duplicate[9] = '{default: -1};  // last cycle each partner received a duplicate
+  longint now;
 
   // Sampled values
   int route_case;
@@ -167,7 +169,8 @@ class pza_cover;
       bins mrd_address_forwarded = {`PZA_ROUTE(KIND_MRD, ROUTING_ADDRESS, RESULT_FORWARDED)};
       bins mrd_address_unsupported = {`PZA_ROUTE(KIND_MRD, ROUTING_ADDRESS, RESULT_UNSUPPORTED)};
       bins mrd_address_completer_abort = {
-          `PZA_ROUTE(KIND_MRD, ROUTING_ADDRESS, RESULT_COMPLETER_ABORT)};
+      `PZA_ROUTE(KIND_MRD, ROUTING_ADDRESS, RESULT_COMPLETER_ABORT)
+      };
       bins mrd_address_malformed = {`PZA_ROUTE(KIND_MRD, ROUTING_ADDRESS, RESULT_MALFORMED)};
       bins mrd_unsupported = {`PZA_ROUTE(KIND_MRD, ROUTING_UNSUPPORTED, RESULT_UNSUPPORTED)};
       bins mwr_address_forwarded = {`PZA_ROUTE(KIND_MWR, ROUTING_ADDRESS, RESULT_FORWARDED)};
@@ -349,7 +352,9 @@ class pza_cover;
   endgroup
 
   covergroup intx;
-    wire_point: coverpoint intx_wire {bins inta = {0}; bins intb = {1}; bins intc = {2}; bins intd = {3};}
+    wire_point: coverpoint intx_wire {
+      bins inta = {0}; bins intb = {1}; bins intc = {2}; bins intd = {3};
+    }
     change: coverpoint intx_change {
       bins asserted = {0}; bins deasserted = {1}; bins cleared_by_port_down = {2};
     }
@@ -466,9 +471,9 @@ class pza_cover;
 
   function void sample_forwarding(int in_lanes, int in_rate, int out_lanes, int out_rate);
     ingress_lanes = in_lanes;
-    egress_lanes = out_lanes;
-    ingress_rate = in_rate;
-    forward_mode = int'(in_lanes * in_rate >= out_lanes * out_rate);
+    egress_lanes  = out_lanes;
+    ingress_rate  = in_rate;
+    forward_mode  = int'(in_lanes * in_rate >= out_lanes * out_rate);
     if (in_lanes == out_lanes && in_rate == out_rate) bandwidth_case = BANDWIDTH_EQUAL;
     else if (forward_mode != 0 && in_lanes > out_lanes) bandwidth_case = BANDWIDTH_WIDER_INGRESS;
     else if (forward_mode != 0) bandwidth_case = BANDWIDTH_FASTER_INGRESS;
@@ -485,7 +490,7 @@ class pza_cover;
   // Ack delays of 64 cycles and more count as long
   function void sample_replay(cover_replay_e value, int unsigned ack_delay_max);
     replay_case = value;
-    ack_delay = int'(ack_delay_max >= 64);
+    ack_delay   = int'(ack_delay_max >= 64);
     replay.sample();
   endfunction
 
@@ -519,7 +524,7 @@ class pza_cover;
   endfunction
 
   function void sample_intx(int wire_index, int change);
-    intx_wire = wire_index;
+    intx_wire   = wire_index;
     intx_change = change;
     intx.sample();
   endfunction

@@ -19,6 +19,7 @@ module pza_dv_cover_monitor
 );
   localparam logic [11:0] IRQ_STATUS = 12'h014;
   localparam int ACCESS_WINDOW = 2;
+  localparam int REPLAY_WINDOW = 5000;
 
   int core_resets;
   int apb_resets;
@@ -59,11 +60,17 @@ module pza_dv_cover_monitor
       end else core_access_window--;
     end
 
+    // Retrain Link also pulses the request, so only a pulse during a replay of the switch
+    // counts as a REPLAY_NUM rollover
     if (rst_n === 1'b1)
-      for (int quad = 0; quad < NUM_QUADS; quad++)
-      if (phy_retrain_req[quad] === 1'b1 && retrain_q[quad] !== 1'b1) begin
-        points.sample_replay(REPLAY_ROLLOVER_RETRAIN, points.port_ack_delay[port_of_quad(quad)]);
-        points.sample_error(ERROR_KIND_REPLAY_ROLLOVER);
+      for (int quad = 0; quad < NUM_QUADS; quad++) begin
+        int port = port_of_quad(quad);
+        if (phy_retrain_req[quad] === 1'b1 && retrain_q[quad] !== 1'b1 &&
+            points.last_duplicate[port] >= 0 && points.now - points.last_duplicate[port] < REPLAY_WINDOW)
+        begin
+          points.sample_replay(REPLAY_ROLLOVER_RETRAIN, points.port_ack_delay[port]);
+          points.sample_error(ERROR_KIND_REPLAY_ROLLOVER);
+        end
       end
     rst_n_q   <= rst_n;
     retrain_q <= phy_retrain_req;

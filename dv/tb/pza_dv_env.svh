@@ -236,7 +236,7 @@ class pza_env;
     points = pza_cover::get();
     for (int p = 0; p < 9; p++) begin
       seen_bad_start[p] = -1;
-      last_nak_sent[p] = -1;
+      last_nak_sent[p]  = -1;
       for (int c = 0; c < 3; c++) last_credit_update[p][c] = -1;
     end
     for (int p = 0; p < 9; p++) begin
@@ -287,7 +287,8 @@ class pza_env;
       pza_route route = scoreboard.on_sent(p, sent);
       if (route.outcome == OUT_PORT && sent.has_data() && sent.payload.size() >= 16)
         points.sample_forwarding(trained_lanes[p], rate_weight(trained_rate[p]),
-                                trained_lanes[route.egress], rate_weight(trained_rate[route.egress]));
+                                 trained_lanes[route.egress], rate_weight(trained_rate[route.egress]
+                                 ));
       if (route.outcome == OUT_PORT)
         latency_split.arrived(p, route.egress, int'(route.forwarded.fc_class()), sent);
       else if (route.outcome == OUT_BROADCAST)
@@ -353,13 +354,15 @@ class pza_env;
     bit hot_reset_now = hot_reset_requested[p] && !seen_hot_reset_request[p];
     for (int c = 0; c < 3; c++) if (!partner.class_fits(fc_class_e'(c), 1, 0)) starved = 1;
     points.port_ack_delay[p] = partner.ack_delay_max;
+    points.now = cycle;
 
     // Nak from the switch, with the TLPs behind the bad one out of sequence
     if (partner.naks_received != seen_naks_received[p]) begin
       at_wrap = partner.acked_seq >= 12'hFFC || partner.acked_seq <= 12'h002;
       points.sample_replay(REPLAY_NAK, partner.ack_delay_max);
       points.sample_error(ERROR_KIND_BAD_TLP);
-      if (at_wrap && starved) points.sample_replay(REPLAY_NAK_AT_WRAP_STARVED, partner.ack_delay_max);
+      if (at_wrap && starved)
+        points.sample_replay(REPLAY_NAK_AT_WRAP_STARVED, partner.ack_delay_max);
       if (partner.replay_buffer.size() > 1)
         points.sample_replay(REPLAY_OUT_OF_SEQUENCE, partner.ack_delay_max);
     end else if (partner.replays != seen_replays[p]) begin
@@ -372,11 +375,13 @@ class pza_env;
       at_wrap = partner.next_rx_seq >= 12'hFFD || partner.next_rx_seq <= 12'h001;
       last_nak_sent[p] = cycle;
       points.sample_replay(REPLAY_NAK, partner.ack_delay_max);
-      if (at_wrap && withheld) points.sample_replay(REPLAY_NAK_AT_WRAP_STARVED, partner.ack_delay_max);
+      if (at_wrap && withheld)
+        points.sample_replay(REPLAY_NAK_AT_WRAP_STARVED, partner.ack_delay_max);
     end
 
     // Duplicates from a replay of the switch; without a recent Nak its timer ran out
     if (partner.duplicates != seen_duplicates[p]) begin
+      points.last_duplicate[p] = cycle;
       points.sample_replay(REPLAY_DUPLICATE, partner.ack_delay_max);
       if (last_nak_sent[p] < 0 || cycle - last_nak_sent[p] > int'(partner.ack_delay_max) + 200) begin
         points.sample_replay(REPLAY_SWITCH_TIMER, partner.ack_delay_max);
@@ -388,7 +393,8 @@ class pza_env;
     if (partner.bad_end_cycle != seen_bad_start[p] && partner.bad_end_cycle >= 0)
       points.sample_ending(ENDING_SOURCE_BAD);
     if (partner.drop_link_now && !seen_drop_now[p]) points.sample_ending(ENDING_SOURCE_LINK_LOST);
-    if (partner.nullified_received != seen_nullified[p]) points.sample_ending(ENDING_NULLIFIED_AT_EGRESS);
+    if (partner.nullified_received != seen_nullified[p])
+      points.sample_ending(ENDING_NULLIFIED_AT_EGRESS);
 
     // Credits used up, and the room each class had before its limit last grew
     for (int c = 0; c < 3; c++) begin
@@ -409,11 +415,14 @@ class pza_env;
       bit cut_through = partner.tlp_open || partner.in_tlp;
       bit tracked = 0;
       cover_down_e cause = DOWN_LINK_LOST;
-      foreach (scoreboard.delivered_np[key]) if (scoreboard.delivered_np[key].egress == p) tracked = 1;
+      foreach (scoreboard.delivered_np[key])
+      if (scoreboard.delivered_np[key].egress == p) tracked = 1;
       if (hot_reset_now) cause = DOWN_SECONDARY_BUS_RESET;
-      else if (disable_now) cause = model.bridge[p].link_disable() ? DOWN_LINK_DISABLE : DOWN_CONTAINMENT;
+      else if (disable_now)
+        cause = model.bridge[p].link_disable() ? DOWN_LINK_DISABLE : DOWN_CONTAINMENT;
       points.sample_port_down(cause, cut_through, tracked);
-      if (cause == DOWN_LINK_LOST && !hold_link_down[p]) points.sample_error(ERROR_KIND_SURPRISE_DOWN);
+      if (cause == DOWN_LINK_LOST && !hold_link_down[p])
+        points.sample_error(ERROR_KIND_SURPRISE_DOWN);
     end
 
     // Link resets, ended when the partner is DL_Active again

@@ -127,7 +127,9 @@ class pza_scoreboard;
       string key = answer_key(ingress, tlp.requester_id, tlp.tag);
       int bytes = 4 * tlp.payload.size() - int'(tlp.lower_address[1:0]);
       if ((tlp.status != 0 || !tlp.has_data() || int'(tlp.byte_count) <= bytes) &&
-          delivered_np.exists(key)) begin
+          delivered_np.exists(
+              key
+          )) begin
         completed_np[key] = delivered_np[key];
         delivered_np.delete(key);
       end
@@ -155,7 +157,8 @@ class pza_scoreboard;
   function void on_received(int egress, pza_tlp tlp);
     string key = content_key(egress, tlp);
     pza_expect item;
-    if (egress == 0 && tlp.is_msg() && tlp.msg_code >= 8'h20 && tlp.msg_code <= 8'h27) cover_intx(tlp);
+    if (egress == 0 && tlp.is_msg() && tlp.msg_code >= 8'h20 && tlp.msg_code <= 8'h27)
+      cover_intx(tlp);
     if (by_key.exists(key)) begin
       item = by_key[key];
       by_key.delete(key);
@@ -417,9 +420,11 @@ class pza_scoreboard;
   function void cover_pass(pza_tlp later, pza_tlp earlier);
     pza_cover points = pza_cover::get();
     if (later.is_posted())
-      points.sample_order(earlier.is_cpl() ? PASS_POSTED_PAST_COMPLETION : PASS_POSTED_PAST_REQUEST);
+      points.sample_order(
+          earlier.is_cpl() ? PASS_POSTED_PAST_COMPLETION : PASS_POSTED_PAST_REQUEST);
     else if (!earlier.is_posted())
-      points.sample_order(later.is_cpl() ? PASS_COMPLETION_PAST_REQUEST : PASS_REQUEST_PAST_COMPLETION);
+      points.sample_order(
+          later.is_cpl() ? PASS_COMPLETION_PAST_REQUEST : PASS_REQUEST_PAST_COMPLETION);
     else if (later.is_cpl() && later.attr[1]) points.sample_order(PASS_RELAXED_COMPLETION);
     else if (later.is_cpl()) points.sample_order(PASS_DATALESS_COMPLETION);
     else points.sample_order(PASS_IDO_REQUEST);
@@ -447,15 +452,16 @@ class pza_scoreboard;
       if (looked++ >= HELD_LOOKAHEAD) break;
       if (cycle - queue[i].sent_cycle < HELD_CYCLES) continue;
       if (later.fc_class() == earlier.fc_class()) begin
-        points.sample_order(later.is_posted() ? HELD_POSTED_BEHIND_POSTED : later.is_cpl() ?
+        points.sample_order(
+            later.is_posted() ? HELD_POSTED_BEHIND_POSTED : later.is_cpl() ?
                            HELD_COMPLETION_BEHIND_COMPLETION : HELD_REQUEST_BEHIND_REQUEST);
       end else if (earlier.is_posted() && !pza_ref_model::may_pass(later, earlier, no_ids)) begin
         if (later.attr[2])
-          points.sample_order(later.is_cpl() ? HELD_IDO_COMPLETION_BEHIND_POSTED :
-                             HELD_IDO_REQUEST_BEHIND_POSTED);
+          points.sample_order(
+              later.is_cpl() ? HELD_IDO_COMPLETION_BEHIND_POSTED : HELD_IDO_REQUEST_BEHIND_POSTED);
         else
-          points.sample_order(later.is_cpl() ? HELD_COMPLETION_BEHIND_POSTED :
-                             HELD_REQUEST_BEHIND_POSTED);
+          points.sample_order(
+              later.is_cpl() ? HELD_COMPLETION_BEHIND_POSTED : HELD_REQUEST_BEHIND_POSTED);
       end
     end
   endfunction
@@ -472,7 +478,8 @@ class pza_scoreboard;
       pza_expect item = by_key[key];
       if (item.egress != target || item.optional || item.delivered) continue;
       if (item.source.is_mem() && !item.source.is_msg()) window_queued = 1;
-      if (item.ingress != 0 && item.source.is_posted() && item.source.is_mem()) peer_writes_queued = 1;
+      if (item.ingress != 0 && item.source.is_posted() && item.source.is_mem())
+        peer_writes_queued = 1;
     end
     if (window_queued && register_offset >= 'h20 && register_offset <= 'h2C)
       pza_cover::get().sample_corner(0);
@@ -527,7 +534,7 @@ class pza_scoreboard;
     $display("[%0d] scoreboard: %0d pairs where a TLP passed an earlier one of its stream", cycle,
              legal_passes);
     foreach (passes_by_rule[rule])
-      $display("[%0d] scoreboard: %0d passes by the rule %s", cycle, passes_by_rule[rule], rule);
+    $display("[%0d] scoreboard: %0d passes by the rule %s", cycle, passes_by_rule[rule], rule);
     begin
       string line = "";
       foreach (covered[key]) line = {line, $sformatf(" [%s] %0d", key, covered[key])};
