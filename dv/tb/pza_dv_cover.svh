@@ -119,7 +119,6 @@ typedef enum int {
   ERROR_KIND_REPLAY_ROLLOVER,
   ERROR_KIND_REPLAY_TIMEOUT,
   ERROR_KIND_SURPRISE_DOWN,
-  ERROR_KIND_RECEIVER_OVERFLOW,
   ERROR_KIND_MALFORMED,
   ERROR_KIND_POISONED,
   ERROR_KIND_UNSUPPORTED,
@@ -332,7 +331,6 @@ class pza_cover;
       bins replay_rollover = {ERROR_KIND_REPLAY_ROLLOVER};
       bins replay_timeout = {ERROR_KIND_REPLAY_TIMEOUT};
       bins surprise_down = {ERROR_KIND_SURPRISE_DOWN};
-      bins receiver_overflow = {ERROR_KIND_RECEIVER_OVERFLOW};
       bins malformed = {ERROR_KIND_MALFORMED};
       bins poisoned = {ERROR_KIND_POISONED};
       bins unsupported = {ERROR_KIND_UNSUPPORTED};

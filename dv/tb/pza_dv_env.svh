@@ -400,7 +400,8 @@ class pza_env;
     for (int c = 0; c < 3; c++) begin
       if (partner.credits_used_up[c] != seen_used_up[p][c])
         points.sample_credit(fc_class_e'(c), CREDIT_EXHAUSTED);
-      if (partner.rx_sent_data[c] > seen_credit_limit[p][c] && partner.link_up) begin
+      if (partner.rx_sent_data[c] > seen_credit_limit[p][c] && seen_credit_limit[p][c] > 0 &&
+          partner.link_up) begin
         last_credit_update[p][c] = cycle;
         room_before_update[p][c] = seen_credit_limit[p][c] - partner.rx_used_data[c];
       end

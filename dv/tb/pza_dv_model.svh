@@ -431,8 +431,9 @@ class pza_ref_model;
     if (later.is_posted()) return 1;
     if (!earlier.is_posted()) return 1;
     if (later.is_cpl() && (later.attr[1] || !later.has_data())) return 1;
-    // IDO passes only when every posted TLP still ahead has one Requester ID other than its own
-    if (later.attr[2]) begin
+    // IDO passes only when every posted TLP still ahead has one Requester ID other than its own.
+    // The switch ignores IDO on completions, so such a completion never passes.
+    if (later.attr[2] && !later.is_cpl()) begin
       foreach (posted_ids[i])
       if (posted_ids[i] != posted_ids[0] || posted_ids[i] == later_id) return 0;
       return 1;

@@ -438,12 +438,11 @@ class pza_scoreboard;
 
   function void cover_held(pza_expect item, pza_expect queue[$]);
     pza_cover points = pza_cover::get();
-    bit [15:0] no_ids[$];
+    pza_tlp earlier = item.source;
     int looked = 0;
     bit behind = 0;
     foreach (queue[i]) begin
       pza_tlp later = queue[i].source;
-      pza_tlp earlier = item.source;
       if (queue[i] == item) begin
         behind = 1;
         continue;
@@ -451,18 +450,21 @@ class pza_scoreboard;
       if (!behind || queue[i].order < item.order) continue;
       if (looked++ >= HELD_LOOKAHEAD) break;
       if (cycle - queue[i].sent_cycle < HELD_CYCLES) continue;
-      if (later.fc_class() == earlier.fc_class()) begin
+
+      // Same class, then requests and completions behind a posted TLP
+      if (later.fc_class() == earlier.fc_class())
         points.sample_order(
             later.is_posted() ? HELD_POSTED_BEHIND_POSTED : later.is_cpl() ?
-                           HELD_COMPLETION_BEHIND_COMPLETION : HELD_REQUEST_BEHIND_REQUEST);
-      end else if (earlier.is_posted() && !pza_ref_model::may_pass(later, earlier, no_ids)) begin
-        if (later.attr[2])
-          points.sample_order(
-              later.is_cpl() ? HELD_IDO_COMPLETION_BEHIND_POSTED : HELD_IDO_REQUEST_BEHIND_POSTED);
-        else
-          points.sample_order(
-              later.is_cpl() ? HELD_COMPLETION_BEHIND_POSTED : HELD_REQUEST_BEHIND_POSTED);
-      end
+                            HELD_COMPLETION_BEHIND_COMPLETION : HELD_REQUEST_BEHIND_REQUEST);
+      else if (!earlier.is_posted() || later.is_posted()) continue;
+      else if (!later.is_cpl() && later.attr[2] && later.requester_id != earlier.requester_id)
+        continue;
+      else if (!later.is_cpl())
+        points.sample_order(
+            later.attr[2] ? HELD_IDO_REQUEST_BEHIND_POSTED : HELD_REQUEST_BEHIND_POSTED);
+      else if (!later.attr[1] && later.has_data())
+        points.sample_order(
+            later.attr[2] ? HELD_IDO_COMPLETION_BEHIND_POSTED : HELD_COMPLETION_BEHIND_POSTED);
     end
   endfunction
 

@@ -115,18 +115,21 @@ that a testbench compiles.
 
 The coverage stage runs every unit test and the switch tests of
 `COVERAGE_SWITCH_TESTS`, which reach the control and path logic at the x16 and
-x4 straps, a second time on models that count lines, branches and cover
-properties. A model with counters runs differently from the same seed, so the
-test models are built without them and a coverage run can differ from the test
-stage's run of the same test. A coverage run that fails is left
-out of the figures and fails the stage. The stage reports lines and branches
-per unit and for the whole RTL, and how often each cover property was reached.
-Every unit and the whole RTL must reach 90% of their lines and of their
-branches, and every cover property must be reached. The only exclusions are the
-functions listed with their reasons in `dv/coverage_exclusions.txt`. A
-shortfall fails the stage unless `dv/known_issues.txt` lists it as
-`coverage-<unit>`, `coverage-all`, `cover-<checker>.<label>` or
-`coverage-run-<test>`, the way it lists failing tests.
+x4 straps and the cases of the test plan in `dv/README.rst`, a second time on
+models that count lines, branches, cover properties and covergroup bins. A
+model with counters runs differently from the same seed, so the test models
+are built without them and a coverage run can differ from the test stage's run
+of the same test. A coverage run that fails is left out of the figures and
+fails the stage. The stage reports lines and branches per unit and for the
+whole RTL, and how often each cover point was reached. Every unit and the
+whole RTL must reach 90% of their lines and of their branches, every cover
+point must be reached, and every covergroup of the test plan must be in the
+merged data. The only exclusions are the functions listed with their reasons
+in `dv/coverage_exclusions.txt`. A shortfall fails the stage unless
+`dv/known_issues.txt` lists it as `coverage-<unit>`, `coverage-all`,
+`cover-<checker>.<label>`, `cover-<group>.<coverpoint>` (each of its bins),
+`cover-<group>.<coverpoint>.<bin>` or `coverage-run-<test>`, the way it lists
+failing tests.
 
 ## Measured results
 
