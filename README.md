@@ -146,8 +146,8 @@ failing tests.
 | SymbiYosys harnesses of the scheduler and the trackers | 9 tasks proved (bounded tasks to depth 12, 22 and 30, covers to depth 16 and 22) | | `make formal` |
 | Mutant rows 4, 17, 25 and 27 against the original from reset | 7 proofs, all equivalent | | `make equiv` |
 | Mutant rows of `dv/mutants_ci.txt` against their tests, `JOBS=2` | 32 rows pass (26 killed, 4 proved equivalent, 2 waived) in 1,170 s | | `make mutants` |
-| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS` | 98.4% of lines and 98.3% of branches, every unit at 94.9% of lines and 96.0% of branches or more | 90% | `make coverage` |
-| Cover properties of the checkers reached | 5 of 5 | every one | `make coverage` |
+| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS` | 98.9% of lines and 98.8% of branches, every unit at 94.9% of lines and 96.0% of branches or more | 90% | `make coverage` |
+| Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins) | 158 of 261, every checker property among them; the other 103 are listed in `dv/known_issues.txt` | every one | `make coverage` |
 
 The throughput figure is the CI form of the test; `make test-full` runs the
 200,000-cycle form, which has not been run.
