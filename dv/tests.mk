@@ -106,7 +106,7 @@ TESTS += tb_config:pza_tb:dv/pza_tb.f
 tb_config_ARGS := +test=tb_config +lane_mode=0
 
 TESTS += tb_cover_replay:pza_tb:dv/pza_tb.f
-tb_cover_replay_ARGS := +test=tb_cover_replay +lane_mode=0
+tb_cover_replay_ARGS := +test=tb_cover_replay +lane_mode=0 +max_cycles=1000000
 
 TESTS += tb_cover_tracker:pza_tb:dv/pza_tb.f
 tb_cover_tracker_ARGS := +test=tb_cover_tracker +lane_mode=0

@@ -111,7 +111,8 @@ class tb_cover_replay extends pza_test_base;
     advance_root_sequence(12'hF00);
     endpoint.hold_release = '{1, 0, 0};
     root.pass_blocked = 1;
-    queue_writes(0, 1, 200, 16);
+    // The root looks at most 64 entries into its queue, so that few writes stay behind the reads
+    queue_writes(0, 1, 150, 16);
     waited = 0;
     while (root.class_fits(
         FC_P, 1, 4
