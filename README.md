@@ -115,18 +115,21 @@ that a testbench compiles.
 
 The coverage stage runs every unit test and the switch tests of
 `COVERAGE_SWITCH_TESTS`, which reach the control and path logic at the x16 and
-x4 straps, a second time on models that count lines, branches and cover
-properties. A model with counters runs differently from the same seed, so the
-test models are built without them and a coverage run can differ from the test
-stage's run of the same test. A coverage run that fails is left
-out of the figures and fails the stage. The stage reports lines and branches
-per unit and for the whole RTL, and how often each cover property was reached.
-Every unit and the whole RTL must reach 90% of their lines and of their
-branches, and every cover property must be reached. The only exclusions are the
-functions listed with their reasons in `dv/coverage_exclusions.txt`. A
-shortfall fails the stage unless `dv/known_issues.txt` lists it as
-`coverage-<unit>`, `coverage-all`, `cover-<checker>.<label>` or
-`coverage-run-<test>`, the way it lists failing tests.
+x4 straps and the cases of the test plan in `dv/README.rst`, a second time on
+models that count lines, branches, cover properties and covergroup bins. A
+model with counters runs differently from the same seed, so the test models
+are built without them and a coverage run can differ from the test stage's run
+of the same test. A coverage run that fails is left out of the figures and
+fails the stage. The stage reports lines and branches per unit and for the
+whole RTL, and how often each cover point was reached. Every unit and the
+whole RTL must reach 90% of their lines and of their branches, every cover
+point must be reached, and every covergroup of the test plan must be in the
+merged data. The only exclusions are the functions listed with their reasons
+in `dv/coverage_exclusions.txt`. A shortfall fails the stage unless
+`dv/known_issues.txt` lists it as `coverage-<unit>`, `coverage-all`,
+`cover-<checker>.<label>`, `cover-<group>.<coverpoint>` (each of its bins),
+`cover-<group>.<coverpoint>.<bin>` or `coverage-run-<test>`, the way it lists
+failing tests.
 
 ## Measured results
 
@@ -143,8 +146,8 @@ shortfall fails the stage unless `dv/known_issues.txt` lists it as
 | SymbiYosys harnesses of the scheduler and the trackers | 9 tasks proved (bounded tasks to depth 12, 22 and 30, covers to depth 16 and 22) | | `make formal` |
 | Mutant rows 4, 17, 25 and 27 against the original from reset | 7 proofs, all equivalent | | `make equiv` |
 | Mutant rows of `dv/mutants_ci.txt` against their tests, `JOBS=2` | 32 rows pass (26 killed, 4 proved equivalent, 2 waived) in 1,170 s | | `make mutants` |
-| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS` | 98.4% of lines and 98.3% of branches, every unit at 94.9% of lines and 96.0% of branches or more | 90% | `make coverage` |
-| Cover properties of the checkers reached | 5 of 5 | every one | `make coverage` |
+| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS` | 98.9% of lines and 98.8% of branches, every unit at 94.9% of lines and 96.0% of branches or more | 90% | `make coverage` |
+| Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins) | 158 of 261, every checker property among them; the other 103 are listed in `dv/known_issues.txt` | every one | `make coverage` |
 
 The throughput figure is the CI form of the test; `make test-full` runs the
 200,000-cycle form, which has not been run.
