@@ -209,13 +209,37 @@ module pza_egress_bench
       down_start[index] = at + $urandom % 200;
       down_end[index]   = down_start[index] + 150 + $urandom % 200;
       if ((SEED + index) % 2 == 0) begin
-        link_off_start[index] = down_start[index] + 1 + $urandom % 10;
+        link_off_start[index] = down_start[index];
         link_off_end[index]   = down_end[index] - 20;
       end else begin
         link_off_start[index] = 0;
         link_off_end[index]   = 0;
       end
       at = down_end[index] + 300;
+    end
+  end
+
+  // Hold back a window whose link drops until a TLP with two more beats to go is
+  // on the link, so that the drop cuts it off. The window moves between clock
+  // edges, like the reset.
+  localparam int LinkDropDelayLimit = 150;
+  int link_drop_delay[Windows];
+
+  function automatic bit long_tlp_in_flight();
+    if (receiving == null || expected.size() == 0) return 1'b0;
+    return expected[0].dws.size() > receiving.dws.size() + 2 * int'(W);
+  endfunction
+
+  always @(negedge clk) begin
+    for (int index = 0; index < Windows; index++) begin
+      if (rst_n && DOWN && link_off_end[index] != 0 && cycle + 1 == down_start[index] &&
+          !long_tlp_in_flight() && link_drop_delay[index] < LinkDropDelayLimit) begin
+        down_start[index]++;
+        down_end[index]++;
+        link_off_start[index]++;
+        link_off_end[index]++;
+        link_drop_delay[index]++;
+      end
     end
   end
 
@@ -957,11 +981,14 @@ module pza_egress_bench
       withdrawn = 0;
       poisoned_expected = 0;
     end else begin
+      // Take beats only in DL_Active, as the link layer does
       link_egress_ready <= ($urandom % 13) != 0 &&
-          (BACK_TO_BACK || $urandom % 4 != 0 || SEED % 2 == 0);
+          (BACK_TO_BACK || $urandom % 4 != 0 || SEED % 2 == 0) && link_at(cycle + 1);
       if (BACK_TO_BACK) link_egress_pack <= 1'b1;
       else if ($urandom % 16 == 0) link_egress_pack <= !link_egress_pack;
-      if (receiving != null && !egress_link_valid && link_dl_state != DL_ACTIVE) begin
+
+      // Discard a TLP cut off by the link leaving DL_Active, so its rest must never follow
+      if (receiving != null && link_dl_state != DL_ACTIVE) begin
         withdrawn++;
         receiving = null;
       end
@@ -1208,6 +1235,11 @@ module pza_egress_bench
       if (!cfg_expected[index].droppable) fail("a configuration unit TLP was never sent");
     end
     if (DOWN && stopped_windows != Windows) fail("the egress did not stop in every window");
+    if (DOWN) begin
+      $display("[egress slot %0d] link drops held back %p cycles for a TLP in flight", SLOT,
+               link_drop_delay);
+      if (withdrawn == 0) fail("no TLP was cut off by the link leaving DL_Active");
+    end
     if (SLOT == 0 && !DOWN && multi_intx == 0) fail("no clear marker lowered two wires");
     if (SLOT != 0 && bad_requests == 0) fail("no non-posted request ended bad");
     if (SLOT != 0 && W < 32 && releases == 0) fail("no tracker entry was released");
