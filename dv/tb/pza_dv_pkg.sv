@@ -35,5 +35,8 @@ package pza_dv_pkg;
   `include "tb_routing.svh"
   `include "tb_fabric.svh"
   `include "tb_config.svh"
+  `include "tb_broadcast_data.svh"
+  `include "tb_port_down_drain.svh"
+  `include "tb_rate_128.svh"
 
 endpackage

@@ -389,6 +389,21 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_broadcast_data": begin
+        tb_broadcast_data test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_port_down_drain": begin
+        tb_port_down_drain test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_rate_128": begin
+        tb_rate_128 test;
+        test = new(env, apb);
+        test.run();
+      end
       default: env.fail($sformatf("unknown test %s", test_name));
     endcase
     env.errors += apb.errors;
