@@ -104,3 +104,6 @@ tb_fabric_rate_x4_ARGS := +test=tb_fabric +lane_mode=2 +lower_rate
 
 TESTS += tb_config:pza_tb:dv/pza_tb.f
 tb_config_ARGS := +test=tb_config +lane_mode=0
+
+TESTS += tb_broadcast_data_x4:pza_tb:dv/pza_tb.f
+tb_broadcast_data_x4_ARGS := +test=tb_broadcast_data +lane_mode=2
