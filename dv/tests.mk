@@ -107,3 +107,9 @@ tb_config_ARGS := +test=tb_config +lane_mode=0
 
 TESTS += tb_broadcast_data_x4:pza_tb:dv/pza_tb.f
 tb_broadcast_data_x4_ARGS := +test=tb_broadcast_data +lane_mode=2
+
+TESTS += tb_broadcast_data_x16:pza_tb:dv/pza_tb.f
+tb_broadcast_data_x16_ARGS := +test=tb_broadcast_data +lane_mode=0
+
+TESTS += tb_port_down_drain:pza_tb:dv/pza_tb.f
+tb_port_down_drain_ARGS := +test=tb_port_down_drain +lane_mode=0
