@@ -113,3 +113,6 @@ tb_broadcast_data_x16_ARGS := +test=tb_broadcast_data +lane_mode=0
 
 TESTS += tb_port_down_drain:pza_tb:dv/pza_tb.f
 tb_port_down_drain_ARGS := +test=tb_port_down_drain +lane_mode=0
+
+TESTS += tb_rate_128:pza_tb:dv/pza_tb.f
+tb_rate_128_ARGS := +test=tb_rate_128 +lane_mode=0
