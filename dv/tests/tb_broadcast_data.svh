@@ -1,22 +1,34 @@
 // Broadcast messages with data among posted writes
 
+// The root sends a 32-byte Vendor_Defined broadcast every other round and 16 writes of 4 to 128
+// bytes spread over the downstream ports. In one phase port 1 withholds its posted credits, so its
+// copies of the broadcasts stay stored in the upstream ingress while the writes to the other ports
+// turn the receive buffer over at least once. In another phase the last port's link is down, so
+// its copies are released instead of read. Every copy and every write is checked for its data.
 class tb_broadcast_data extends pza_test_base;
   localparam bit [7:0] VENDOR_DEFINED_TYPE1 = 8'h7F;
   localparam bit [15:0] MESSAGE_VENDOR = 16'h1AB4;
   localparam int BROADCAST_DWS = 8;
+  localparam int WRITES_PER_ROUND = 16;
+  localparam int SLOW_PORT = 1;
+  localparam int UPSTREAM_BUFFER_BYTES = 80 * 1024;
   int rounds = 300;
-  int down_round = 100;
-  int up_round = 200;
+  int hold_round = 50;
+  int release_round = 150;
+  int down_round = 150;
+  int up_round = 250;
   int victim;
+  bit slow_held;
   pza_tlp broadcasts[$];
   pza_tlp writes[$];
   int write_targets[$];
   longint write_index[9];
+  longint write_bytes;
   longint settled_cycle = -1;  // the victim is certain again from here
+  int received_at_hold;
 
   function new(pza_env test_env, pza_apb test_apb);
     super.new("tb_broadcast_data", test_env, test_apb);
-    void'($value$plusargs("rounds=%d", rounds));
   endfunction
 
   // Vendor_Defined Type 1 message broadcast from the root, with the round in its last header DW
@@ -34,25 +46,70 @@ class tb_broadcast_data extends pza_test_base;
     while (env.partners[0].tx_queue.size() >= 8) env.wait_cycles(1);
   endtask
 
-  // One broadcast, then a write of random length to every downstream port, twice
+  // Writes to every downstream port in turn, leaving out the slow port while it holds credits
   task send_round(int round);
-    int last = env.model.num_active() - 1;
+    int downstream = env.model.num_active() - 1;
+    int turn = 0;
     pza_tlp tlp;
 
-    wait_root_room();
-    tlp = vendor_broadcast(round);
-    env.partners[0].send(tlp);
-    broadcasts.push_back(tlp);
+    if (round % 2 == 0) begin
+      wait_root_room();
+      tlp = vendor_broadcast(round);
+      env.partners[0].send(tlp);
+      broadcasts.push_back(tlp);
+    end
 
-    for (int pass = 0; pass < 2; pass++)
-      for (int p = 1; p <= last; p++) begin
-        bit [63:0] address = port_memory_base(p) + 64'(128 * write_index[p]);
-        write_index[p]++;
-        wait_root_room();
-        writes.push_back(env.agents[0].write(address, 1 + $urandom_range(31)));
-        write_targets.push_back(p);
-      end
+    for (int i = 0; i < WRITES_PER_ROUND; i++) begin
+      int p;
+      bit [63:0] address;
+      do begin
+        p = 1 + (round * WRITES_PER_ROUND + turn) % downstream;
+        turn++;
+      end while (slow_held && p == SLOW_PORT);
+      address = port_memory_base(p) + 64'(128 * (write_index[p] % 65536));
+      write_index[p]++;
+      wait_root_room();
+      tlp = env.agents[0].write(address, 1 + $urandom_range(31));
+      writes.push_back(tlp);
+      write_targets.push_back(p);
+      write_bytes += 4 * tlp.payload.size();
+    end
   endtask
+
+  function int received_elsewhere();
+    int sum = 0;
+    for (int p = 1; p < env.model.num_active(); p++)
+    if (p != SLOW_PORT) sum += env.agents[p].writes_received;
+    return sum;
+  endfunction
+
+  // Withhold the slow port's posted credits, so its broadcast copies stay stored
+  function void hold_slow_port();
+    slow_held = 1;
+    env.partners[SLOW_PORT].hold_release[FC_P] = 1;
+    received_at_hold = received_elsewhere();
+  endfunction
+
+  // Release the slow port after the writes to the others have turned the upstream buffer over
+  function void release_slow_port();
+    real mean_bytes = real'(write_bytes) / real'(writes.size());
+    int  delivered = received_elsewhere() - received_at_hold;
+    real turned_over = real'(delivered) * mean_bytes / real'(UPSTREAM_BUFFER_BYTES);
+    progress($sformatf(
+             "port %0d held its credits while %0d writes reached the other ports, %0.1f times the upstream receive buffer",
+             SLOW_PORT,
+             delivered,
+             turned_over
+             ));
+    if (turned_over < 1.0)
+      env.fail($sformatf(
+               "the upstream receive buffer turned over only %0.2f times while port %0d held broadcasts, too little to reuse their storage",
+               turned_over,
+               SLOW_PORT
+               ));
+    env.partners[SLOW_PORT].hold_release[FC_P] = 0;
+    slow_held = 0;
+  endfunction
 
   // Every write must have left its exact data at the endpoint, apart from writes to the victim
   // that went on the wire before it settled, which may be lost
@@ -94,10 +151,9 @@ class tb_broadcast_data extends pza_test_base;
     if (intact == 0) env.fail("no write was checked");
   endfunction
 
-  // Every port that stayed up must have taken every broadcast with its data
+  // Every port that stayed up must have taken every broadcast; the scoreboard compares the data
   function void count_broadcasts();
-    int last = env.model.num_active() - 1;
-    for (int p = 1; p <= last; p++) begin
+    for (int p = 1; p < env.model.num_active(); p++) begin
       int seen = 0;
       foreach (env.agents[p].messages[i])
       if (env.agents[p].messages[i].msg_code == VENDOR_DEFINED_TYPE1) seen++;
@@ -112,7 +168,10 @@ class tb_broadcast_data extends pza_test_base;
     bit up;
     victim = env.model.num_active() - 1;
 
+    // Give the slow port finite posted credits, so withholding their return stops it
     set_partner_credits(0, 0, 0, 0);
+    env.partners[SLOW_PORT].adv_hdr[FC_P]  = 8;
+    env.partners[SLOW_PORT].adv_data[FC_P] = 64;
     set_ack_delay(0, 8);
     bring_up(up);
     if (!up) return;
@@ -121,11 +180,21 @@ class tb_broadcast_data extends pza_test_base;
     env.drain(20000);
 
     begin_case($sformatf(
-               "%0d rounds of a %0d-byte broadcast and writes to every downstream port",
+               "%0d rounds of %0d writes, with a %0d-byte broadcast every other round",
                rounds,
+               WRITES_PER_ROUND,
                4 * BROADCAST_DWS
                ));
     for (int round = 0; round < rounds; round++) begin
+      if (round == hold_round) begin
+        begin_case($sformatf("round %0d: port %0d withholds its posted credits", round, SLOW_PORT));
+        hold_slow_port();
+      end
+      if (round == release_round) begin
+        begin_case($sformatf("round %0d: port %0d returns its posted credits", round, SLOW_PORT));
+        release_slow_port();
+      end
+
       // Take the victim's link down, then back up, while the stream runs
       if (round == down_round) begin
         begin_case($sformatf("round %0d: port %0d link down while the stream runs", round, victim));
@@ -146,6 +215,7 @@ class tb_broadcast_data extends pza_test_base;
           end
         join_none
       end
+
       if (round % 50 == 0 && round != 0)
         progress($sformatf("%0d rounds sent, %0d TLPs delivered", round, env.scoreboard.delivered));
       send_round(round);

@@ -1,9 +1,9 @@
 // Writes drained from a down port at link rate
 
 // Port 1 offers 256-byte writes at 95% of its link rate, alternating between the down port (port
-// 2) and a third port that stays up (port 3, or the root at the x16 strap). Writes to the down
-// port are dropped by the switch, and the link of port 1 must keep accepting them as fast as they
-// are offered while the third port gets its half.
+// 2) and a third port that stays up (port 3, or the root at the x16 strap), and then to the down
+// port alone. Writes to the down port are dropped by the switch, and the link of port 1 must keep
+// accepting them as fast as they are offered while the third port gets its half.
 class tb_port_down_drain extends pza_test_base;
   localparam int SOURCE = 1;
   localparam int DOWN_PORT = 2;
@@ -14,6 +14,7 @@ class tb_port_down_drain extends pza_test_base;
   real offered = 0.95;
   real floor_share = 0.97;  // of the offered rate, for the edges of the window
   bit feeding;
+  bit only_down;  // every write goes to the down port
   int writes_sent;
   longint address_index[9];
 
@@ -41,7 +42,7 @@ class tb_port_down_drain extends pza_test_base;
       env.wait_cycles(1);
       tokens += offered_rate();
       while (tokens >= 1.0 && env.partners[SOURCE].tx_queue.size() < 4) begin
-        int target = writes_sent % 2 == 0 ? DOWN_PORT : third;
+        int target = only_down || writes_sent % 2 == 0 ? DOWN_PORT : third;
         void'(env.agents[SOURCE].write(next_address(target), WRITE_DWS));
         writes_sent++;
         tokens -= 1.0;
@@ -130,6 +131,18 @@ class tb_port_down_drain extends pza_test_base;
                third,
                100.0 * third_share,
                DOWN_PORT,
+               100.0 * floor_share
+               ));
+
+    begin_case($sformatf("port %0d down, every write from port %0d goes to it", DOWN_PORT, SOURCE));
+    only_down = 1;
+    env.wait_cycles(warmup_cycles);
+    measure("only the down port", accepted_share, third_share);
+    if (accepted_share < floor_share)
+      env.fail($sformatf(
+               "port %0d drains writes that all go to the down port at %0.1f%% of the offered rate, below %0.0f%%",
+               SOURCE,
+               100.0 * accepted_share,
                100.0 * floor_share
                ));
     progress($sformatf("%0d writes dropped by the model so far", env.scoreboard.dropped));
