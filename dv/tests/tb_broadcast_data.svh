@@ -2,7 +2,7 @@
 
 // The root sends a 32-byte Vendor_Defined broadcast every other round and 16 writes of 4 to 128
 // bytes spread over the downstream ports. In one phase port 1 withholds its posted credits, so its
-// copies of the broadcasts stay stored in the upstream ingress while the writes to the other ports
+// copy of one broadcast stays stored in the upstream ingress while the writes to the other ports
 // turn the receive buffer over at least once. In another phase the last port's link is down, so
 // its copies are released instead of read. Every copy and every write is checked for its data.
 class tb_broadcast_data extends pza_test_base;
@@ -15,6 +15,7 @@ class tb_broadcast_data extends pza_test_base;
   int rounds = 300;
   int hold_round = 50;
   int release_round = 150;
+  int hold_limit = 12000;  // cycles, in case the stream stalls behind the held copies
   int down_round = 150;
   int up_round = 250;
   int victim;
@@ -52,7 +53,9 @@ class tb_broadcast_data extends pza_test_base;
     int turn = 0;
     pza_tlp tlp;
 
-    if (round % 2 == 0) begin
+    // Send one broadcast only while the slow port holds, because its copy at the head of the
+    // broadcast list keeps the later broadcasts and the writes behind them
+    if (round % 2 == 0 && (!slow_held || round == hold_round)) begin
       wait_root_room();
       tlp = vendor_broadcast(round);
       env.partners[0].send(tlp);
@@ -83,12 +86,39 @@ class tb_broadcast_data extends pza_test_base;
     return sum;
   endfunction
 
-  // Withhold the slow port's posted credits, so its broadcast copies stay stored
-  function void hold_slow_port();
+  // Withhold the slow port's posted credits, so its broadcast copies stay stored. Return them
+  // at the release round, or after the cycle limit when the stream has stalled before it.
+  task hold_slow_port();
+    longint start = env.cycle;
     slow_held = 1;
     env.partners[SLOW_PORT].hold_release[FC_P] = 1;
+
+    // Use up the slow port's posted headers with short writes
+    for (int i = 0; i < env.partners[SLOW_PORT].adv_hdr[FC_P]; i++) begin
+      pza_tlp tlp;
+      bit [63:0] address = port_memory_base(
+          SLOW_PORT
+      ) + 64'(128 * (write_index[SLOW_PORT] % 65536));
+      write_index[SLOW_PORT]++;
+      wait_root_room();
+      tlp = env.agents[0].write(address, 1);
+      writes.push_back(tlp);
+      write_targets.push_back(SLOW_PORT);
+      write_bytes += 4;
+    end
     received_at_hold = received_elsewhere();
-  endfunction
+    fork
+      begin
+        while (slow_held && env.cycle - start < hold_limit) env.wait_cycles(1);
+        if (slow_held) begin
+          begin_case($sformatf(
+                     "port %0d returns its posted credits after %0d cycles", SLOW_PORT, hold_limit
+                     ));
+          release_slow_port();
+        end
+      end
+    join_none
+  endtask
 
   // Release the slow port after the writes to the others have turned the upstream buffer over
   function void release_slow_port();
@@ -190,7 +220,7 @@ class tb_broadcast_data extends pza_test_base;
         begin_case($sformatf("round %0d: port %0d withholds its posted credits", round, SLOW_PORT));
         hold_slow_port();
       end
-      if (round == release_round) begin
+      if (round == release_round && slow_held) begin
         begin_case($sformatf("round %0d: port %0d returns its posted credits", round, SLOW_PORT));
         release_slow_port();
       end
