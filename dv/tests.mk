@@ -110,3 +110,15 @@ tb_cover_replay_ARGS := +test=tb_cover_replay +lane_mode=0 +max_cycles=1000000
 
 TESTS += tb_cover_tracker:pza_tb:dv/pza_tb.f
 tb_cover_tracker_ARGS := +test=tb_cover_tracker +lane_mode=0
+
+TESTS += tb_broadcast_data_x4:pza_tb:dv/pza_tb.f
+tb_broadcast_data_x4_ARGS := +test=tb_broadcast_data +lane_mode=2
+
+TESTS += tb_broadcast_data_x16:pza_tb:dv/pza_tb.f
+tb_broadcast_data_x16_ARGS := +test=tb_broadcast_data +lane_mode=0
+
+TESTS += tb_port_down_drain:pza_tb:dv/pza_tb.f
+tb_port_down_drain_ARGS := +test=tb_port_down_drain +lane_mode=0
+
+TESTS += tb_rate_128:pza_tb:dv/pza_tb.f
+tb_rate_128_ARGS := +test=tb_rate_128 +lane_mode=0
