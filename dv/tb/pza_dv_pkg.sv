@@ -38,5 +38,7 @@ package pza_dv_pkg;
   `include "tb_broadcast_data.svh"
   `include "tb_port_down_drain.svh"
   `include "tb_rate_128.svh"
+  `include "tb_cover_replay.svh"
+  `include "tb_cover_tracker.svh"
 
 endpackage

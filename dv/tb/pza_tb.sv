@@ -404,6 +404,16 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_cover_replay": begin
+        tb_cover_replay test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_cover_tracker": begin
+        tb_cover_tracker test;
+        test = new(env, apb);
+        test.run();
+      end
       default: env.fail($sformatf("unknown test %s", test_name));
     endcase
     env.errors += apb.errors;
