@@ -7,11 +7,124 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 WORST_PATHS = 20
+FLOP_PREFIXES = ("DFF", "SDF")
+NETLIST = "1_2_yosys.v"
+BREAKDOWN_DEPTH = 3
 
 
 def fail(message):
     print(f"report: FAIL {message}", file=sys.stderr)
     sys.exit(1)
+
+
+def plain_name(name):
+    return name.lstrip("\\").replace("\\", "")
+
+
+def read_netlist(path):
+    """Return the instances of every module as (cell or module type, instance name)"""
+    modules = {}
+    instances = None
+    module_start = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)")
+    instance_start = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
+    with path.open(errors="replace") as netlist:
+        for line in netlist:
+            match = module_start.match(line)
+            if match:
+                instances = modules.setdefault(plain_name(match.group(1)), [])
+                continue
+            if line.startswith("endmodule"):
+                instances = None
+                continue
+            if instances is None:
+                continue
+            match = instance_start.match(line)
+            if match and match.group(1) not in ("module", "input", "output", "wire", "assign"):
+                instances.append((plain_name(match.group(1)), plain_name(match.group(2))))
+    return modules
+
+
+class Netlist:
+    """Cells and flops under every module of a hierarchical netlist"""
+
+    def __init__(self, path, design):
+        if not path.is_file():
+            fail(f"{path} is missing, synthesis did not finish")
+        self.modules = read_netlist(path)
+        if design not in self.modules:
+            fail(f"{path} has no module {design}")
+        self.design = design
+        self.totals = {}
+
+    def count(self, module):
+        """Return the cells and flops of a module, its submodules included"""
+        if module not in self.totals:
+            cells = 0
+            flops = 0
+            for cell, _ in self.modules[module]:
+                if cell in self.modules:
+                    below = self.count(cell)
+                    cells += below[0]
+                    flops += below[1]
+                else:
+                    cells += 1
+                    flops += cell.startswith(FLOP_PREFIXES)
+            self.totals[module] = (cells, flops)
+        return self.totals[module]
+
+    def flops_per_submodule(self):
+        """Return the flops under each instance of the top, as the timing summary names it"""
+        flops = {}
+        for cell, instance in self.modules[self.design]:
+            if cell in self.modules:
+                flops[instance] = flops.get(instance, 0) + self.count(cell)[1]
+            elif cell.startswith(FLOP_PREFIXES):
+                submodule = instance.split("/")[0] if "/" in instance else "(top)"
+                flops[submodule] = flops.get(submodule, 0) + 1
+        return flops
+
+    def breakdown(self, depth):
+        """Return (path, copies, cells, flops) of the instances down to a depth, with
+        the copies of one generate loop folded into one row and the cells of a
+        module's own logic in a row named after the module path"""
+        rows = {}
+
+        def add(path, cells, flops):
+            folded = re.sub(r"\[\d+\]", "[*]", path)
+            copies, total_cells, total_flops = rows.get(folded, (0, 0, 0))
+            rows[folded] = (copies + 1, total_cells + cells, total_flops + flops)
+
+        def walk(module, path, level):
+            own_cells = 0
+            own_flops = 0
+            for cell, instance in self.modules[module]:
+                if cell not in self.modules:
+                    own_cells += 1
+                    own_flops += cell.startswith(FLOP_PREFIXES)
+                elif level < depth:
+                    walk(cell, f"{path}/{instance}" if path else instance, level + 1)
+                else:
+                    cells, flops = self.count(cell)
+                    add(f"{path}/{instance}", cells, flops)
+            if own_cells:
+                has_submodules = any(cell in self.modules for cell, _ in self.modules[module])
+                if not path:
+                    path = "(top)"
+                elif has_submodules:
+                    path = f"{path} (own logic)"
+                add(path, own_cells, own_flops)
+
+        walk(self.design, "", 0)
+        return [(path, copies, cells, flops) for path, (copies, cells, flops) in rows.items()]
+
+
+def results_of(reports):
+    """Return the results folder that belongs to a reports folder of the flow"""
+    parts = list(reports.resolve().parts)
+    if len(parts) < 4 or parts[-4] != "reports":
+        fail(f"{reports} is not a reports folder of the flow")
+    parts[-4] = "results"
+    return Path(*parts)
 
 
 def synthesis_summary(reports):
@@ -67,6 +180,14 @@ def synthesis_summary(reports):
     if sum(cells for _, cells, _ in submodules) != int(facts["cells"]):
         fail(f"the submodule cell counts in {summary_path} do not add up to {facts['cells']}")
 
+    # Match the flops of the netlist to the submodules of the timing summary
+    netlist = Netlist(results_of(reports) / NETLIST, facts["design"])
+    flops = netlist.flops_per_submodule()
+    names = {name for name, _, _ in submodules}
+    for name, count in flops.items():
+        if count and name not in names:
+            fail(f"submodule {name} has {count} flops in the netlist and no cells in {summary_path}")
+
     # Print the summary
     print(f"design {facts['design']}: {facts['cells']} cells, {facts['macros']} macros")
     print("worst setup slack in ps (all paths, register to register only):")
@@ -74,9 +195,14 @@ def synthesis_summary(reports):
         for corner in CORNERS:
             print(f"  {clock:5s} {corner}  {float(slacks[(corner, clock)]):8.1f}"
                   f"  {internal[(corner, clock)]:>8s}")
-    print("cells and worst register setup slack in ps per submodule:")
+    print(f"flops: {sum(flops.values())}")
+    print("cells, flops and worst register setup slack in ps per submodule:")
     for name, cells, slack in sorted(submodules, key=lambda submodule: -submodule[1]):
-        print(f"  {cells:9,d}  {slack:>8s}  {name}")
+        print(f"  {cells:9,d}  {flops.get(name, 0):9,d}  {slack:>8s}  {name}")
+    print(f"cells and flops per module, {BREAKDOWN_DEPTH} levels down, copies of a loop in one row:")
+    rows = netlist.breakdown(BREAKDOWN_DEPTH)
+    for path, copies, cells, flops_below in sorted(rows, key=lambda row: -row[2]):
+        print(f"  {cells:9,d}  {flops_below:9,d}  {copies:3d}x  {path}")
     print(f"{WORST_PATHS} worst setup paths at WC:")
     worst = sorted((path for path in paths if path[0] == "WC"), key=lambda path: path[2])
     for _, clock, slack, start, end in worst[:WORST_PATHS]:

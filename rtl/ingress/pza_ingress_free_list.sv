@@ -1,6 +1,8 @@
 // Receive buffer free list
 
-module pza_ingress_free_list #(
+module pza_ingress_free_list
+  import pza_ingress_pkg::*;
+#(
     parameter int unsigned QUADS = 4,
     parameter int unsigned ROWS_PER_QUAD = 80,
     parameter int unsigned ROW_W = 7,
@@ -41,6 +43,8 @@ module pza_ingress_free_list #(
 
   logic [PREFETCH-1:0][ADDR_W-1:0] buffer_addr_q;
   logic [2:0] buffer_count_q;
+  logic [2:0] buffer_count_next;
+  logic [1:0] head_valid_q;
   logic [1:0] pop_count;
   logic [3:0] space;
   logic refill_valid;
@@ -48,8 +52,7 @@ module pza_ingress_free_list #(
   logic [COUNT_W-1:0] handed_out_q;
 
   assign pop_count = 2'(pop[0]) + 2'(pop[1]);
-  assign head_valid[0] = (buffer_count_q != '0);
-  assign head_valid[1] = (buffer_count_q > 3'd1);
+  assign head_valid = head_valid_q;
   assign head_addr[0] = buffer_addr_q[0];
   assign head_addr[1] = buffer_addr_q[1];
 
@@ -78,8 +81,9 @@ module pza_ingress_free_list #(
 
   // Returned rows
   pza_ram_2p #(
-      .WIDTH(ADDR_W),
-      .DEPTH(CAPACITY)
+      .WIDTH    (ADDR_W),
+      .DEPTH    (CAPACITY),
+      .FLOP_BITS(TABLE_FLOP_BITS)
   ) u_ram (
       .clk          (clk),
       .read_enable  (read_issue),
@@ -124,13 +128,19 @@ module pza_ingress_free_list #(
 
   // Shift out popped entries and append the refill
   assign refill_valid = fresh_take || read_issue_q1;
-  assign refill_addr  = read_issue_q1 ? ram_read_data : {fresh_quad_q, fresh_row_q};
+  assign refill_addr = read_issue_q1 ? ram_read_data : {fresh_quad_q, fresh_row_q};
+
+  // Register the head valids with the count, because they start the granule
+  // placement path of the store
+  assign buffer_count_next = buffer_count_q - 3'(pop_count) + 3'(refill_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buffer_count_q <= '0;
+      head_valid_q   <= '0;
     end else if (refill_valid || pop_count != '0) begin
-      buffer_count_q <= buffer_count_q - 3'(pop_count) + 3'(refill_valid);
+      buffer_count_q <= buffer_count_next;
+      head_valid_q   <= {buffer_count_next > 3'd1, buffer_count_next != '0};
     end
   end
 

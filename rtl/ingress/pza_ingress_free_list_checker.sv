@@ -31,6 +31,11 @@ module pza_ingress_free_list_checker #(
   a_buffer_bound :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_count <= 3'd4);
 
+  // Registered head valids follow the count
+  a_head_valid_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid == {buffer_count > 3'd1, buffer_count != '0});
+
 endmodule
 
 bind pza_ingress_free_list pza_ingress_free_list_checker #(

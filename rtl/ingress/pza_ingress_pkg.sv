@@ -15,6 +15,11 @@ package pza_ingress_pkg;
   localparam int unsigned MAX_BEAT_GRANULES = 9;
   localparam int unsigned MAX_BEAT_HEADERS = 8;
 
+  // Per-bank tables above this size go to register-file macros on ASAP7. Each
+  // bank's slice stays under the flow's 4,096-bit limit, but together they
+  // would be half the unit's cells in flops.
+  localparam int unsigned TABLE_FLOP_BITS = 512;
+
   typedef logic [GRANULE_ADDR_W-1:0] granule_addr_t;
   typedef logic [HDR_ROW_W-1:0] hdr_row_t;
   typedef logic [GRANULE_COUNT_W-1:0] granule_count_t;

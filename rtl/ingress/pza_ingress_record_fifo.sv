@@ -1,6 +1,8 @@
 // Header record queue
 
-module pza_ingress_record_fifo #(
+module pza_ingress_record_fifo
+  import pza_ingress_pkg::*;
+#(
     parameter int unsigned WIDTH = 16,
     parameter int unsigned DEPTH = 64,
     localparam int unsigned POINTER_W = $clog2(DEPTH),
@@ -44,8 +46,9 @@ module pza_ingress_record_fifo #(
   assign read_issue = (stored_count_q != '0) && (3'(buffer_kept) + 3'(read_issue_q1) < 3'(BUFFER));
 
   pza_ram_2p #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH    (WIDTH),
+      .DEPTH    (DEPTH),
+      .FLOP_BITS(TABLE_FLOP_BITS)
   ) u_ram (
       .clk          (clk),
       .read_enable  (read_issue),

@@ -3,6 +3,10 @@
 module pza_ram_2p #(
     parameter int WIDTH = 128,
     parameter int DEPTH = 64,
+    // Read only where macros exist
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int FLOP_BITS = 4096,
+    /* verilator lint_on UNUSEDPARAM */
     localparam int AddressWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                    clk,
@@ -14,9 +18,11 @@ module pza_ram_2p #(
     input  logic [       WIDTH-1:0] write_data
 );
 
-  // Pick macros or flops
+  // Pick macros or flops. The flow takes no array over 4,096 bits in flops, and
+  // a smaller FLOP_BITS moves small tables to macros, because a flop bit with
+  // its write enable and read select costs about five cells.
 `ifdef PZA_ASAP7
-  localparam bit UseMacros = (WIDTH * DEPTH > 4096);
+  localparam bit UseMacros = (WIDTH * DEPTH > ((FLOP_BITS < 4096) ? FLOP_BITS : 4096));
 `else
   localparam bit UseMacros = 1'b0;
 `endif

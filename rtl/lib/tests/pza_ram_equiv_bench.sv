@@ -4,6 +4,7 @@ module pza_ram_equiv_bench #(
     parameter int WIDTH = 128,
     parameter int DEPTH = 64,
     parameter bit TWO_PORT = 1'b0,
+    parameter int FLOP_BITS = 4096,
     parameter int CYCLES = 6000,
     localparam int AddressWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -30,8 +31,9 @@ module pza_ram_equiv_bench #(
   // Tiled wrapper and flop model, side by side
   if (TWO_PORT) begin : g_two_port
     pza_ram_2p #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH    (WIDTH),
+        .DEPTH    (DEPTH),
+        .FLOP_BITS(FLOP_BITS)
     ) u_tiled (
         .clk          (clk),
         .read_enable  (read_enable),
@@ -55,7 +57,7 @@ module pza_ram_equiv_bench #(
         .write_data   (write_data)
     );
 
-    if (WIDTH * DEPTH > 4096) begin : g_report
+    if (WIDTH * DEPTH > FLOP_BITS) begin : g_report
       initial begin
         $display("ram 2p %0dx%0d: %0d rows by %0d columns of %0dx%0d macros", DEPTH, WIDTH,
                  u_tiled.g_macros.u_macros.Rows, u_tiled.g_macros.u_macros.Columns,

@@ -21,10 +21,16 @@ module pza_ram_equiv_tb;
   };
   localparam int WatchdogCycles = 20000;
 
+  // Small two-port tables that the ingress tiles below the flow's limit
+  localparam int SmallBenches = 2;
+  localparam int SmallWidths[SmallBenches] = '{32, 7};
+  localparam int SmallDepths[SmallBenches] = '{112, 112};
+  localparam int SmallFlopBits = 512;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic [Benches-1:0] bench_done;
-  int bench_errors[Benches];
+  logic [Benches+SmallBenches-1:0] bench_done;
+  int bench_errors[Benches+SmallBenches];
   int total_errors;
 
   always #5 clk = ~clk;
@@ -42,13 +48,28 @@ module pza_ram_equiv_tb;
     );
   end
 
+  for (genvar index = 0; index < SmallBenches; index++) begin : g_small_bench
+    pza_ram_equiv_bench #(
+        .WIDTH    (SmallWidths[index]),
+        .DEPTH    (SmallDepths[index]),
+        .TWO_PORT (1'b1),
+        .FLOP_BITS(SmallFlopBits)
+    ) u_bench (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .done       (bench_done[Benches+index]),
+        .error_count(bench_errors[Benches+index])
+    );
+  end
+
   // Run every shape and report
   initial begin
 `ifndef PZA_ASAP7
     $display("FAIL pza_ram_equiv_tb: built without PZA_ASAP7, so no macros are tiled");
     $fatal(1);
 `endif
-    $display("pza_ram_equiv_tb: %0d RAM shapes, tiled macros against flops", Benches);
+    $display("pza_ram_equiv_tb: %0d RAM shapes, tiled macros against flops",
+             Benches + SmallBenches);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     fork
@@ -60,7 +81,9 @@ module pza_ram_equiv_tb;
       end
     join_any
     total_errors = 0;
-    for (int index = 0; index < Benches; index++) total_errors += bench_errors[index];
+    for (int index = 0; index < Benches + SmallBenches; index++) begin
+      total_errors += bench_errors[index];
+    end
     if (total_errors == 0) begin
       $display("PASS pza_ram_equiv_tb: tiled and flop RAMs read the same data");
     end else begin
