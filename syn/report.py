@@ -8,7 +8,6 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 WORST_PATHS = 20
 FLOP_PREFIXES = ("DFF", "SDF")
-NETLIST = "1_2_yosys.v"
 BREAKDOWN_DEPTH = 3
 
 
@@ -17,114 +16,85 @@ def fail(message):
     sys.exit(1)
 
 
-def plain_name(name):
-    return name.lstrip("\\").replace("\\", "")
-
-
-def read_netlist(path):
-    """Return the instances of every module as (cell or module type, instance name)"""
+def read_module_stats(stat_path, design):
+    """Return the cells and flops of every kept module, by instance path, from the
+    statistics of a hierarchical synthesis. Each kept module is named after its
+    one instance (module$top.instance.path), so the name gives its place."""
+    if not stat_path.is_file():
+        fail(f"{stat_path} is missing, synthesis did not finish")
     modules = {}
-    instances = None
-    module_start = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)")
-    instance_start = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
-    with path.open(errors="replace") as netlist:
-        for line in netlist:
-            match = module_start.match(line)
-            if match:
-                instances = modules.setdefault(plain_name(match.group(1)), [])
-                continue
-            if line.startswith("endmodule"):
-                instances = None
-                continue
-            if instances is None:
-                continue
-            match = instance_start.match(line)
-            if match and match.group(1) not in ("module", "input", "output", "wire", "assign"):
-                instances.append((plain_name(match.group(1)), plain_name(match.group(2))))
+    name = None
+    cells_line = re.compile(r"^\s+(\d+)\s+\S+\s+cells$")
+    cell_line = re.compile(r"^\s+(\d+)\s+\S+\s+(\S+)$")
+    for line in stat_path.read_text().splitlines():
+        match = re.match(r"^=== (.*) ===$", line)
+        if match:
+            name = match.group(1)
+            if name == "design hierarchy":
+                break
+            if name == design:
+                path = design
+            elif f"${design}." in name:
+                path = name.split("$", 1)[1]
+            else:
+                fail(f"{stat_path}: module {name} does not name its instance under {design}")
+            if path in modules:
+                fail(f"{stat_path}: instance {path} appears twice")
+            modules[path] = [0, 0]
+            continue
+        if name is None:
+            continue
+        match = cells_line.match(line)
+        if match:
+            modules[path][0] = int(match.group(1))
+            continue
+        match = cell_line.match(line)
+        if match and match.group(2).startswith(FLOP_PREFIXES):
+            modules[path][1] += int(match.group(1))
+    if design not in modules:
+        fail(f"{stat_path} has no statistics of {design}")
     return modules
 
 
-class Netlist:
-    """Cells and flops under every module of a hierarchical netlist"""
-
-    def __init__(self, path, design):
-        if not path.is_file():
-            fail(f"{path} is missing, synthesis did not finish")
-        self.modules = read_netlist(path)
-        if design not in self.modules:
-            fail(f"{path} has no module {design}")
-        self.design = design
-        self.totals = {}
-
-    def count(self, module):
-        """Return the cells and flops of a module, its submodules included"""
-        if module not in self.totals:
-            cells = 0
-            flops = 0
-            for cell, _ in self.modules[module]:
-                if cell in self.modules:
-                    below = self.count(cell)
-                    cells += below[0]
-                    flops += below[1]
-                else:
-                    cells += 1
-                    flops += cell.startswith(FLOP_PREFIXES)
-            self.totals[module] = (cells, flops)
-        return self.totals[module]
-
-    def flops_per_submodule(self):
-        """Return the flops under each instance of the top, as the timing summary names it"""
-        flops = {}
-        for cell, instance in self.modules[self.design]:
-            if cell in self.modules:
-                flops[instance] = flops.get(instance, 0) + self.count(cell)[1]
-            elif cell.startswith(FLOP_PREFIXES):
-                submodule = instance.split("/")[0] if "/" in instance else "(top)"
-                flops[submodule] = flops.get(submodule, 0) + 1
-        return flops
-
-    def breakdown(self, depth):
-        """Return (path, copies, cells, flops) of the instances down to a depth, with
-        the copies of one generate loop folded into one row and the cells of a
-        module's own logic in a row named after the module path"""
-        rows = {}
-
-        def add(path, cells, flops):
-            folded = re.sub(r"\[\d+\]", "[*]", path)
-            copies, total_cells, total_flops = rows.get(folded, (0, 0, 0))
-            rows[folded] = (copies + 1, total_cells + cells, total_flops + flops)
-
-        def walk(module, path, level):
-            own_cells = 0
-            own_flops = 0
-            for cell, instance in self.modules[module]:
-                if cell not in self.modules:
-                    own_cells += 1
-                    own_flops += cell.startswith(FLOP_PREFIXES)
-                elif level < depth:
-                    walk(cell, f"{path}/{instance}" if path else instance, level + 1)
-                else:
-                    cells, flops = self.count(cell)
-                    add(f"{path}/{instance}", cells, flops)
-            if own_cells:
-                has_submodules = any(cell in self.modules for cell, _ in self.modules[module])
-                if not path:
-                    path = "(top)"
-                elif has_submodules:
-                    path = f"{path} (own logic)"
-                add(path, own_cells, own_flops)
-
-        walk(self.design, "", 0)
-        return [(path, copies, cells, flops) for path, (copies, cells, flops) in rows.items()]
+def parent_of(path, modules):
+    """Return the nearest kept module above an instance path"""
+    cut = len(path)
+    while True:
+        cut = path.rfind(".", 0, cut)
+        if cut < 0:
+            return None
+        if path[:cut] in modules:
+            return path[:cut]
 
 
-def results_of(reports):
-    """Return the results folder that belongs to a reports folder of the flow"""
-    parts = list(reports.resolve().parts)
-    if len(parts) < 4 or parts[-4] != "reports":
-        fail(f"{reports} is not a reports folder of the flow")
-    parts[-4] = "results"
-    return Path(*parts)
+def breakdown(modules, design, depth, fold=True):
+    """Return (path, copies, cells, flops) of the kept modules down to a depth. A
+    module at the depth counts the modules below it, and one above it that has
+    rows of its own below counts only its own logic. The copies of one generate
+    loop share a row when folded."""
+    ancestors = {}
+    for path in modules:
+        chain = [path]
+        while chain[-1] != design:
+            parent = parent_of(chain[-1], modules)
+            if parent is None:
+                fail(f"instance {path} has no parent under {design}")
+            chain.append(parent)
+        chain.reverse()
+        ancestors[path] = chain[min(depth, len(chain) - 1)]
+    split = {parent_of(shown, modules) for shown in ancestors.values() if shown != design}
+    rows = {}
+    copies = {}
+    for path, (cells, flops) in modules.items():
+        shown = ancestors[path]
+        name = "(top)" if shown == design else shown[len(design) + 1:]
+        if shown in split and shown != design:
+            name = f"{name} (own logic)"
+        folded = re.sub(r"\[\d+\]", "[*]", name) if fold else name
+        total_cells, total_flops = rows.get(folded, (0, 0))
+        rows[folded] = (total_cells + cells, total_flops + flops)
+        copies.setdefault(folded, set()).add(shown)
+    return [(name, len(copies[name]), cells, flops) for name, (cells, flops) in rows.items()]
 
 
 def synthesis_summary(reports):
@@ -180,13 +150,17 @@ def synthesis_summary(reports):
     if sum(cells for _, cells, _ in submodules) != int(facts["cells"]):
         fail(f"the submodule cell counts in {summary_path} do not add up to {facts['cells']}")
 
-    # Match the flops of the netlist to the submodules of the timing summary
-    netlist = Netlist(results_of(reports) / NETLIST, facts["design"])
-    flops = netlist.flops_per_submodule()
+    # Match the module statistics of synthesis to the submodules of the timing summary
+    design = facts["design"]
+    modules = read_module_stats(reports / "synth_stat.txt", design)
+    if sum(cells for cells, _ in modules.values()) != int(facts["cells"]):
+        fail(f"the module cell counts of synthesis do not add up to {facts['cells']}")
+    flops = {name: module_flops
+             for name, _, _, module_flops in breakdown(modules, design, 1, fold=False)}
     names = {name for name, _, _ in submodules}
-    for name, count in flops.items():
-        if count and name not in names:
-            fail(f"submodule {name} has {count} flops in the netlist and no cells in {summary_path}")
+    for name in flops:
+        if name not in names:
+            fail(f"submodule {name} of synthesis has no cells in {summary_path}")
 
     # Print the summary
     print(f"design {facts['design']}: {facts['cells']} cells, {facts['macros']} macros")
@@ -200,7 +174,7 @@ def synthesis_summary(reports):
     for name, cells, slack in sorted(submodules, key=lambda submodule: -submodule[1]):
         print(f"  {cells:9,d}  {flops.get(name, 0):9,d}  {slack:>8s}  {name}")
     print(f"cells and flops per module, {BREAKDOWN_DEPTH} levels down, copies of a loop in one row:")
-    rows = netlist.breakdown(BREAKDOWN_DEPTH)
+    rows = breakdown(modules, design, BREAKDOWN_DEPTH)
     for path, copies, cells, flops_below in sorted(rows, key=lambda row: -row[2]):
         print(f"  {cells:9,d}  {flops_below:9,d}  {copies:3d}x  {path}")
     print(f"{WORST_PATHS} worst setup paths at WC:")
@@ -354,14 +328,31 @@ def layout_summary(reports, logs):
     print("report: every net routed, no rule violation, no negative slack")
 
 
+def size_summary(reports):
+    """Print cells and flops per module from the synthesis statistics alone"""
+    design = reports.resolve().parts[-2]
+    modules = read_module_stats(reports / "synth_stat.txt", design)
+    cells = sum(module_cells for module_cells, _ in modules.values())
+    flops = sum(module_flops for _, module_flops in modules.values())
+    print(f"design {design}: {cells} cells, {flops} flops")
+    for depth in (1, BREAKDOWN_DEPTH):
+        print(f"cells and flops per module, {depth} levels down, copies of a loop in one row:")
+        rows = breakdown(modules, design, depth)
+        for path, copies, row_cells, row_flops in sorted(rows, key=lambda row: -row[2]):
+            print(f"  {row_cells:9,d}  {row_flops:9,d}  {copies:3d}x  {path}")
+
+
 def main():
     arguments = sys.argv[1:]
     if len(arguments) == 1:
         synthesis_summary(Path(arguments[0]))
+    elif len(arguments) == 2 and arguments[0] == "--size":
+        size_summary(Path(arguments[1]))
     elif len(arguments) == 3 and arguments[0] == "--layout":
         layout_summary(Path(arguments[1]), Path(arguments[2]))
     else:
-        fail("usage: report.py REPORTS_DIR | report.py --layout REPORTS_DIR LOGS_DIR")
+        fail("usage: report.py REPORTS_DIR | report.py --size REPORTS_DIR | "
+             "report.py --layout REPORTS_DIR LOGS_DIR")
 
 
 if __name__ == "__main__":
