@@ -230,6 +230,55 @@ Data buses and the fields that a valid qualifies are not checked. It passes on
 the slot 0 netlist. The routed netlist (`GATE_STAGE=route`) has not been
 simulated.
 
+## Size
+
+Cells and flops after synthesis on ASAP7, each unit at its widest slot, come
+from `make synth DESIGN=<unit>`, which prints them per submodule. To see them
+three levels down from the synthesis statistics alone, run
+`python3 syn/report.py --size build/syn/<unit>/reports/asap7/<unit>/base`.
+Flops are the DFF and SDF cells, and a RAM macro counts as one cell. A row
+marked 8x sums eight copies of one generate loop.
+
+| Unit | Submodule | Cells | Flops |
+|---|---|---|---|
+| `pza_ingress` (slot 0) | whole unit | 969,843 | 126,878 |
+| | `u_store` | 416,654 | 67,623 |
+| | `u_store.u_end`, first-DW tables (8x) | 159,680 | 28,928 |
+| | `u_store.u_end`, start tables (8x) | 69,720 | 12,656 |
+| | `u_store.u_end`, granule count tables (8x) | 44,751 | 8,136 |
+| | `u_store`, header free lists (8x) | 39,592 | 6,872 |
+| | `u_parse` | 227,675 | 16,635 |
+| | `u_check` | 181,713 | 30,581 |
+| | `u_check`, record queues (8x) | 155,164 | 28,024 |
+| | `u_reader` | 112,655 | 11,271 |
+| | `u_credit` | 7,339 | 734 |
+| `pza_link` (slot 0) | whole unit | 242,793 | 26,183 |
+| | `u_tx` | 140,595 | 12,689 |
+| | `u_rx` | 70,038 | 8,816 |
+| | `u_pack` | 25,356 | 4,270 |
+| | `u_fc` | 6,751 | 390 |
+| `pza_queue` (slot 0) | whole unit | 50,433 | 6,564 |
+| | `u_lists` | 33,416 | 3,911 |
+| | `g_egress[*].u_egress` (9x) | 5,426 | 745 |
+| | `u_enqueue` | 4,211 | 757 |
+| | `u_free_fifo` | 2,354 | 451 |
+| `pza_mgmt` | whole unit | 50,011 | 7,740 |
+| | `u_regs.g_counters[*].u_counters` (9x) | 46,566 | 7,245 |
+| `pza_cfg` | whole unit | 37,726 | 6,595 |
+| | `u_header` of the bridges (9x) | 11,684 | 1,917 |
+| | `u_aer` of the bridges (9x) | 10,534 | 2,903 |
+| | `u_capability` of the bridges (9x) | 8,369 | 1,137 |
+
+The ingress figures were taken with every table of the header banks in flops.
+Each bank's slice of a table is under the 4,096 bits that the flow allows in
+flops, so the RAM wrapper kept it there, and the eight copies of five tables
+made up 469,000 of the 970,000 cells. A table of this kind can be placed in
+register-file macros through `FLOP_BITS` of `pza_ram_2p`, which the ingress
+sets to 512 bits (`TABLE_FLOP_BITS` in `pza_ingress_pkg.sv`). In this tree the
+record queues and the header free lists are placed in macros, and the start,
+count and first-DW tables of `pza_ingress_store_end.sv` are still in flops.
+The ingress has not been synthesized again since the change.
+
 ## Known issues
 
 Failing tests are listed with their reasons in `dv/known_issues.txt`; they run
