@@ -262,12 +262,20 @@ marked 8x sums eight copies of one generate loop.
 | | `g_egress[*].u_egress` (9x) | 5,426 | 745 |
 | | `u_enqueue` | 4,211 | 757 |
 | | `u_free_fifo` | 2,354 | 451 |
+| `pza_egress` (slot 0) | whole unit | 38,728 | 3,959 |
+| | `u_tx` | 26,279 | 2,103 |
+| | `u_order` | 5,201 | 944 |
+| | `u_local` | 3,553 | 659 |
+| | `u_credit` | 3,168 | 214 |
 | `pza_mgmt` | whole unit | 50,011 | 7,740 |
 | | `u_regs.g_counters[*].u_counters` (9x) | 46,566 | 7,245 |
 | `pza_cfg` | whole unit | 37,726 | 6,595 |
 | | `u_header` of the bridges (9x) | 11,684 | 1,917 |
 | | `u_aer` of the bridges (9x) | 10,534 | 2,903 |
 | | `u_capability` of the bridges (9x) | 8,369 | 1,137 |
+
+The scheduler, crossbar, hot-plug unit, receive alignment and bank pool have
+not been measured this way yet.
 
 The ingress figures were taken with every table of the header banks in flops.
 Each bank's slice of a table is under the 4,096 bits that the flow allows in
