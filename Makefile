@@ -169,7 +169,7 @@ help:
 	@echo "make synth-all     synthesis and timing of every unit in turn (outside CI)"
 	@echo "make pnr           layout of DESIGN=$(DESIGN) through detailed route, and its checks (outside CI)"
 	@echo "make gate-reset    the synthesized egress netlist in Icarus from unknown state through reset"
-	@echo "make gate-unit     the slot 0 benches of the egress unit test on the synthesized netlist"
+	@echo "make gate-unit     the egress unit test on the synthesized netlist (SLOT=5 GATE_STAGE=route: routed)"
 
 # The whole-switch models and the Yosys and Verilator reads of pza_top take the
 # longest, so their jobs are named first and start first
@@ -638,31 +638,39 @@ endif
 	@vvp -n $(GATE_RUN).vvp | tee $(GATE_RUN).log
 	@grep -q '^PASS' $(GATE_RUN).log
 
-# The slot 0 benches of the egress unit test run on the synthesized slot 0
-# netlist in Verilator. The netlist has no SLOT parameter, so the bench's
-# parameter pin is left unmatched (PINNOTFOUND).
-GATE_UNIT_DIR = $(BUILD)/gate/egress_unit
+# make gate-unit                         synthesized slot 0 netlist of pza_egress
+# make gate-unit SLOT=5 GATE_STAGE=route  routed netlist, after make pnr
+# The egress unit test runs on the netlist in Verilator with the ASAP7 cell
+# models, with only the benches whose slot builds the netlist's logic. The
+# netlist has no SLOT parameter, so the bench's parameter pin is left unmatched
+# (PINNOTFOUND).
+GATE_UNIT_DIR = $(BUILD)/gate/egress_unit_slot$(SLOT)_$(GATE_STAGE)
 
 .PHONY: gate-unit
 gate-unit: DESIGN = pza_egress
-gate-unit: SLOT = 0
 gate-unit:
-	@$(call require,yosys)
 	@$(call require,verilator)
+	@[[ -n "$(GATE_NETLIST.$(GATE_STAGE))" ]] || { echo "gate-unit: GATE_STAGE must be synth or route" >&2; exit 1; }
+ifeq ($(GATE_STAGE),synth)
+	@$(call require,yosys)
 	$(SYN_FLOW) synth
-	@echo "gate-unit: verilating $(SYN_RESULTS)/1_2_yosys.v with the egress bench"
+endif
+	@[[ -f $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) ]] || \
+	  { echo "gate-unit: $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) is missing, run make pnr first" >&2; exit 1; }
+	@echo "gate-unit: verilating $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) with the egress unit test"
+	@rm -rf $(GATE_UNIT_DIR)
 	@mkdir -p $(GATE_UNIT_DIR)
 	verilator --cc --exe --main --timing -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
 	  --x-assign unique --x-initial unique --Mdir $(GATE_UNIT_DIR) \
-	  --top-module pza_egress_gate_unit_tb rtl/pza_pkg.sv $(ASAP7_CELL_MODELS) \
-	  $(SYN_RESULTS)/1_2_yosys.v dv/unit/egress/pza_egress_bench.sv \
-	  syn/pza_egress_gate_unit_tb.sv > $(GATE_UNIT_DIR)/build.log 2>&1 || \
+	  --top-module pza_egress_tb -GNETLIST_SLOT=$(SLOT) rtl/pza_pkg.sv $(ASAP7_CELL_MODELS) \
+	  $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) dv/unit/egress/pza_egress_bench.sv \
+	  dv/unit/egress/pza_egress_tb.sv > $(GATE_UNIT_DIR)/build.log 2>&1 || \
 	  { tail -n 20 $(GATE_UNIT_DIR)/build.log; echo "gate-unit: FAIL verilating" >&2; exit 1; }
 	@echo "gate-unit: compiling"
 	make --no-print-directory -j $(BUILD_JOBS) -C $(GATE_UNIT_DIR) \
-	  -f Vpza_egress_gate_unit_tb.mk OPT_FAST=-O0 OPT_SLOW=-O0 >> $(GATE_UNIT_DIR)/build.log 2>&1 || \
+	  -f Vpza_egress_tb.mk OPT_FAST=-O0 OPT_SLOW=-O0 >> $(GATE_UNIT_DIR)/build.log 2>&1 || \
 	  { tail -n 20 $(GATE_UNIT_DIR)/build.log; echo "gate-unit: FAIL compiling" >&2; exit 1; }
 	@echo "gate-unit: running"
-	@$(GATE_UNIT_DIR)/Vpza_egress_gate_unit_tb +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	@$(GATE_UNIT_DIR)/Vpza_egress_tb +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  | tee $(GATE_UNIT_DIR)/run.log
 	@grep -q '^PASS' $(GATE_UNIT_DIR)/run.log
