@@ -573,13 +573,16 @@ synth-report:
 # ============================================================================
 # Layout on ASAP7
 #
-# make pnr DESIGN=pza_egress SLOT=5   one unit through detailed route
+# make pnr DESIGN=pza_egress SLOT=5          one unit through detailed route
+# make pnr DESIGN=pza_sched_egress SLOT=3    one module of a unit, for one port
 # The stock flow runs from the synthesis of make synth, with the same
 # configuration and constraints, and syn/route_check.tcl times the routed block
-# at both corners and checks its wires. Blocks past PNR_CELL_LIMIT cells are
-# refused before floorplan, because 60,000 cells take 18 GB.
+# at both corners and checks its wires.
 
-PNR_CELL_LIMIT ?= 30000
+# Refuse a block past 40,000 cells before floorplan. Such a unit is laid out
+# module by module or at a narrow slot instead, because detailed route already
+# takes 6.3 GB for the 19,286 cells of the egress at slot 5.
+PNR_CELL_LIMIT ?= 40000
 
 .PHONY: pnr pnr-report
 pnr:

@@ -37,10 +37,13 @@ export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(call unique,$(SOURCES)))
 export VERILOG_INCLUDE_DIRS = $(PROJECT_ROOT)/rtl $(PROJECT_ROOT)/include
 export SDC_FILE = $(PROJECT_ROOT)/syn/pza.sdc
 
-# Select the widest slot for slot-parameterized units
+# Select the slot of slot-parameterized units and of the per-port modules that
+# are laid out alone, with the parameters their unit gives them
 SLOT ?= 0
-ifneq ($(filter pza_ingress pza_queue pza_egress pza_link,$(DESIGN)),)
+ifneq ($(filter pza_ingress pza_queue pza_egress pza_link pza_xbar_output,$(DESIGN)),)
   export VERILOG_TOP_PARAMS = SLOT $(SLOT)
+else ifeq ($(DESIGN),pza_sched_egress)
+  export VERILOG_TOP_PARAMS = EGRESS $(SLOT) ROWS_CAPACITY pza_pkg::slot_staging_rows($(SLOT))
 endif
 
 # Map RAMs over 4,096 bits to the platform macros
