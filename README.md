@@ -178,57 +178,83 @@ management figures predate the changes made to those units since. In the egress,
 input (`xbar_egress_side`) to the partner credit registers miss the half cycle
 that they are given by 636 ps at WC.
 
+### Layout
+
 Layout runs from the same configuration (`syn/config.mk`) and constraints
-(`syn/pza.sdc`) as synthesis. `make pnr` takes one unit or one module of a unit
-through floorplan, placement, clock tree, global and detailed route with the
-stock OpenROAD flow, which repairs setup and hold at both corners after the
-clock tree and after global route. Every port has its own minimum and maximum
-input or output delay. The asynchronous reset pins are timed from the clock
-tree on (recovery and removal), because their nets are buffered by then. The
-routed block is extracted and timed at WC and BC, and `make pnr` fails when a
-net has no wire, when the router or the rule check of the routed layout reports
-a violation, when any slack is negative at either corner, or when a report that
-it reads is missing. A block of more than 30,000 cells after synthesis is
-refused (`PNR_CELL_LIMIT`), because the build machine's memory is shared and
-60,000 cells take 18 GB.
+(`syn/pza.sdc`) as synthesis. `make pnr` takes one unit, or one module of a
+unit, through floorplan, placement, clock tree, global and detailed route with
+the stock OpenROAD flow. Setup and hold are repaired at both corners after the
+clock tree. The repair after global route is skipped
+(`SKIP_INCREMENTAL_REPAIR`), because its incremental reroute stopped at a
+congestion error (GRT-0232) on the egress at slot 5 although the first global
+route of that block has no overflow at 18% usage. Every port has its own
+minimum and maximum input or output delay. The asynchronous reset pins are
+timed from the clock tree on (recovery and removal), because their nets are
+buffered by then.
 
-No layout has been completed yet, so `make pnr` has no figures here. The
-egress at slot 5 has been taken through floorplan, placement, the clock tree
-and global route, and its detailed route has not finished. The repair after
-global route is skipped (`SKIP_INCREMENTAL_REPAIR` in `syn/config.mk`), because
-its incremental reroute stopped at a congestion error (GRT-0232) on this block
-although the first global route had no overflow at 18% usage.
+The routed block is extracted and timed at WC and BC, and `make pnr` fails
+when a net has no wire, when the router or the rule check of the routed layout
+reports a violation, when any slack is negative at either corner, or when a
+report that it reads is missing. `make pnr-report` prints the summary of the
+last run again.
 
-A block up to 40,000 cells is taken whole. A larger unit is taken module by
-module, with `DESIGN` naming a module in the unit's folder (for example
-`make pnr DESIGN=pza_queue_lists`), and the whole switch unit by unit.
+A block of up to 40,000 cells after synthesis is laid out whole. A larger unit
+is laid out module by module, with `DESIGN` naming a module in the unit's
+folder and `SLOT` selecting the port for a per-port module (for example
+`make pnr DESIGN=pza_sched_egress SLOT=5`), or at a narrow slot. `make pnr`
+refuses a larger block before floorplan (`PNR_CELL_LIMIT`).
 
-| Block | Cells after synthesis | Taken as | Layout run |
-|---|---|---|---|
-| `pza_egress` (slot 5) | 19,286 | whole | started, not finished |
-| `pza_egress` (slot 0) | 39,452 | whole | no, over the 30,000-cell limit of the shared build machine |
-| `pza_cfg` | 40,223 | its modules | no |
-| `pza_mgmt` | 49,382 | its modules | no |
-| `pza_queue` (slot 0) | 50,433 | its modules | no |
-| `pza_sched` | 50,871 | its modules | no |
-| `pza_xbar` | 146,790 | its modules | no |
-| `pza_link` (slot 0) | 243,013 | its modules | no |
-| `pza_hotplug` | 438,969 | its modules | no |
-| `pza_ingress` (slot 0) | 969,019 | its modules | no |
-| `pza_top` | | unit by unit | no |
+Each unit is laid out as follows. The cell counts come from `make synth`, or
+from the synthesis step of `make pnr` for a module.
 
-The sizes of the single modules have not been measured, so a module can still
-be over the limit.
+| Block | Cells after synthesis | Laid out as |
+|---|---|---|
+| `pza_egress` (slot 5) | 19,286 | whole |
+| `pza_egress` (slot 0) | 39,452 | whole |
+| `pza_cfg` | 40,223 | its modules, for example `pza_cfg_bridge` (3,435 cells at port 1) |
+| `pza_mgmt` | 49,382 | its modules, and `pza_mgmt_regs` (50,393 cells) is still too large |
+| `pza_queue` (slot 0) | 50,433 | its modules, and at slot 5 the whole unit (45,765 cells) is still too large |
+| `pza_sched` | 50,871 | `pza_sched_egress` per egress (5,594 cells at egress 0, 5,624 at egress 5) |
+| `pza_xbar` | 146,790 | `pza_xbar_output` per egress (11,523 cells at slot 5) |
+| `pza_link` (slot 0) | 243,013 | its modules |
+| `pza_hotplug` | 438,969 | its modules |
+| `pza_ingress` (slot 0) | 969,019 | its modules |
+| `pza_top` | | unit by unit |
 
-The synthesized egress netlist is simulated as well. `make gate-unit` runs
-the two slot 0 benches of the egress unit test (upstream x16 with a core reset
-in mid-traffic, and upstream discard at the x4 strap) on the slot 0 netlist in
-Verilator with the ASAP7 cell models, and passes. `make gate-reset` starts the
-netlist from unknown state in Icarus, holds reset for 8 cycles and requires
-every control output to be known in reset and for the 32 idle cycles after it.
-Data buses and the fields that a valid qualifies are not checked. It passes on
-the slot 0 netlist. The routed netlist (`GATE_STAGE=route`) has not been
-simulated.
+The results of the layout runs made so far are listed below.
+
+LAYOUT_RESULTS
+
+The egress at slot 5 did not get through detailed route. Its first pass left
+5,705 violations, nearly all of them on M2 (2,637 end-of-line keep-out, 791
+recheck, 467 end-of-line and 408 shorts), and the second pass had brought them
+down to 2,100 at 80% when the kernel killed the router for want of memory. The
+router held 7.0 GB then, and the other jobs on the shared machine held the rest
+of its 23 GB. An earlier run of the same block had stopped at the same point.
+Global route had no overflow (18% usage, 39% on M2), so nothing in the reports
+points at utilization, pin placement or the layer range, and the configuration
+was left as it is. You should run a layout of this size only when about 8 GB
+are free, and with `NUM_CORES` at no more than 3.
+
+Two more figures of that run matter for the next one. The hold repair after
+the clock tree added 533 buffers (16% of the area, 51% utilization after it),
+because every input has a minimum delay of 0 ps against a clock tree latency of
+about 200 ps. The worst setup slack after global route was -706.9 ps at WC, on
+the recovery path from `rst_n`, which has half the cycle as its input delay
+although the reset synchronizer of `pza_top` drives it straight from a flop.
+Both follow from the even port split and change with the port budgets.
+
+The synthesized egress netlist is simulated as well. `make gate-unit` runs the
+egress unit test (`dv/unit/egress/pza_egress_tb.sv`) on the netlist in
+Verilator with the ASAP7 cell models. The netlist has no `SLOT` parameter, so
+the test's `NETLIST_SLOT` parameter selects the benches whose slot builds the
+same logic, which are the slot 0 benches for a slot 0 netlist and the x4 slots
+6 and 8 for a slot 5 netlist. `make gate-reset` starts the netlist from unknown
+state in Icarus, holds reset for 8 cycles and requires every control output to
+be known in reset and for the 32 idle cycles after it. Data buses and the
+fields that a valid qualifies are not checked. Both pass on the synthesized
+slot 5 netlist. The routed netlist (`GATE_STAGE=route`) has not been simulated,
+because no egress layout has finished.
 
 ## Known issues
 
