@@ -584,6 +584,10 @@ synth-report:
 # takes 6.3 GB for the 19,286 cells of the egress at slot 5.
 PNR_CELL_LIMIT ?= 40000
 
+# Time the checks of the routed block the way the flow times its own steps,
+# because the flow's run target does not
+PNR_TIME = /usr/bin/time -f 'Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB.'
+
 .PHONY: pnr pnr-report
 pnr:
 	@$(call require,yosys)
@@ -600,7 +604,9 @@ pnr:
 	@echo "pnr: floorplan, placement, clock tree, global and detailed route"
 	$(SYN_FLOW) route
 	@echo "pnr: checking wires, rules and timing at the WC and BC corners"
-	$(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/route_check.tcl) RUN_LOG_NAME_STEM=route_check
+	$(PNR_TIME) -o $(SYN_LOGS)/route_check.time \
+	  env $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/route_check.tcl) RUN_LOG_NAME_STEM=route_check
+	@cat $(SYN_LOGS)/route_check.time >> $(SYN_LOGS)/route_check.log
 	@python3 syn/report.py --layout $(SYN_REPORTS) $(SYN_LOGS)
 
 pnr-report:

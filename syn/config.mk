@@ -44,6 +44,8 @@ ifneq ($(filter pza_ingress pza_queue pza_egress pza_link pza_xbar_output,$(DESI
   export VERILOG_TOP_PARAMS = SLOT $(SLOT)
 else ifeq ($(DESIGN),pza_sched_egress)
   export VERILOG_TOP_PARAMS = EGRESS $(SLOT) ROWS_CAPACITY pza_pkg::slot_staging_rows($(SLOT))
+else ifeq ($(DESIGN),pza_cfg_bridge)
+  export VERILOG_TOP_PARAMS = PORT $(SLOT)
 endif
 
 # Map RAMs over 4,096 bits to the platform macros

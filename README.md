@@ -223,7 +223,9 @@ from the synthesis step of `make pnr` for a module.
 
 The results of the layout runs made so far are listed below.
 
-LAYOUT_RESULTS
+| Block and command | Cells | Utilization | Routed | Router violations | Rule check | Setup slack WC / BC | Hold slack WC / BC | Run time |
+|---|---|---|---|---|---|---|---|---|
+| `pza_egress` slot 5, `make pnr DESIGN=pza_egress SLOT=5` | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps / not timed, after global route | +0.03 ps after the clock tree repair / not timed after route | 80 min to the stop |
 
 The egress at slot 5 did not get through detailed route. Its first pass left
 5,705 violations, nearly all of them on M2 (2,637 end-of-line keep-out, 791
