@@ -211,7 +211,7 @@ from the synthesis step of `make pnr` for a module.
 |---|---|---|
 | `pza_egress` (slot 5) | 19,286 | whole |
 | `pza_egress` (slot 0) | 39,452 | whole |
-| `pza_cfg` | 40,223 | its modules, for example `pza_cfg_bridge` (3,435 cells at port 1) |
+| `pza_cfg` | 40,223 | its modules, for example `pza_cfg_bridge` (3,435 cells at port 0) |
 | `pza_mgmt` | 49,382 | its modules, and `pza_mgmt_regs` (50,393 cells) is still too large |
 | `pza_queue` (slot 0) | 50,433 | its modules, and at slot 5 the whole unit (45,765 cells) is still too large |
 | `pza_sched` | 50,871 | `pza_sched_egress` per egress (5,594 cells at egress 0, 5,624 at egress 5) |
@@ -226,6 +226,16 @@ The results of the layout runs made so far are listed below.
 | Block and command | Cells | Utilization | Routed | Router violations | Rule check | Setup slack WC / BC | Hold slack WC / BC | Run time |
 |---|---|---|---|---|---|---|---|---|
 | `pza_egress` slot 5, `make pnr DESIGN=pza_egress SLOT=5` | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps / not timed, after global route | +0.03 ps after the clock tree repair / not timed after route | 80 min to the stop |
+| `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0` | 5,594 | 41% placed, 51% after the clock tree | yes, every net | 0 | 69 | -733.5 ps / -338.0 ps (register to register +216.1 / +1,111.5 ps) | +28.5 ps / +8.7 ps | 24 min |
+
+The scheduler module of egress 0 (`pza_sched_egress`) routes every net, and
+the router ends its fifth pass with no violation after 1,686 in the first. The
+rule check of the finished layout still finds 69 violations on M2 to M4 (44
+end-of-line keep-out, 10 metal spacing, 6 corner spacing, 6 end-of-line
+spacing, 3 minimum width), so the block fails `make pnr`. Its failing setup
+paths all run from `request` straight to `clear_to_send`, which is an input to
+output path with no time left under the half-cycle split that a module gets
+without a budget. Its register to register paths meet timing at both corners.
 
 The egress at slot 5 did not get through detailed route. Its first pass left
 5,705 violations, nearly all of them on M2 (2,637 end-of-line keep-out, 791
