@@ -227,6 +227,7 @@ The results of the layout runs made so far are listed below.
 |---|---|---|---|---|---|---|---|---|
 | `pza_egress` slot 5, `make pnr DESIGN=pza_egress SLOT=5` | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
 | `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0` | 5,594 | 41% placed, 51% after the clock tree | yes, every net | 0 | 69 | -733.5 ps / -338.0 ps (register to register +216.1 / +1,111.5 ps) | +28.5 ps / +8.7 ps | 24 min |
+| `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1` | 3,435 | 43% placed | no, stopped in the clock tree step | not run | not run | not timed | -93.3 ps after 973 hold buffers, at the buffer limit | 4 min to the stop |
 
 The scheduler module of egress 0 (`pza_sched_egress`) routes every net, and
 the router ends its fifth pass with no violation after 1,686 in the first. The
@@ -236,6 +237,14 @@ spacing, 3 minimum width), so the block fails `make pnr`. Its failing setup
 paths all run from `request` straight to `clear_to_send`, which is an input to
 output path with no time left under the half-cycle split that a module gets
 without a budget. Its register to register paths meet timing at both corners.
+
+The configuration bridge of port 1 (`pza_cfg_bridge`) stopped in the clock
+tree step, where the hold repair reached the flow's buffer limit (RSZ-0060)
+after 973 buffers with 747 endpoints failing hold by up to 152 ps. Nearly all
+of them are AER header log registers that capture an input port directly, and
+the input has a minimum delay of 0 ps against a clock tree latency of about
+150 ps. A minimum delay that includes the driving register's clock latency and
+clock-to-output time removes that repair.
 
 The egress at slot 5 did not get through detailed route. Its first pass left
 5,705 violations, nearly all of them on M2 (2,637 end-of-line keep-out, 791
