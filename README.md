@@ -233,7 +233,9 @@ The scheduler module of egress 0 (`pza_sched_egress`) routes every net, and
 the router ends its fifth pass with no violation after 1,686 in the first. The
 rule check of the finished layout still finds 69 violations on M2 to M4 (44
 end-of-line keep-out, 10 metal spacing, 6 corner spacing, 6 end-of-line
-spacing, 3 minimum width), so the block fails `make pnr`. Its failing setup
+spacing, 3 minimum width), so the block fails `make pnr`. The same 69 are
+found on the layout before the filler cells are placed, so they are left by
+the router and not by the fill. Its failing setup
 paths all run from `request` straight to `clear_to_send`, which is an input to
 output path with no time left under the half-cycle split that a module gets
 without a budget. Its register to register paths meet timing at both corners.
