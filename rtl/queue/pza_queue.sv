@@ -49,7 +49,7 @@ module pza_queue
   localparam int unsigned HdrEntries = HDR_PER_QUAD * slot_quads(SLOT);
   localparam int unsigned Entries = HdrEntries + SYNTH_ENTRIES;
   localparam bit BroadcastSlot = (SLOT == UPSTREAM_PORT);
-  localparam int unsigned XferDepth = 2;
+  localparam int unsigned XferDepth = 2 ** $clog2(HANDOVER_BOOKINGS);
   localparam int unsigned UrDepth = 4;
   localparam int unsigned UrCountW = $clog2(UrDepth + 1);
   localparam int unsigned LocalDepth = 4;
@@ -116,8 +116,9 @@ module pza_queue
   source_e accept_source;
   hdr_index_t [NUM_PORTS-1:0] shown_head;
   hdr_index_t accept_head;
-  logic [1:0] booked_q;
-  logic [1:0] booked_next;
+  logic [HANDOVER_W-1:0] booked_q;
+  logic [HANDOVER_W-1:0] booked_next;
+  logic accept_pending;
   logic transfer_take;
   logic request_enable;
   logic retire_ready;
@@ -278,10 +279,22 @@ module pza_queue
     end
   end
 
-  // Limit bookings to one packet ahead of the reader
+  // Count bookings until the reader takes them. A request shown now can still
+  // be accepted next cycle unless an accept arrived, which blocks the ingress for
+  // a cycle, so it counts as booked.
   assign transfer_take = queue_ingress_xfer_valid && ingress_queue_xfer_ready;
-  assign booked_next = booked_q + 2'(accept_any) - 2'(transfer_take);
-  assign request_enable = ingress_queue_xfer_lead && booked_next <= 2'd1;
+  assign booked_next = booked_q + HANDOVER_W'(accept_any) - HANDOVER_W'(transfer_take);
+
+  always_comb begin
+    accept_pending = 1'b0;
+    for (int egress = 0; egress < NUM_PORTS; egress++) begin
+      accept_pending = accept_pending | queue_sched_req[egress].valid;
+    end
+    accept_pending = accept_pending && !accept_any;
+  end
+
+  assign request_enable = ingress_queue_xfer_lead
+      && booked_next + HANDOVER_W'(accept_pending) < HANDOVER_W'(HANDOVER_BOOKINGS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -17,7 +17,7 @@ module pza_queue_checker
     input port_mask_t sched_queue_accept,
     input port_mask_t shown_prev_valid,
     input logic ingress_queue_xfer_lead,
-    input logic [1:0] booked_q,
+    input logic [HANDOVER_W-1:0] booked_q,
     input logic transfer_push,
     input logic transfer_push_ready,
     input logic ur_push,
@@ -71,14 +71,15 @@ module pza_queue_checker
   a_no_own_request :
   assert property (@(posedge clk) disable iff (!rst_n) !request_valid[SLOT]);
 
-  // Bookings stay within one packet ahead, and every FIFO has room when pushed
+  // Hand over at most the queue's share of the bookings, and every FIFO has room when pushed
   a_booked_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) booked_q <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      booked_q <= HANDOVER_W'(HANDOVER_BOOKINGS));
 
-  // Request only while at most one booking waits for the reader, which with
-  // the reader's lead keeps the ingress to three bookings
+  // A shown request always leaves room for its own accept
   a_request_room :
-  assert property (@(posedge clk) disable iff (!rst_n) request_valid != '0 |-> booked_q <= 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid != '0 |-> booked_q < HANDOVER_W'(HANDOVER_BOOKINGS));
 
   a_transfer_room :
   assert property (@(posedge clk) disable iff (!rst_n) transfer_push |-> transfer_push_ready);

@@ -15,6 +15,11 @@ package pza_queue_pkg;
   localparam int unsigned SYNTH_ENTRIES = 16;
   localparam int unsigned SYNTH_W = 4;
 
+  // Bookings handed over to the reader or still to be seen as accepts. The
+  // reader holds the rest of the slot's bookings.
+  localparam int unsigned HANDOVER_BOOKINGS = 3;
+  localparam int unsigned HANDOVER_W = 3;
+
   // Posted sequence numbers, twice the deepest queue
   localparam int unsigned STAMP_W = 11;
   typedef logic [STAMP_W-1:0] stamp_t;

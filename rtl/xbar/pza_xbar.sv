@@ -35,8 +35,8 @@ module pza_xbar
   port_mask_t output_book;
   port_mask_t route_push;
   port_t [NUM_PORTS-1:0] route_push_egress;
-  // Bookings per ingress are bounded by the reader, which the bound checker
-  // asserts, so the push handshake feeds only the checker.
+  // The queue and the reader keep each ingress within its bookings, which the
+  // checker asserts, so the push handshake feeds only the checker.
   /* verilator lint_off UNUSEDSIGNAL */
   port_mask_t route_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -73,7 +73,7 @@ module pza_xbar
 
     pza_fifo #(
         .WIDTH($bits(port_t)),
-        .DEPTH(SOURCE_BOOKINGS)
+        .DEPTH(route_depth(source))
     ) u_route (
         .clk       (clk),
         .rst_n     (rst_n),

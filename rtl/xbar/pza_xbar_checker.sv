@@ -43,19 +43,20 @@ module pza_xbar_checker
     end
 
     // Count bookings not yet fully crossed
-    logic [2:0] bookings_q;
+    logic [4:0] bookings_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         bookings_q <= '0;
       end else begin
-        bookings_q <= bookings_q + 3'(route_push[source])
-            - 3'(input_move[source] && ingress_xbar_last[source]);
+        bookings_q <= bookings_q + 5'(route_push[source])
+            - 5'(input_move[source] && ingress_xbar_last[source]);
       end
     end
 
-    a_three_bookings :
-    assert property (@(posedge clk) disable iff (!rst_n) bookings_q <= 3'd3);
+    a_source_bookings :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(bookings_q) <= slot_bookings(source));
 
     // One booking per ingress and cycle, always queued
     a_one_booking :

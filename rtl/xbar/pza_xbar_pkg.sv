@@ -6,7 +6,11 @@ package pza_xbar_pkg;
   // Output staging
   localparam int unsigned ROWS_FREE_W = 5;
   localparam int unsigned BOOK_ROWS_W = 6;
-  localparam int unsigned SOURCE_BOOKINGS = 4;
+
+  // Route FIFO of each ingress, sized up to a power of two around its bookings
+  function automatic int unsigned route_depth(int unsigned source);
+    return 2 ** $clog2(slot_bookings(source));
+  endfunction
 
   typedef logic [BOOK_ROWS_W-1:0] book_rows_t;
 

@@ -16,10 +16,12 @@ module pza_queue_bench
 
   localparam int unsigned HdrEntries = HDR_PER_QUAD * slot_quads(SLOT);
   localparam int WatchdogCycles = 20000;
+  localparam int HandoverBookings = 3;
 
   typedef enum int {
     PHASE_MAIN_PATH,
     PHASE_THROUGHPUT,
+    PHASE_HANDOVER,
     PHASE_RANDOM,
     PHASE_ID_ORDER,
     PHASE_NP_BLOCKED,
@@ -799,6 +801,46 @@ module pza_queue_bench
       ready_percent  = 80;
       lead_percent   = 85;
       wait_empty("throughput");
+    end
+
+    // A stopped reader leaves the queue holding its share of bookings and no more
+    phase = PHASE_HANDOVER;
+    begin
+      int egress;
+      int most;
+      int refused;
+      accept_percent = 100;
+      ready_percent = 0;
+      lead_percent = 100;
+      egress = pick_egress();
+      repeat (8) begin
+        int uid;
+        desc_t desc;
+        uid  = next_uid++;
+        desc = make_desc(uid, egress, CLASS_P, ROUTE_PORT, 32);
+        pending_desc.push_back(desc);
+        pending_uid.push_back(uid);
+      end
+      most = 0;
+      refused = 0;
+      repeat (60) begin
+        @(posedge clk);
+        if (bookings.size() > most) most = bookings.size();
+        if (bookings.size() == HandoverBookings && queue_sched_req[egress].valid == 1'b0) begin
+          refused++;
+        end
+      end
+      $display("pza_queue_bench slot %0d: %0d bookings held for a stopped reader, %0d cycles refused",
+               SLOT, most, refused);
+      if (most != HandoverBookings) begin
+        fail($sformatf("queue held %0d bookings for the reader, expected %0d", most,
+                       HandoverBookings));
+      end
+      if (refused < 40) fail("queue kept requesting with its share of bookings held");
+      accept_percent = 70;
+      ready_percent  = 80;
+      lead_percent   = 85;
+      wait_empty("handover");
     end
 
     // Random traffic with every route and class

@@ -22,6 +22,13 @@ module pza_xbar_bench
     return 6;
   endfunction
 
+  // Bookings an ingress may hold
+  function automatic int bookings_of(int port);
+    if (port <= 2) return 12;
+    if (port <= 4) return 8;
+    return 5;
+  endfunction
+
   function automatic int width_of(int port);
     int lanes_dw;
     if (port == 0) return 32;
@@ -54,7 +61,12 @@ module pza_xbar_bench
     int stall_cycles;
     int stalled;
     int book_cycle;
+    bit deep;
   endclass
+
+  localparam int DeepPhase = 3;
+  localparam int RandomPhase = 4;
+  localparam int NotYet = 32'h4000_0000;
 
   // Core reset of the crossbar alone for three cycles in mid-traffic
   localparam int ResetCycles = 3;
@@ -128,6 +140,8 @@ module pza_xbar_bench
   int stream_ready;
   int stream_busy;
   int stream_seen;
+  int deep_source;
+  int deep_peak;
 
   function automatic void fail(string message);
     error_count++;
@@ -192,6 +206,14 @@ module pza_xbar_bench
     packet.follows = 1'b1;
     pending.push_back(packet);
 
+    // Phase 3: one ingress of the widest downstream slot fills its bookings before moving a row
+    deep_source = (MODE == LANE_MODE_X16) ? 1 : ((MODE == LANE_MODE_X8) ? 3 : 5);
+    for (int index = 0; index < bookings_of(deep_source); index++) begin
+      packet = make_packet(deep_source, 0, 32, DeepPhase);
+      packet.deep = 1'b1;
+      pending.push_back(packet);
+    end
+
     for (int index = 0; index < PACKETS; index++) begin
       int source;
       int egress;
@@ -204,7 +226,7 @@ module pza_xbar_bench
         1: payload_dw = 1 + $urandom % 32;
         default: payload_dw = 1 + $urandom % 128;
       endcase
-      packet = make_packet(source, egress, payload_dw, 3);
+      packet = make_packet(source, egress, payload_dw, RandomPhase);
       packet.bad = ($urandom % 10 == 0);
       // A bad packet may end before its last booked row, as when its link drops
       packet.end_row = (packet.bad && $urandom % 2 == 0) ? $urandom % packet.rows : packet.rows - 1;
@@ -217,7 +239,7 @@ module pza_xbar_bench
 
     // Then 256-byte stored packets from every other port toward port 0
     for (int index = 0; index < STREAM; index++) begin
-      packet = make_packet(1 + index % (ports - 1), 0, 64, 3);
+      packet = make_packet(1 + index % (ports - 1), 0, 64, RandomPhase);
       packet.stream = 1'b1;
       pending.push_back(packet);
     end
@@ -333,7 +355,7 @@ module pza_xbar_bench
       end
 
       // Book in list order when the rows fit, one phase of directed cases at a time
-      while (phase_now < 3 && phase_left[phase_now] == 0) phase_now++;
+      while (phase_now < RandomPhase && phase_left[phase_now] == 0) phase_now++;
       source_used = '0;
       egress_used = '0;
       for (int port = 0; port < NUM_PORTS; port++) sched_book[port] <= '0;
@@ -345,8 +367,8 @@ module pza_xbar_bench
         rows_left = int'(xbar_sched_rows_free[packet.egress]) -
             (sched_book[packet.egress].valid ? int'(sched_book[packet.egress].rows) : 0);
         if (!source_used[packet.source] && !egress_used[packet.egress] &&
-            packet.rows <= rows_left && sending[packet.source].size() < 3 &&
-            (packet.phase < 3 || $urandom % 3 != 0)) begin
+            packet.rows <= rows_left && sending[packet.source].size() < bookings_of(packet.source) &&
+            (packet.phase < RandomPhase || $urandom % 3 != 0)) begin
           source_used[packet.source] = 1'b1;
           egress_used[packet.egress] = 1'b1;
           sched_book[packet.egress] <= '{
@@ -358,7 +380,8 @@ module pza_xbar_bench
               intx_op: INTX_NONE,
               intx_pin: '0
           };
-          packet.start_cycle = (packet.phase < 3) ? cycle + 1 : cycle + 3 + $urandom % 4;
+          packet.start_cycle = (packet.phase < RandomPhase) ? cycle + 1 : cycle + 3 + $urandom % 4;
+          if (packet.deep) packet.start_cycle = NotYet;
           packet.rows_sent   = 0;
           packet.book_cycle  = cycle;
           sending[packet.source].push_back(packet);
@@ -367,6 +390,14 @@ module pza_xbar_bench
           pending.delete(index);
           index--;
           booked++;
+
+          // Release the deep bookings once the ingress holds all it may
+          if (packet.deep && sending[packet.source].size() > deep_peak) begin
+            deep_peak = sending[packet.source].size();
+          end
+          if (packet.deep && deep_peak == bookings_of(packet.source)) begin
+            foreach (sending[packet.source][held]) sending[packet.source][held].start_cycle = cycle + 1;
+          end
         end
       end
     end
@@ -538,6 +569,10 @@ module pza_xbar_bench
       fail($sformatf("up to %0d packets crossed to one output at once, expected 1", most_writers));
     if (followed != 8) fail($sformatf("%0d of 8 back-to-back bookings crossed", followed));
     if (held_waits == 0) fail("no booking waited on a held path");
+    if (deep_peak != bookings_of(deep_source)) begin
+      fail($sformatf("source %0d held %0d bookings, expected %0d", deep_source, deep_peak,
+                     bookings_of(deep_source)));
+    end
 
     // Stored 256-byte packets keep port 0 busy in at least 90% of its ready cycles
     if (stream_busy * 10 < stream_ready * 9) begin
@@ -546,6 +581,7 @@ module pza_xbar_bench
     $display(
         "[xbar mode %0d] %0d packets delivered, port 0 busy in %0d of %0d ready cycles, %0d back-to-back crossings, %0d cycles waiting on a held path, %0d errors",
         MODE, delivered, stream_busy, stream_ready, followed, held_waits, error_count);
+    $display("[xbar mode %0d] source %0d held %0d bookings at once", MODE, deep_source, deep_peak);
     if (RESET_AT != 0)
       $display(
           "[xbar mode %0d] reset at cycle %0d dropped %0d packets in flight", MODE, RESET_AT, lost
