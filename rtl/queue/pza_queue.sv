@@ -283,7 +283,7 @@ module pza_queue
   // be accepted next cycle unless an accept arrived, which blocks the ingress for
   // a cycle, so it counts as booked.
   assign transfer_take = queue_ingress_xfer_valid && ingress_queue_xfer_ready;
-  assign booked_next = booked_q + HANDOVER_W'(accept_any) - HANDOVER_W'(transfer_take);
+  assign booked_next   = booked_q + HANDOVER_W'(accept_any) - HANDOVER_W'(transfer_take);
 
   always_comb begin
     accept_pending = 1'b0;

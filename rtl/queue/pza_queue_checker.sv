@@ -73,8 +73,7 @@ module pza_queue_checker
 
   // Hand over at most the queue's share of the bookings, and every FIFO has room when pushed
   a_booked_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      booked_q <= HANDOVER_W'(HANDOVER_BOOKINGS));
+  assert property (@(posedge clk) disable iff (!rst_n) booked_q <= HANDOVER_W'(HANDOVER_BOOKINGS));
 
   // A shown request always leaves room for its own accept
   a_request_room :

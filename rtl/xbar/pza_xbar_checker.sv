@@ -55,8 +55,7 @@ module pza_xbar_checker
     end
 
     a_source_bookings :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        32'(bookings_q) <= slot_bookings(source));
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(bookings_q) <= slot_bookings(source));
 
     // One booking per ingress and cycle, always queued
     a_one_booking :

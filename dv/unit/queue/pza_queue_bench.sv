@@ -830,11 +830,12 @@ module pza_queue_bench
           refused++;
         end
       end
-      $display("pza_queue_bench slot %0d: %0d bookings held for a stopped reader, %0d cycles refused",
-               SLOT, most, refused);
+      $display(
+          "pza_queue_bench slot %0d: %0d bookings held for a stopped reader, %0d cycles refused",
+          SLOT, most, refused);
       if (most != HandoverBookings) begin
-        fail($sformatf("queue held %0d bookings for the reader, expected %0d", most,
-                       HandoverBookings));
+        fail($sformatf(
+             "queue held %0d bookings for the reader, expected %0d", most, HandoverBookings));
       end
       if (refused < 40) fail("queue kept requesting with its share of bookings held");
       accept_percent = 70;

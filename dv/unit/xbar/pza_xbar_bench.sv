@@ -367,8 +367,9 @@ module pza_xbar_bench
         rows_left = int'(xbar_sched_rows_free[packet.egress]) -
             (sched_book[packet.egress].valid ? int'(sched_book[packet.egress].rows) : 0);
         if (!source_used[packet.source] && !egress_used[packet.egress] &&
-            packet.rows <= rows_left && sending[packet.source].size() < bookings_of(packet.source) &&
-            (packet.phase < RandomPhase || $urandom % 3 != 0)) begin
+            packet.rows <= rows_left && sending[packet.source].size() < bookings_of(
+                packet.source
+            ) && (packet.phase < RandomPhase || $urandom % 3 != 0)) begin
           source_used[packet.source] = 1'b1;
           egress_used[packet.egress] = 1'b1;
           sched_book[packet.egress] <= '{
@@ -382,8 +383,8 @@ module pza_xbar_bench
           };
           packet.start_cycle = (packet.phase < RandomPhase) ? cycle + 1 : cycle + 3 + $urandom % 4;
           if (packet.deep) packet.start_cycle = NotYet;
-          packet.rows_sent   = 0;
-          packet.book_cycle  = cycle;
+          packet.rows_sent  = 0;
+          packet.book_cycle = cycle;
           sending[packet.source].push_back(packet);
           crossing[packet.egress].push_back(packet);
           arriving[packet.egress].push_back(packet);
@@ -396,7 +397,8 @@ module pza_xbar_bench
             deep_peak = sending[packet.source].size();
           end
           if (packet.deep && deep_peak == bookings_of(packet.source)) begin
-            foreach (sending[packet.source][held]) sending[packet.source][held].start_cycle = cycle + 1;
+            foreach (sending[packet.source][held])
+            sending[packet.source][held].start_cycle = cycle + 1;
           end
         end
       end
@@ -570,8 +572,14 @@ module pza_xbar_bench
     if (followed != 8) fail($sformatf("%0d of 8 back-to-back bookings crossed", followed));
     if (held_waits == 0) fail("no booking waited on a held path");
     if (deep_peak != bookings_of(deep_source)) begin
-      fail($sformatf("source %0d held %0d bookings, expected %0d", deep_source, deep_peak,
-                     bookings_of(deep_source)));
+      fail($sformatf(
+           "source %0d held %0d bookings, expected %0d",
+           deep_source,
+           deep_peak,
+           bookings_of(
+               deep_source
+           )
+           ));
     end
 
     // Stored 256-byte packets keep port 0 busy in at least 90% of its ready cycles
