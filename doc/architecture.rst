@@ -210,28 +210,27 @@ cycle. Each ingress accepts one grant with its own tree and
 releases the rest in that cycle, so an egress never waits on a grant it cannot
 use. An accepted grant adds the packet to the tail of the ingress's and the
 egress's booking lists in the same cycle, so both serve bookings in accept
-order and no two packets wait on each other. An ingress keeps up to three
-bookings and reads each as soon as it is booked, so its packets cross back to
-back. The three are split between the ordering queue and the reader. The queue
-requests only while it holds at most one booking the reader has not taken.
-The reader raises ``ingress_queue_xfer_lead`` while it will hold at most one
-packet taken and not yet crossed at the end of the cycle, or two when the queue
-can hold none. A booking reaches the reader as a waiting transfer four cycles
-after the lead that allowed it, so the reader allows two only after three
-cycles without lead and with no transfer waiting. The last packet taken must
-be stored in both cases. An accept reaches the queue in the cycle after the
-request it answers, and the scheduler ignores the ingress's requests in the
-cycle of an accept, so at most one booking lands on top of the two. The
-crossbar checker asserts the bound of three bookings per ingress.
+order and no two packets wait on each other. An ingress reads each booking as
+soon as it is booked, so its packets cross back to back, and it holds up to
+``slot_bookings(slot)`` of them: twelve at slots 0 to 2, eight at slots 3 and 4
+and five at slots 5 to 8. The function is defined once in ``pza_pkg``, and the
+crossbar checker asserts the bound for every source.
 
-Three bookings do not keep an x16 ingress at its link rate. A booking holds
-its place from the lead that allowed it until its last row crosses. That is 5
-cycles to the reader's take, 6 more to the first crossbar row and one per row,
-so a booking of a 256-byte packet lasts about 13 cycles and an ingress passes
-one such packet every 4 to 5 cycles, where a full x16 link brings one every
-2.3. Posted writes from the root then reach 50% of the x16 link (``make
-test.tb_credit_rate_scaled``). Keeping the link busy needs about six bookings
-per ingress or a shorter read.
+The ordering queue holds at most three of these bookings (``HANDOVER_BOOKINGS``
+in ``pza_queue_pkg``), from the cycle it sees the accept until the reader takes
+the transfer. It also counts a request it is showing, because the trees can
+still accept it in the next cycle. The scheduler ignores the ingress's
+requests in the cycle an accept arrives, since those requests were built
+before the queue saw it. The reader holds the rest, from its take until the
+packet's last row crosses. Both halves are bounded on their own, so
+``ingress_queue_xfer_lead`` only says when the current transfer ends within the
+booking lead.
+
+A booking holds its place from the lead that allowed it until its last row
+crosses, about 11 cycles plus one a row. Because of the ignored cycle, one
+ingress books at most one packet every two cycles. Note that this is below the
+0.74 packets a cycle that 128-byte writes bring at 95% of an x16 link, so
+deeper lists alone do not carry one-row packets at that rate.
 
 The trees are built from two-input cells. A cell's preference flag moves only
 when the level above grants it, and only when the side it granted has finished

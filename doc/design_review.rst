@@ -259,3 +259,17 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
        bad, so the crossing is nullified and the path freed.
      - ``ingress_unit`` (port-down inside a TLP), ``tb_containment``,
        ``tb_contain_cut_through``
+   * - R24
+     - Eight bookings at x16, each held about 12 cycles for a one-row packet,
+       pass 0.67 TLPs a cycle. 128-byte writes at 95% of the x16 link arrive
+       at 0.74 a cycle, so they get 86% of the link, and x8 and x4 slots fall
+       short in the same way.
+     - serious, target missed
+     - The booking lists are sized for one-row packets at the peak TLP rate:
+       twelve bookings at slots 0 to 2, eight at slots 3 and 4 and five at
+       slots 5 to 8. Three of them wait in the ordering queue for the
+       reader, the rest are held by the reader. Output staging is sized from
+       the row hold measured under the throughput test's load.
+     - ``xbar_unit`` (one ingress of each slot width holds all its
+       bookings), ``pza_queue_tb`` (a stopped reader leaves three bookings in
+       the queue and no more), ``tb_rate_128``
