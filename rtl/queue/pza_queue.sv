@@ -92,8 +92,10 @@ module pza_queue
   hdr_index_t [NUM_LISTS-1:0] list_head_q;
   logic [NUM_LISTS-1:0] list_nonempty_q;
   entry_info_t [NUM_LISTS-1:0] list_head_info_q;
-  logic [NUM_LISTS-1:0] list_nonempty_next;
-  entry_info_t [NUM_LISTS-1:0] list_head_info_next;
+  logic [NUM_LISTS-1:0] list_nonempty_kept;
+  entry_info_t [NUM_LISTS-1:0] list_head_info_kept;
+  logic [NUM_LISTS-1:0] list_nonempty_taken;
+  entry_info_t [NUM_LISTS-1:0] list_head_info_taken;
 
   // Egress views and requests
   port_mask_t shown_prev_valid;
@@ -118,9 +120,11 @@ module pza_queue
   hdr_index_t accept_head;
   logic [HANDOVER_W-1:0] booked_q;
   logic [HANDOVER_W-1:0] booked_next;
-  logic accept_pending;
   logic transfer_take;
-  logic request_enable;
+  logic request_enable_taken;
+  logic request_enable_idle;
+  logic request_enable_kept;
+  logic request_shown;
   logic retire_ready;
   logic retire_start;
   logic drain_start;
@@ -210,26 +214,28 @@ module pza_queue
   pza_queue_lists #(
       .ENTRIES(Entries)
   ) u_lists (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .enqueue_valid      (enqueue_valid),
-      .enqueue_append     (enqueue_append),
-      .enqueue_index      (enqueue_index),
-      .enqueue_info       (enqueue_info),
-      .enqueue_group_link (enqueue_group_link),
-      .enqueue_desc       (enqueue_desc),
-      .read_valid         (read_valid),
-      .read_remove        (read_remove),
-      .read_fetch         (read_fetch),
-      .read_head          (read_head),
-      .read_done_q        (read_done_q),
-      .read_index_q       (read_index_q),
-      .read_desc          (read_desc),
-      .list_head_q        (list_head_q),
-      .list_nonempty_q    (list_nonempty_q),
-      .list_head_info_q   (list_head_info_q),
-      .list_nonempty_next (list_nonempty_next),
-      .list_head_info_next(list_head_info_next)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .enqueue_valid       (enqueue_valid),
+      .enqueue_append      (enqueue_append),
+      .enqueue_index       (enqueue_index),
+      .enqueue_info        (enqueue_info),
+      .enqueue_group_link  (enqueue_group_link),
+      .enqueue_desc        (enqueue_desc),
+      .read_valid          (read_valid),
+      .read_remove         (read_remove),
+      .read_fetch          (read_fetch),
+      .read_head           (read_head),
+      .read_done_q         (read_done_q),
+      .read_index_q        (read_index_q),
+      .read_desc           (read_desc),
+      .list_head_q         (list_head_q),
+      .list_nonempty_q     (list_nonempty_q),
+      .list_head_info_q    (list_head_info_q),
+      .list_nonempty_kept  (list_nonempty_kept),
+      .list_head_info_kept (list_head_info_kept),
+      .list_nonempty_taken (list_nonempty_taken),
+      .list_head_info_taken(list_head_info_taken)
   );
 
   // Decode the accepted grant
@@ -281,20 +287,24 @@ module pza_queue
 
   // Count bookings until the reader takes them. A request shown now can still
   // be accepted next cycle unless an accept arrived, which blocks the ingress for
-  // a cycle, so it counts as booked.
+  // a cycle, so it counts as booked. The enable is worked out with and without
+  // an accept, and the accept selects one late.
   assign transfer_take = queue_ingress_xfer_valid && ingress_queue_xfer_ready;
   assign booked_next   = booked_q + HANDOVER_W'(accept_any) - HANDOVER_W'(transfer_take);
 
   always_comb begin
-    accept_pending = 1'b0;
+    request_shown = 1'b0;
     for (int egress = 0; egress < NUM_PORTS; egress++) begin
-      accept_pending = accept_pending | queue_sched_req[egress].valid;
+      request_shown = request_shown | queue_sched_req[egress].valid;
     end
-    accept_pending = accept_pending && !accept_any;
   end
 
-  assign request_enable = ingress_queue_xfer_lead
-      && booked_next + HANDOVER_W'(accept_pending) < HANDOVER_W'(HANDOVER_BOOKINGS);
+  assign request_enable_taken = ingress_queue_xfer_lead
+      && booked_q + 1'b1 - HANDOVER_W'(transfer_take) < HANDOVER_W'(HANDOVER_BOOKINGS);
+  assign request_enable_idle = ingress_queue_xfer_lead
+      && booked_q - HANDOVER_W'(transfer_take) + HANDOVER_W'(request_shown)
+      < HANDOVER_W'(HANDOVER_BOOKINGS);
+  assign request_enable_kept = accept_any ? request_enable_taken : request_enable_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,23 +317,30 @@ module pza_queue
   // Per-egress ordering and requests
   for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_egress
     logic [NUM_CLASSES-1:0] class_nonempty_q;
-    logic [NUM_CLASSES-1:0] class_nonempty_next;
-    entry_info_t [NUM_CLASSES-1:0] class_head_info_next;
-    logic broadcast_waiting_next;
+    logic [NUM_CLASSES-1:0] class_nonempty_kept;
+    entry_info_t [NUM_CLASSES-1:0] class_head_info_kept;
+    logic [NUM_CLASSES-1:0] class_nonempty_taken;
+    entry_info_t [NUM_CLASSES-1:0] class_head_info_taken;
+    logic broadcast_waiting_kept;
     logic accept_here;
     logic shown_valid_q;
     logic enqueue_here;
     localparam int unsigned PostedList = egress * NUM_CLASSES;
 
     for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
-      assign class_nonempty_q[class_index] = list_nonempty_q[egress*NUM_CLASSES+class_index];
-      assign class_nonempty_next[class_index] = list_nonempty_next[egress*NUM_CLASSES+class_index];
-      assign class_head_info_next[class_index] =
-          list_head_info_next[egress*NUM_CLASSES+class_index];
+      localparam int unsigned List = egress * NUM_CLASSES + class_index;
+      assign class_nonempty_q[class_index] = list_nonempty_q[List];
+      assign class_nonempty_kept[class_index] = list_nonempty_kept[List];
+      assign class_head_info_kept[class_index] = list_head_info_kept[List];
+      assign class_nonempty_taken[class_index] = list_nonempty_taken[List];
+      assign class_head_info_taken[class_index] = list_head_info_taken[List];
     end
 
-    assign broadcast_waiting_next = BroadcastSlot && downstream_active[egress]
-        && list_nonempty_next[BROADCAST_LIST] && !broadcast_mask_next[egress];
+    // A retire that starts this cycle is not seen here. Every active egress is
+    // served by then, so the broadcast shows a cycle late and never twice.
+    assign broadcast_waiting_kept = BroadcastSlot && downstream_active[egress]
+        && list_nonempty_kept[BROADCAST_LIST]
+        && !(broadcast_mask_q[egress] || broadcast_skip[egress]);
     assign accept_here = sched_queue_accept[egress];
 
     assign posted_leave[egress] = broadcast_copy[egress] || broadcast_skip[egress]
@@ -343,11 +360,15 @@ module pza_queue
         .posted_leave          (posted_leave[egress]),
         .posted_nonempty_q     (class_nonempty_q[CLASS_P]),
         .posted_head_stamp_q   (list_head_info_q[egress*NUM_CLASSES+int'(CLASS_P)].order.stamp),
-        .class_nonempty_next   (class_nonempty_next),
-        .class_head_info_next  (class_head_info_next),
-        .broadcast_waiting_next(broadcast_waiting_next),
-        .broadcast_request_next(list_head_info_next[BROADCAST_LIST].request),
-        .request_enable        (request_enable),
+        .class_nonempty_kept   (class_nonempty_kept),
+        .class_head_info_kept  (class_head_info_kept),
+        .class_nonempty_taken  (class_nonempty_taken),
+        .class_head_info_taken (class_head_info_taken),
+        .broadcast_waiting_kept(broadcast_waiting_kept),
+        .broadcast_request_kept(list_head_info_kept[BROADCAST_LIST].request),
+        .broadcast_skip        (broadcast_skip[egress]),
+        .request_enable_taken  (request_enable_taken),
+        .request_enable_kept   (request_enable_kept),
         .drain                 (drain_q[egress]),
         .accept                (accept_here),
         .request_q             (queue_sched_req[egress]),

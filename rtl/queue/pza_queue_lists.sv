@@ -28,12 +28,14 @@ module pza_queue_lists
     output hdr_index_t read_index_q,
     output desc_t read_desc,
 
-    // List state now and after this cycle's changes
+    // List state now, and after this cycle's append with the head kept or taken
     output hdr_index_t [NUM_LISTS-1:0] list_head_q,
     output logic [NUM_LISTS-1:0] list_nonempty_q,
     output entry_info_t [NUM_LISTS-1:0] list_head_info_q,
-    output logic [NUM_LISTS-1:0] list_nonempty_next,
-    output entry_info_t [NUM_LISTS-1:0] list_head_info_next
+    output logic [NUM_LISTS-1:0] list_nonempty_kept,
+    output entry_info_t [NUM_LISTS-1:0] list_head_info_kept,
+    output logic [NUM_LISTS-1:0] list_nonempty_taken,
+    output entry_info_t [NUM_LISTS-1:0] list_head_info_taken
 );
 
   logic [NUM_LISTS-1:0][CountW-1:0] count_q;
@@ -168,8 +170,14 @@ module pza_queue_lists
 
     assign list_nonempty_q[list] = count_q[list] != '0;
     assign list_head_info_q[list] = head_info_q;
-    assign list_nonempty_next[list] = count_next != '0;
-    assign list_head_info_next[list] = head_info_next;
+    // Work out both outcomes from flops, so a late removal only selects one
+    assign list_nonempty_kept[list] = count_q[list] != '0 || list_append[list];
+    assign list_head_info_kept[list] = (count_q[list] == '0 && list_append[list]) ? entry.info :
+        head_info_q;
+    assign list_nonempty_taken[list] = count_q[list] >= CountW'(2)
+        || (count_q[list] == CountW'(1) && list_append[list]);
+    assign list_head_info_taken[list] = (count_q[list] >= CountW'(2)) ? next_info_effective[list] :
+        entry.info;
   end
 
   assign list_head_q = head_q;

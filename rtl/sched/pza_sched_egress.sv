@@ -51,6 +51,11 @@ module pza_sched_egress
   logic [NUM_CLASSES-1:0] class_booked;
   logic [NUM_CLASSES-1:0] class_data_plenty;
   logic [RowsW:0] rows_booked;
+  logic [NUM_CLASSES-1:0] class_hdr_single_ok;
+  logic [NUM_CLASSES-1:0] class_hdr_intx_ok;
+  logic [RowsW:0] rows_room;
+  logic rows_room_short;
+  logic rows_room_capacity;
   logic [NUM_REQUESTERS-1:0] request_valid;
   logic [NUM_REQUESTERS-1:0] request_fits;
   logic [NUM_REQUESTERS-1:0] request_rows_ok;
@@ -112,6 +117,15 @@ module pza_sched_egress
     assign class_hdr_booked[class_index] = booked_here ? book_hdr : '0;
     assign class_booked[class_index] = booked_here;
 
+    // Compare the header credits for one header and for an INTx message ahead
+    // of the request, which then only selects a result
+    assign class_hdr_single_ok[class_index] = credit_hdr_infinite_q[class_index]
+        || ((HDR_W + 1)'(1) + (HDR_W + 1)'(class_hdr_booked[class_index]))
+        <= (HDR_W + 1)'(credit_hdr_avail_q[class_index]);
+    assign class_hdr_intx_ok[class_index] = credit_hdr_infinite_q[class_index]
+        || ((HDR_W + 1)'(IntxHdrCredits) + (HDR_W + 1)'(class_hdr_booked[class_index]))
+        <= (HDR_W + 1)'(credit_hdr_avail_q[class_index]);
+
     // With this much left any request fits after any booking, so the exact
     // compare needs no adder for the booking in flight
     if (2 * MAX_REQUEST_CREDITS < (1 << DATA_W)) begin : g_plenty
@@ -124,6 +138,11 @@ module pza_sched_egress
 
   assign rows_booked = book_q.valid ? {1'b0, book_rows_q} : '0;
 
+  // Find the staging room left after the booking in flight, before the requests come
+  assign rows_room = {1'b0, credit_rows_avail_q} - rows_booked;
+  assign rows_room_short = rows_booked > {1'b0, credit_rows_avail_q};
+  assign rows_room_capacity = !rows_room_short && rows_room >= (RowsW + 1)'(ROWS_CAPACITY);
+
   // Qualify each request
   for (genvar requester = 0; requester < NUM_REQUESTERS; requester++) begin : g_requester
     logic class_known;
@@ -133,10 +152,8 @@ module pza_sched_egress
     logic [DATA_W-1:0] data_avail;
     logic open;
     logic hdr_ok;
-    logic hdr_infinite;
-    logic [2:0] hdr_booked;
-    logic [HDR_W-1:0] hdr_avail;
-    logic [2:0] hdr_need;
+    logic hdr_single_ok;
+    logic hdr_intx_ok;
     logic hold_valid;
     logic holder_here;
 
@@ -148,9 +165,8 @@ module pza_sched_egress
       data_plenty = 1'b0;
       data_avail = '0;
       open = 1'b0;
-      hdr_infinite = 1'b0;
-      hdr_booked = '0;
-      hdr_avail = '0;
+      hdr_single_ok = 1'b0;
+      hdr_intx_ok = 1'b0;
       hold_valid = 1'b0;
       holder_here = 1'b0;
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
@@ -161,9 +177,8 @@ module pza_sched_egress
           data_plenty = class_data_plenty[class_index];
           data_avail = credit_data_avail_q[class_index];
           open = class_open[class_index];
-          hdr_infinite = credit_hdr_infinite_q[class_index];
-          hdr_booked = class_hdr_booked[class_index];
-          hdr_avail = credit_hdr_avail_q[class_index];
+          hdr_single_ok = class_hdr_single_ok[class_index];
+          hdr_intx_ok = class_hdr_intx_ok[class_index];
           hold_valid = hold_valid_q[class_index];
           holder_here = hold_requester_q[class_index] == RequesterW'(requester)
               && hold_fit_q[class_index];
@@ -175,9 +190,7 @@ module pza_sched_egress
         RowsW'(ROWS_CAPACITY) : request[requester].rows;
 
     // Header credits gate the tree
-    assign hdr_need = (request[requester].intx_op != INTX_NONE) ? 3'(IntxHdrCredits) : 3'd1;
-    assign hdr_ok = hdr_infinite
-        || ((HDR_W + 1)'(hdr_need) + (HDR_W + 1)'(hdr_booked)) <= (HDR_W + 1)'(hdr_avail);
+    assign hdr_ok = (request[requester].intx_op != INTX_NONE) ? hdr_intx_ok : hdr_single_ok;
 
     // Exact fit, checked beside the tree. While credits are short a class
     // booked in the last cycle waits one cycle, which keeps one carry chain
@@ -186,8 +199,8 @@ module pza_sched_egress
         || (!data_booked && (DATA_CREDIT_W + 1)'(request[requester].data_credits)
             <= (DATA_CREDIT_W + 1)'(data_avail));
 
-    assign request_rows_ok[requester] = ({1'b0, request_rows[requester]} + rows_booked)
-        <= {1'b0, credit_rows_avail_q};
+    assign request_rows_ok[requester] = rows_room_capacity
+        || (!rows_room_short && {1'b0, request[requester].rows} <= rows_room);
 
     // A held class lets only its holder in, once it fits
     assign request_hold_ok[requester] = !hold_valid || holder_here;

@@ -4,6 +4,7 @@ module pza_xbar_output_checker
   import pza_pkg::*;
   import pza_xbar_pkg::*;
 #(
+    parameter  int unsigned SLOT = 0,
     parameter  int unsigned ROWS = 12,
     localparam int unsigned RowW = $clog2(ROWS)
 ) (
@@ -71,6 +72,53 @@ module pza_xbar_output_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(write_row_q) < ROWS && 32'(read_row_q) < ROWS);
 
+  // Count rows held from booking until the converter takes them. With
+  // +row_hold the run ends with the distribution, the mean and, by Little's law,
+  // the mean time a row is held.
+  longint unsigned held_cycles[2**ROWS_FREE_W];
+  longint unsigned rows_taken;
+  longint unsigned measured_cycles;
+
+  initial begin
+    foreach (held_cycles[rows]) held_cycles[rows] = 0;
+    rows_taken = 0;
+    measured_cycles = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      held_cycles[ROWS_FREE_W'(ROWS)-rows_free_q] <= held_cycles[ROWS_FREE_W'(ROWS)-rows_free_q] + 1;
+      measured_cycles <= measured_cycles + 1;
+      if (read_enable) rows_taken <= rows_taken + 1;
+    end
+  end
+
+  final begin
+    if ($test$plusargs("row_hold") && rows_taken != 0) begin
+      longint unsigned held_sum;
+      longint unsigned seen;
+      int unsigned peak;
+      int unsigned percentile;
+      held_sum = 0;
+      peak = 0;
+      for (int unsigned rows = 0; rows < 2 ** ROWS_FREE_W; rows++) begin
+        held_sum += held_cycles[rows] * rows;
+        if (held_cycles[rows] != 0) peak = rows;
+      end
+      seen = 0;
+      percentile = 0;
+      for (int unsigned rows = 0; rows < 2 ** ROWS_FREE_W; rows++) begin
+        seen += held_cycles[rows];
+        if (seen * 1000 < measured_cycles * 999) percentile = rows + 1;
+      end
+      $display("row hold: output %0d holds %0d rows at most, %0d at the 99.9th percentile, ", SLOT,
+               peak, percentile, "%.2f on average, full in %0d of %0d cycles, ",
+               real'(held_sum) / measured_cycles, held_cycles[ROWS], measured_cycles,
+               "mean hold %.1f cycles per row over %0d rows (staging %0d rows)",
+               real'(held_sum) / rows_taken, rows_taken, ROWS);
+    end
+  end
+
   // Hold an offered beat and frame packets
   a_beat_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -97,6 +145,7 @@ module pza_xbar_output_checker
 endmodule
 
 bind pza_xbar_output pza_xbar_output_checker #(
+    .SLOT(SLOT),
     .ROWS(ROWS)
 ) u_checker (
     .clk             (clk),
