@@ -258,9 +258,12 @@ module pza_queue_egress
 
     // Count the wait of the shown head and the backoff of a class that timed out
     always_comb begin
-      wait_view[view] = '0;
-      if (current_keep) begin
-        wait_view[view] = (wait_q == WAIT_W'(WAIT_LIMIT)) ? wait_q : wait_q + 1'b1;
+      if (!current_keep) begin
+        wait_view[view] = '0;
+      end else if (wait_q != WAIT_W'(WAIT_LIMIT)) begin
+        wait_view[view] = wait_q + 1'b1;
+      end else begin
+        wait_view[view] = wait_q;
       end
       backoff_class_view[view] = backoff_class_q;
       if (request_timeout) begin

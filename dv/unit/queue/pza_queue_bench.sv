@@ -926,7 +926,9 @@ module pza_queue_bench
       end
       $display("pza_queue_bench slot %0d: posted to %0d behind blocked %s, worst wait %0d", SLOT,
                egress, held.name(), posted_worst_wait);
-      if (posted_worst_wait > 400) fail("posted writes waited behind a blocked class");
+      // A blocked head yields after its 32-cycle wait, so the posted queue catches up well
+      // within five such waits
+      if (posted_worst_wait > 160) fail("posted writes waited behind a blocked class");
       np_blocked[egress]  = 0;
       cpl_blocked[egress] = 0;
       wait_empty("blocked class");
