@@ -15,8 +15,10 @@ module pza_queue
     input  desc_t ingress_queue_desc,
     output logic  queue_ingress_ready,
 
-    // Requests to every egress tree and accepted grants
+    // Requests to every egress tree, the requests that follow an accept, and
+    // accepted grants
     output sched_req_t [NUM_PORTS-1:0] queue_sched_req,
+    output sched_req_t [NUM_PORTS-1:0] queue_sched_req_taken,
     input port_mask_t sched_queue_accept,
     input logic ingress_queue_xfer_lead,
 
@@ -49,7 +51,8 @@ module pza_queue
   localparam int unsigned HdrEntries = HDR_PER_QUAD * slot_quads(SLOT);
   localparam int unsigned Entries = HdrEntries + SYNTH_ENTRIES;
   localparam bit BroadcastSlot = (SLOT == UPSTREAM_PORT);
-  localparam int unsigned XferDepth = 2 ** $clog2(HANDOVER_BOOKINGS);
+  localparam int unsigned Handover = handover_bookings(SLOT);
+  localparam int unsigned XferDepth = 2 ** $clog2(Handover);
   localparam int unsigned UrDepth = 4;
   localparam int unsigned UrCountW = $clog2(UrDepth + 1);
   localparam int unsigned LocalDepth = 4;
@@ -96,6 +99,8 @@ module pza_queue
   entry_info_t [NUM_LISTS-1:0] list_head_info_kept;
   logic [NUM_LISTS-1:0] list_nonempty_taken;
   entry_info_t [NUM_LISTS-1:0] list_head_info_taken;
+  logic [NUM_LISTS-1:0] list_nonempty_taken_twice;
+  entry_info_t [NUM_LISTS-1:0] list_head_info_taken_twice;
 
   // Egress views and requests
   port_mask_t shown_prev_valid;
@@ -214,28 +219,30 @@ module pza_queue
   pza_queue_lists #(
       .ENTRIES(Entries)
   ) u_lists (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .enqueue_valid       (enqueue_valid),
-      .enqueue_append      (enqueue_append),
-      .enqueue_index       (enqueue_index),
-      .enqueue_info        (enqueue_info),
-      .enqueue_group_link  (enqueue_group_link),
-      .enqueue_desc        (enqueue_desc),
-      .read_valid          (read_valid),
-      .read_remove         (read_remove),
-      .read_fetch          (read_fetch),
-      .read_head           (read_head),
-      .read_done_q         (read_done_q),
-      .read_index_q        (read_index_q),
-      .read_desc           (read_desc),
-      .list_head_q         (list_head_q),
-      .list_nonempty_q     (list_nonempty_q),
-      .list_head_info_q    (list_head_info_q),
-      .list_nonempty_kept  (list_nonempty_kept),
-      .list_head_info_kept (list_head_info_kept),
-      .list_nonempty_taken (list_nonempty_taken),
-      .list_head_info_taken(list_head_info_taken)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .enqueue_valid             (enqueue_valid),
+      .enqueue_append            (enqueue_append),
+      .enqueue_index             (enqueue_index),
+      .enqueue_info              (enqueue_info),
+      .enqueue_group_link        (enqueue_group_link),
+      .enqueue_desc              (enqueue_desc),
+      .read_valid                (read_valid),
+      .read_remove               (read_remove),
+      .read_fetch                (read_fetch),
+      .read_head                 (read_head),
+      .read_done_q               (read_done_q),
+      .read_index_q              (read_index_q),
+      .read_desc                 (read_desc),
+      .list_head_q               (list_head_q),
+      .list_nonempty_q           (list_nonempty_q),
+      .list_head_info_q          (list_head_info_q),
+      .list_nonempty_kept        (list_nonempty_kept),
+      .list_head_info_kept       (list_head_info_kept),
+      .list_nonempty_taken       (list_nonempty_taken),
+      .list_head_info_taken      (list_head_info_taken),
+      .list_nonempty_taken_twice (list_nonempty_taken_twice),
+      .list_head_info_taken_twice(list_head_info_taken_twice)
   );
 
   // Decode the accepted grant
@@ -295,15 +302,17 @@ module pza_queue
   always_comb begin
     request_shown = 1'b0;
     for (int egress = 0; egress < NUM_PORTS; egress++) begin
-      request_shown = request_shown | queue_sched_req[egress].valid;
+      request_shown = request_shown | queue_sched_req[egress].valid
+          | queue_sched_req_taken[egress].valid;
     end
   end
 
   assign request_enable_taken = ingress_queue_xfer_lead
-      && booked_q + 1'b1 - HANDOVER_W'(transfer_take) < HANDOVER_W'(HANDOVER_BOOKINGS);
+      && booked_q + 1'b1 - HANDOVER_W'(transfer_take) + HANDOVER_W'(request_shown)
+      < HANDOVER_W'(Handover);
   assign request_enable_idle = ingress_queue_xfer_lead
       && booked_q - HANDOVER_W'(transfer_take) + HANDOVER_W'(request_shown)
-      < HANDOVER_W'(HANDOVER_BOOKINGS);
+      < HANDOVER_W'(Handover);
   assign request_enable_kept = accept_any ? request_enable_taken : request_enable_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -321,6 +330,8 @@ module pza_queue
     entry_info_t [NUM_CLASSES-1:0] class_head_info_kept;
     logic [NUM_CLASSES-1:0] class_nonempty_taken;
     entry_info_t [NUM_CLASSES-1:0] class_head_info_taken;
+    logic [NUM_CLASSES-1:0] class_nonempty_taken_twice;
+    entry_info_t [NUM_CLASSES-1:0] class_head_info_taken_twice;
     logic broadcast_waiting_kept;
     logic accept_here;
     logic shown_valid_q;
@@ -334,6 +345,8 @@ module pza_queue
       assign class_head_info_kept[class_index] = list_head_info_kept[List];
       assign class_nonempty_taken[class_index] = list_nonempty_taken[List];
       assign class_head_info_taken[class_index] = list_head_info_taken[List];
+      assign class_nonempty_taken_twice[class_index] = list_nonempty_taken_twice[List];
+      assign class_head_info_taken_twice[class_index] = list_head_info_taken_twice[List];
     end
 
     // A retire that starts this cycle is not seen here. Every active egress is
@@ -350,32 +363,35 @@ module pza_queue
         .SLOT  (SLOT),
         .EGRESS(egress)
     ) u_egress (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .posted_enqueue        (posted_enqueue[egress]),
-        .broadcast_enqueue     (broadcast_enqueue && downstream_active[egress]),
-        .posted_anonymous      (enqueue_synthesized),
-        .posted_requester      (enqueue_info.order.requester_id),
+        .clk(clk),
+        .rst_n(rst_n),
+        .posted_enqueue(posted_enqueue[egress]),
+        .broadcast_enqueue(broadcast_enqueue && downstream_active[egress]),
+        .posted_anonymous(enqueue_synthesized),
+        .posted_requester(enqueue_info.order.requester_id),
         .posted_enqueue_count_q(posted_enqueue_count[egress]),
-        .posted_leave          (posted_leave[egress]),
-        .posted_nonempty_q     (class_nonempty_q[CLASS_P]),
-        .posted_head_stamp_q   (list_head_info_q[egress*NUM_CLASSES+int'(CLASS_P)].order.stamp),
-        .class_nonempty_kept   (class_nonempty_kept),
-        .class_head_info_kept  (class_head_info_kept),
-        .class_nonempty_taken  (class_nonempty_taken),
-        .class_head_info_taken (class_head_info_taken),
+        .posted_leave(posted_leave[egress]),
+        .posted_nonempty_q(class_nonempty_q[CLASS_P]),
+        .posted_head_stamp_q(list_head_info_q[egress*NUM_CLASSES+int'(CLASS_P)].order.stamp),
+        .class_nonempty_kept(class_nonempty_kept),
+        .class_head_info_kept(class_head_info_kept),
+        .class_nonempty_taken(class_nonempty_taken),
+        .class_head_info_taken(class_head_info_taken),
+        .class_nonempty_taken_twice(class_nonempty_taken_twice),
+        .class_head_info_taken_twice(class_head_info_taken_twice),
         .broadcast_waiting_kept(broadcast_waiting_kept),
         .broadcast_request_kept(list_head_info_kept[BROADCAST_LIST].request),
-        .broadcast_skip        (broadcast_skip[egress]),
-        .request_enable_taken  (request_enable_taken),
-        .request_enable_kept   (request_enable_kept),
-        .drain                 (drain_q[egress]),
-        .accept                (accept_here),
-        .request_q             (queue_sched_req[egress]),
-        .shown_valid_q         (shown_valid_q),
-        .shown_prev_valid_q    (shown_prev_valid[egress]),
-        .shown_prev_source_q   (shown_prev_source[egress]),
-        .posted_head_next_q    (posted_head_next[egress])
+        .broadcast_skip(broadcast_skip[egress]),
+        .request_enable_taken(request_enable_taken),
+        .request_enable_kept(request_enable_kept),
+        .drain(drain_q[egress]),
+        .accept(accept_here),
+        .request_q(queue_sched_req[egress]),
+        .request_taken_q(queue_sched_req_taken[egress]),
+        .shown_valid_q(shown_valid_q),
+        .shown_prev_valid_q(shown_prev_valid[egress]),
+        .shown_prev_source_q(shown_prev_source[egress]),
+        .posted_head_next_q(posted_head_next[egress])
     );
 
     assign recent[egress] = shown_valid_q || shown_prev_valid[egress];

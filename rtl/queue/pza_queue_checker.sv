@@ -73,12 +73,16 @@ module pza_queue_checker
 
   // Hand over at most the queue's share of the bookings, and every FIFO has room when pushed
   a_booked_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) booked_q <= HANDOVER_W'(HANDOVER_BOOKINGS));
+  assert property (@(posedge clk) disable iff (!rst_n) booked_q <= HANDOVER_W'(handover_bookings(
+      SLOT
+  )));
 
   // A shown request always leaves room for its own accept
   a_request_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      request_valid != '0 |-> booked_q < HANDOVER_W'(HANDOVER_BOOKINGS));
+      request_valid != '0 |-> booked_q < HANDOVER_W'(handover_bookings(
+      SLOT
+  )));
 
   a_transfer_room :
   assert property (@(posedge clk) disable iff (!rst_n) transfer_push |-> transfer_push_ready);

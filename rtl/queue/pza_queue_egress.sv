@@ -27,6 +27,8 @@ module pza_queue_egress
     input entry_info_t [NUM_CLASSES-1:0] class_head_info_kept,
     input logic [NUM_CLASSES-1:0] class_nonempty_taken,
     input entry_info_t [NUM_CLASSES-1:0] class_head_info_taken,
+    input logic [NUM_CLASSES-1:0] class_nonempty_taken_twice,
+    input entry_info_t [NUM_CLASSES-1:0] class_head_info_taken_twice,
     input logic broadcast_waiting_kept,
     input request_info_t broadcast_request_kept,
     input logic broadcast_skip,
@@ -38,20 +40,25 @@ module pza_queue_egress
     input logic drain,
     input logic accept,
 
-    // Request and what it showed
+    // Request, the request that follows if it is accepted, and what was shown
     output sched_req_t request_q,
+    output sched_req_t request_taken_q,
     output logic shown_valid_q,
     output logic shown_prev_valid_q,
     output source_e shown_prev_source_q,
     output logic posted_head_next_q
 );
 
-  // Next state is worked out for two views, this egress's accept taken or not,
-  // and the accept picks one at the end. The accept arrives late in the cycle
-  // from the scheduler's register, so it must not pass the ordering checks.
-  localparam int unsigned Views = 2;
+  // Next state is worked out for this egress's accept taken or not, and the
+  // accept picks one at the end. The accept arrives late in the cycle from the
+  // scheduler's register, so it must not pass the ordering checks. Two more
+  // views take the head shown now as well, for the request that follows an
+  // accept of it, so that one ingress can be accepted every cycle.
+  localparam int unsigned Views = 4;
   localparam int unsigned ViewKept = 0;
   localparam int unsigned ViewTaken = 1;
+  localparam int unsigned ViewKeptNext = 2;
+  localparam int unsigned ViewTakenNext = 3;
 
   stamp_t posted_enqueue_q;
   stamp_t posted_leave_q;
@@ -69,15 +76,18 @@ module pza_queue_egress
   tlp_class_e backoff_class_q;
   tlp_class_e accept_class;
   source_e shown_source_q;
+  logic taken_valid_q;
+  source_e taken_source_q;
 
-  logic [Views-1:0][NUM_CLASSES-1:0] class_ready_view;
+  localparam int unsigned StateViews = 2;
+  logic [StateViews-1:0][NUM_CLASSES-1:0] class_ready_view;
   logic [Views-1:0] current_valid_view;
   tlp_class_e [Views-1:0] current_class_view;
   source_e [Views-1:0] source_view;
   sched_req_t [Views-1:0] request_view;
-  logic [Views-1:0][WAIT_W-1:0] wait_view;
-  logic [Views-1:0][BACKOFF_W-1:0] backoff_view;
-  tlp_class_e [Views-1:0] backoff_class_view;
+  logic [StateViews-1:0][WAIT_W-1:0] wait_view;
+  logic [StateViews-1:0][BACKOFF_W-1:0] backoff_view;
+  tlp_class_e [StateViews-1:0] backoff_class_view;
   logic [Views-1:0] request_enable_view;
 
   // Only the checker reads the class readiness of the chosen view
@@ -134,13 +144,19 @@ module pza_queue_egress
 
   assign request_enable_view[ViewKept] = request_enable_kept;
   assign request_enable_view[ViewTaken] = request_enable_taken;
+  assign request_enable_view[ViewKeptNext] = request_enable_kept;
+  assign request_enable_view[ViewTakenNext] = request_enable_taken;
 
   for (genvar view = 0; view < Views; view++) begin : g_view
-    localparam bit Taken = (view == ViewTaken);
+    localparam bit Taken = (view == ViewTaken || view == ViewTakenNext);
+    localparam bit Next = (view == ViewKeptNext || view == ViewTakenNext);
+    logic first_taken;
+    source_e first_source;
+    logic second_taken;
+    source_e second_source;
     logic [NUM_CLASSES-1:0] class_nonempty;
     entry_info_t [NUM_CLASSES-1:0] class_head_info;
     logic broadcast_waiting;
-    logic posted_leave_view;
     stamp_t posted_leave_next;
     logic posted_head_next;
     logic posted_ready;
@@ -156,22 +172,45 @@ module pza_queue_egress
     tlp_class_e pick_class;
     request_info_t shown_info;
 
-    // Take the head of the shown list in the taken view. A broadcast copy only
-    // marks this egress served, which hides the broadcast head here.
+    // Name the heads each view takes: the one the accept refers to, then the
+    // one shown now, whose request follows in the next views
+    assign first_taken   = Taken;
+    assign first_source  = shown_prev_source_q;
+    assign second_taken  = Next;
+    assign second_source = Taken ? taken_source_q : shown_source_q;
+
+    // Take the heads from their lists. A broadcast copy only marks this
+    // egress served, which hides the broadcast head here.
     for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_head
-      logic taken_here;
-      assign taken_here = Taken && shown_prev_source_q == source_e'(class_index);
-      assign class_nonempty[class_index] = taken_here ? class_nonempty_taken[class_index] :
-          class_nonempty_kept[class_index];
-      assign class_head_info[class_index] = taken_here ? class_head_info_taken[class_index] :
-          class_head_info_kept[class_index];
+      logic [1:0] taken_count;
+      assign taken_count = 2'(first_taken && first_source == source_e'(class_index))
+          + 2'(second_taken && second_source == source_e'(class_index));
+      always_comb begin
+        case (taken_count)
+          2'd0: begin
+            class_nonempty[class_index]  = class_nonempty_kept[class_index];
+            class_head_info[class_index] = class_head_info_kept[class_index];
+          end
+          2'd1: begin
+            class_nonempty[class_index]  = class_nonempty_taken[class_index];
+            class_head_info[class_index] = class_head_info_taken[class_index];
+          end
+          default: begin
+            class_nonempty[class_index]  = class_nonempty_taken_twice[class_index];
+            class_head_info[class_index] = class_head_info_taken_twice[class_index];
+          end
+        endcase
+      end
     end
 
     assign broadcast_waiting = broadcast_waiting_kept
-        && !(Taken && shown_prev_source_q == SOURCE_BROADCAST);
-    assign posted_leave_view = broadcast_skip || (Taken
-        && (shown_prev_source_q == SOURCE_POSTED || shown_prev_source_q == SOURCE_BROADCAST));
-    assign posted_leave_next = posted_leave_q + stamp_t'(posted_leave_view);
+        && !(first_taken && first_source == SOURCE_BROADCAST)
+        && !(second_taken && second_source == SOURCE_BROADCAST);
+    assign posted_leave_next = posted_leave_q + stamp_t'(broadcast_skip)
+        + stamp_t'(first_taken && (first_source == SOURCE_POSTED
+                                   || first_source == SOURCE_BROADCAST))
+        + stamp_t'(second_taken && (second_source == SOURCE_POSTED
+                                    || second_source == SOURCE_BROADCAST));
 
     // Decide which heads may go after this cycle
     assign posted_head_next = class_nonempty[CLASS_P]
@@ -201,7 +240,9 @@ module pza_queue_egress
     end
 
     assign class_ready_here[CLASS_P] = posted_ready || broadcast_ready;
-    assign class_ready_view[view] = class_ready_here;
+    if (!Next) begin : g_ready
+      assign class_ready_view[view] = class_ready_here;
+    end
 
     // Look up the shown class, nothing for an unknown class
     always_comb begin
@@ -229,14 +270,19 @@ module pza_queue_egress
                && others_ready[class_index]);
     end
 
-    assign request_timeout = current_valid_q && wait_q == WAIT_W'(WAIT_LIMIT)
+    // The following request starts a fresh pick after the accept of the shown head
+    assign request_timeout = !Next && current_valid_q && wait_q == WAIT_W'(WAIT_LIMIT)
         && current_others_ready;
-    assign current_keep = !Taken && current_valid_q && current_ready && !request_timeout;
+    assign current_keep = !Taken && !Next && current_valid_q && current_ready && !request_timeout;
 
     always_comb begin
       tlp_class_e base;
       logic [2:0] candidate;
-      base = Taken ? accept_class : last_class_q;
+      if (Next) begin
+        base = (second_source == SOURCE_BROADCAST) ? CLASS_P : tlp_class_e'(second_source);
+      end else begin
+        base = Taken ? accept_class : last_class_q;
+      end
       pick_valid = 1'b0;
       pick_class = CLASS_P;
       for (int step = NUM_CLASSES; step >= 1; step--) begin
@@ -257,24 +303,26 @@ module pza_queue_egress
         (posted_ready ? SOURCE_POSTED : SOURCE_BROADCAST) : source_e'(current_class_view[view]);
 
     // Count the wait of the shown head and the backoff of a class that timed out
-    always_comb begin
-      if (!current_keep) begin
-        wait_view[view] = '0;
-      end else if (wait_q != WAIT_W'(WAIT_LIMIT)) begin
-        wait_view[view] = wait_q + 1'b1;
-      end else begin
-        wait_view[view] = wait_q;
-      end
-      backoff_class_view[view] = backoff_class_q;
-      if (request_timeout) begin
-        backoff_view[view] = BACKOFF_W'(BACKOFF);
-        backoff_class_view[view] = current_class_q;
-      end else if (Taken && accept_class == backoff_class_q) begin
-        backoff_view[view] = '0;
-      end else if (backoff_q != '0) begin
-        backoff_view[view] = backoff_q - 1'b1;
-      end else begin
-        backoff_view[view] = backoff_q;
+    if (!Next) begin : g_wait
+      always_comb begin
+        if (!current_keep) begin
+          wait_view[view] = '0;
+        end else if (wait_q != WAIT_W'(WAIT_LIMIT)) begin
+          wait_view[view] = wait_q + 1'b1;
+        end else begin
+          wait_view[view] = wait_q;
+        end
+        backoff_class_view[view] = backoff_class_q;
+        if (request_timeout) begin
+          backoff_view[view] = BACKOFF_W'(BACKOFF);
+          backoff_class_view[view] = current_class_q;
+        end else if (Taken && accept_class == backoff_class_q) begin
+          backoff_view[view] = '0;
+        end else if (backoff_q != '0) begin
+          backoff_view[view] = backoff_q - 1'b1;
+        end else begin
+          backoff_view[view] = backoff_q;
+        end
       end
     end
 
@@ -300,7 +348,7 @@ module pza_queue_egress
     end
   end
 
-  assign class_ready = class_ready_view[accept];
+  assign class_ready = class_ready_view[ViewKept+int'(accept)];
 
   // Register the view the accept chose
   always_ff @(posedge clk or negedge rst_n) begin
@@ -312,28 +360,35 @@ module pza_queue_egress
       backoff_q <= '0;
       backoff_class_q <= CLASS_NP;
     end else begin
-      current_valid_q <= current_valid_view[accept];
-      current_class_q <= current_class_view[accept];
+      current_valid_q <= current_valid_view[ViewKept+int'(accept)];
+      current_class_q <= current_class_view[ViewKept+int'(accept)];
       if (accept) last_class_q <= accept_class;
-      wait_q <= wait_view[accept];
-      backoff_q <= backoff_view[accept];
-      backoff_class_q <= backoff_class_view[accept];
+      wait_q <= wait_view[ViewKept+int'(accept)];
+      backoff_q <= backoff_view[ViewKept+int'(accept)];
+      backoff_class_q <= backoff_class_view[ViewKept+int'(accept)];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_q <= '0;
+      request_taken_q <= '0;
       shown_valid_q <= 1'b0;
       shown_source_q <= SOURCE_POSTED;
+      taken_valid_q <= 1'b0;
+      taken_source_q <= SOURCE_POSTED;
       shown_prev_valid_q <= 1'b0;
       shown_prev_source_q <= SOURCE_POSTED;
     end else begin
-      request_q <= request_view[accept];
-      shown_valid_q <= request_view[accept].valid;
-      shown_source_q <= source_view[accept];
-      shown_prev_valid_q <= shown_valid_q;
-      shown_prev_source_q <= shown_source_q;
+      request_q <= request_view[ViewKept+int'(accept)];
+      shown_valid_q <= request_view[ViewKept+int'(accept)].valid;
+      shown_source_q <= source_view[ViewKept+int'(accept)];
+      request_taken_q <= request_view[ViewKeptNext+int'(accept)];
+      taken_valid_q <= request_view[ViewKeptNext+int'(accept)].valid;
+      taken_source_q <= source_view[ViewKeptNext+int'(accept)];
+      // The scheduler uses the following request after an accept
+      shown_prev_valid_q <= accept ? taken_valid_q : shown_valid_q;
+      shown_prev_source_q <= accept ? taken_source_q : shown_source_q;
     end
   end
 

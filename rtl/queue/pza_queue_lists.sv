@@ -28,25 +28,33 @@ module pza_queue_lists
     output hdr_index_t read_index_q,
     output desc_t read_desc,
 
-    // List state now, and after this cycle's append with the head kept or taken
+    // List state now, and after this cycle's append with no head, one head or
+    // two heads taken
     output hdr_index_t [NUM_LISTS-1:0] list_head_q,
     output logic [NUM_LISTS-1:0] list_nonempty_q,
     output entry_info_t [NUM_LISTS-1:0] list_head_info_q,
     output logic [NUM_LISTS-1:0] list_nonempty_kept,
     output entry_info_t [NUM_LISTS-1:0] list_head_info_kept,
     output logic [NUM_LISTS-1:0] list_nonempty_taken,
-    output entry_info_t [NUM_LISTS-1:0] list_head_info_taken
+    output entry_info_t [NUM_LISTS-1:0] list_head_info_taken,
+    output logic [NUM_LISTS-1:0] list_nonempty_taken_twice,
+    output entry_info_t [NUM_LISTS-1:0] list_head_info_taken_twice
 );
 
+  // The first three entries of a list are kept in flops, so that the entry
+  // after two removals is known a cycle ahead. Entries from the fourth on are
+  // linked in the link memory, and the third is refilled from it.
   logic [NUM_LISTS-1:0][CountW-1:0] count_q;
   hdr_index_t [NUM_LISTS-1:0] head_q;
   hdr_index_t [NUM_LISTS-1:0] tail_q;
-  hdr_index_t [NUM_LISTS-1:0] next_q;
-  entry_info_t [NUM_LISTS-1:0] next_info_q;
+  hdr_index_t [NUM_LISTS-1:0] second_q;
+  entry_info_t [NUM_LISTS-1:0] second_info_q;
+  hdr_index_t [NUM_LISTS-1:0] third_q;
+  entry_info_t [NUM_LISTS-1:0] third_info_q;
   logic [NUM_LISTS-1:0] refill_q;
 
-  hdr_index_t [NUM_LISTS-1:0] next_effective;
-  entry_info_t [NUM_LISTS-1:0] next_info_effective;
+  hdr_index_t [NUM_LISTS-1:0] third_effective;
+  entry_info_t [NUM_LISTS-1:0] third_info_effective;
   logic [NUM_LISTS-1:0] list_remove;
   logic [NUM_LISTS-1:0] list_append;
   logic [NUM_LISTS-1:0] list_refill;
@@ -62,12 +70,13 @@ module pza_queue_lists
   for (genvar list = 0; list < NUM_LISTS; list++) begin : g_decode
     assign list_remove[list] = read_remove[list];
     assign list_append[list] = enqueue_append[list];
-    assign list_refill[list] = list_remove[list] && count_q[list] >= CountW'(3);
-    assign link_write[list] = list_append[list] && count_q[list] > CountW'(list_remove[list]);
+    assign list_refill[list] = list_remove[list] && count_q[list] >= CountW'(4);
+    assign link_write[list] = list_append[list]
+        && count_q[list] >= CountW'(3) + CountW'(list_remove[list]);
 
-    // The second entry may be arriving from the link memory
-    assign next_effective[list] = refill_q[list] ? link_read_data.index : next_q[list];
-    assign next_info_effective[list] = refill_q[list] ? link_read_data.info : next_info_q[list];
+    // The third entry may be arriving from the link memory
+    assign third_effective[list] = refill_q[list] ? link_read_data.index : third_q[list];
+    assign third_info_effective[list] = refill_q[list] ? link_read_data.info : third_info_q[list];
   end
 
   // One removal and one append per cycle reach the memories
@@ -79,7 +88,7 @@ module pza_queue_lists
     for (int list = 0; list < NUM_LISTS; list++) begin
       if (list_refill[list]) begin
         link_read_enable  = 1'b1;
-        link_read_address = AddressW'(next_effective[list]);
+        link_read_address = AddressW'(third_effective[list]);
       end
       if (link_write[list]) begin
         link_write_enable  = 1'b1;
@@ -92,49 +101,48 @@ module pza_queue_lists
   for (genvar list = 0; list < NUM_LISTS; list++) begin : g_list
     localparam int unsigned Group = list / NUM_CLASSES;
     link_t entry;
+    logic [CountW-1:0] count;
     logic [CountW-1:0] count_next;
+    logic [CountW-1:0] count_left;
     hdr_index_t head_next;
     entry_info_t head_info_next;
     hdr_index_t second_next;
     entry_info_t second_info_next;
-    logic second_load;
+    hdr_index_t third_next;
+    entry_info_t third_info_next;
     entry_info_t head_info_q;
 
     assign entry = enqueue_group_link[Group];
-    assign count_next = count_q[list] + CountW'(list_append[list]) - CountW'(list_remove[list]);
+    assign count = count_q[list];
+    assign count_next = count + CountW'(list_append[list]) - CountW'(list_remove[list]);
+
+    // Shift up on a removal, then place an append in the first free position
+    assign count_left = count - CountW'(list_remove[list]);
 
     always_comb begin
       head_next = head_q[list];
       head_info_next = head_info_q;
-      second_next = next_q[list];
-      second_info_next = next_info_q[list];
-      second_load = refill_q[list];
+      second_next = second_q[list];
+      second_info_next = second_info_q[list];
+      third_next = third_effective[list];
+      third_info_next = third_info_effective[list];
       if (list_remove[list]) begin
-        if (count_q[list] >= CountW'(2)) begin
-          head_next = next_effective[list];
-          head_info_next = next_info_effective[list];
-        end else begin
-          head_next = entry.index;
-          head_info_next = entry.info;
-        end
-        if (count_q[list] == CountW'(2)) begin
-          second_next = entry.index;
-          second_info_next = entry.info;
-        end
-        second_load = 1'b1;
-      end else if (list_append[list]) begin
-        if (count_q[list] == '0) begin
-          head_next = entry.index;
-          head_info_next = entry.info;
-        end else if (count_q[list] == CountW'(1)) begin
-          second_next = entry.index;
-          second_info_next = entry.info;
-          second_load = 1'b1;
-        end
+        head_next = second_q[list];
+        head_info_next = second_info_q[list];
+        second_next = third_effective[list];
+        second_info_next = third_info_effective[list];
       end
-      if (refill_q[list] && !list_remove[list]) begin
-        second_next = link_read_data.index;
-        second_info_next = link_read_data.info;
+      if (list_append[list]) begin
+        if (count_left == '0) begin
+          head_next = entry.index;
+          head_info_next = entry.info;
+        end else if (count_left == CountW'(1)) begin
+          second_next = entry.index;
+          second_info_next = entry.info;
+        end else if (count_left == CountW'(2)) begin
+          third_next = entry.index;
+          third_info_next = entry.info;
+        end
       end
     end
 
@@ -153,31 +161,38 @@ module pza_queue_lists
         head_q[list] <= '0;
         head_info_q <= '0;
         tail_q[list] <= '0;
-        next_q[list] <= '0;
-        next_info_q[list] <= '0;
+        second_q[list] <= '0;
+        second_info_q[list] <= '0;
+        third_q[list] <= '0;
+        third_info_q[list] <= '0;
       end else begin
         if (list_append[list] || list_remove[list]) begin
           head_q[list] <= head_next;
-          head_info_q  <= head_info_next;
+          head_info_q <= head_info_next;
+          second_q[list] <= second_next;
+          second_info_q[list] <= second_info_next;
         end
         if (list_append[list]) tail_q[list] <= entry.index;
-        if (second_load || list_append[list]) begin
-          next_q[list] <= second_next;
-          next_info_q[list] <= second_info_next;
+        if (list_append[list] || list_remove[list] || refill_q[list]) begin
+          third_q[list] <= third_next;
+          third_info_q[list] <= third_info_next;
         end
       end
     end
 
-    assign list_nonempty_q[list] = count_q[list] != '0;
+    assign list_nonempty_q[list] = count != '0;
     assign list_head_info_q[list] = head_info_q;
-    // Work out both outcomes from flops, so a late removal only selects one
-    assign list_nonempty_kept[list] = count_q[list] != '0 || list_append[list];
-    assign list_head_info_kept[list] = (count_q[list] == '0 && list_append[list]) ? entry.info :
-        head_info_q;
-    assign list_nonempty_taken[list] = count_q[list] >= CountW'(2)
-        || (count_q[list] == CountW'(1) && list_append[list]);
-    assign list_head_info_taken[list] = (count_q[list] >= CountW'(2)) ? next_info_effective[list] :
-        entry.info;
+
+    // Work out every outcome from flops, so a late removal only selects one
+    assign list_nonempty_kept[list] = count != '0 || list_append[list];
+    assign list_head_info_kept[list] = (count == '0) ? entry.info : head_info_q;
+    assign list_nonempty_taken[list] = count >= CountW'(2)
+        || (count == CountW'(1) && list_append[list]);
+    assign list_head_info_taken[list] = (count >= CountW'(2)) ? second_info_q[list] : entry.info;
+    assign list_nonempty_taken_twice[list] = count >= CountW'(3)
+        || (count == CountW'(2) && list_append[list]);
+    assign list_head_info_taken_twice[list] = (count >= CountW'(3)) ?
+        third_info_effective[list] : entry.info;
   end
 
   assign list_head_q = head_q;

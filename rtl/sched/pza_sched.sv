@@ -9,8 +9,10 @@ module pza_sched
     input logic clk,
     input logic rst_n,
 
-    // Requests: [ingress][egress] from the ordering queues, [egress] from each local queue
+    // Requests: [ingress][egress] from the ordering queues, with the request
+    // that follows an accept, and [egress] from each local queue
     input sched_req_t [NUM_PORTS-1:0][NUM_PORTS-1:0] queue_sched_req,
+    input sched_req_t [NUM_PORTS-1:0][NUM_PORTS-1:0] queue_sched_req_taken,
     input sched_req_t [NUM_PORTS-1:0] egress_sched_local_req,
 
     // Egress eligibility: available partner credits, classes open, staging rows free
@@ -29,26 +31,24 @@ module pza_sched
 
   port_mask_t [NUM_PORTS-1:0] accept_q;
   port_mask_t local_accept_q;
-  port_mask_t ingress_blocked;
 
   logic [NUM_PORTS-1:0][NUM_REQUESTERS-1:0] egress_cts;
   logic [NUM_PORTS-1:0][NUM_REQUESTERS-1:0] egress_accept;
   port_mask_t [NUM_PORTS-1:0] ingress_cts;
   port_mask_t [NUM_PORTS-1:0] ingress_accept;
 
-  // Skip requests the queues have not yet updated after an accept
-  for (genvar ingress = 0; ingress < NUM_PORTS; ingress++) begin : g_blocked
-    assign ingress_blocked[ingress] = |accept_q[ingress];
-  end
-
   // One tree per egress
   for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_egress
     sched_req_t [NUM_REQUESTERS-1:0] request;
     logic [NUM_REQUESTERS-1:0] request_blocked;
 
+    // A queue's request was built before it saw the accept of the last cycle,
+    // so after an accept the request that follows it is taken instead. The
+    // local queue has no such request and waits a cycle.
     for (genvar ingress = 0; ingress < NUM_PORTS; ingress++) begin : g_gather
-      assign request[ingress] = queue_sched_req[ingress][egress];
-      assign request_blocked[ingress] = ingress_blocked[ingress];
+      assign request[ingress] = accept_q[ingress][egress] ?
+          queue_sched_req_taken[ingress][egress] : queue_sched_req[ingress][egress];
+      assign request_blocked[ingress] = 1'b0;
       assign ingress_cts[ingress][egress] = egress_cts[egress][ingress];
       assign egress_accept[egress][ingress] = ingress_accept[ingress][egress];
     end

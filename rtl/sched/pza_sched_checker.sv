@@ -31,10 +31,6 @@ module pza_sched_checker
     a_one_accept :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(accept_q[ingress]));
 
-    // An ingress that was just accepted is not accepted again the next cycle
-    a_accept_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        accept_q[ingress] != '0 |=> accept_q[ingress] == '0);
   end
 
   for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_egress
@@ -44,6 +40,11 @@ module pza_sched_checker
       assign taken[ingress] = accept_q[ingress][egress];
     end
     assign taken[LOCAL_REQUESTER] = local_accept_q[egress];
+
+    // A local queue shows no following request, so it is not accepted twice in a row
+    a_local_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        local_accept_q[egress] |=> !local_accept_q[egress]);
 
     // Every booking has exactly one accept, from its requester
     a_booking_accepted :

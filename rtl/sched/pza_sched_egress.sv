@@ -58,6 +58,7 @@ module pza_sched_egress
   logic rows_room_capacity;
   logic [NUM_REQUESTERS-1:0] request_valid;
   logic [NUM_REQUESTERS-1:0] request_fits;
+  logic [NUM_REQUESTERS-1:0] request_covered;
   logic [NUM_REQUESTERS-1:0] request_rows_ok;
   logic [NUM_REQUESTERS-1:0] request_hold_ok;
   logic [NUM_REQUESTERS-1:0] tree_request;
@@ -195,9 +196,11 @@ module pza_sched_egress
     // Exact fit, checked beside the tree. While credits are short a class
     // booked in the last cycle waits one cycle, which keeps one carry chain
     // in this stage.
-    assign request_fits[requester] = data_infinite || data_plenty
-        || (!data_booked && (DATA_CREDIT_W + 1)'(request[requester].data_credits)
-            <= (DATA_CREDIT_W + 1)'(data_avail));
+    assign request_covered[requester] = data_infinite || data_plenty
+        || (DATA_CREDIT_W + 1)'(request[requester].data_credits)
+           <= (DATA_CREDIT_W + 1)'(data_avail);
+    assign request_fits[requester] = request_covered[requester]
+        && (data_infinite || data_plenty || !data_booked);
 
     assign request_rows_ok[requester] = rows_room_capacity
         || (!rows_room_short && {1'b0, request[requester].rows} <= rows_room);
@@ -251,7 +254,9 @@ module pza_sched_egress
       end
     end
 
-    assign winner_short = |(tree_grant & ~request_fits & class_match);
+    // A winner that waits only for the booking of the last cycle is not held
+    // for, because it fits in the next cycle anyway
+    assign winner_short = |(tree_grant & ~request_covered & class_match);
 
     // Find the holder among the requesters
     for (genvar requester = 0; requester < NUM_REQUESTERS; requester++) begin : g_holder

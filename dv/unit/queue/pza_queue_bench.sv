@@ -16,7 +16,7 @@ module pza_queue_bench
 
   localparam int unsigned HdrEntries = HDR_PER_QUAD * slot_quads(SLOT);
   localparam int WatchdogCycles = 20000;
-  localparam int HandoverBookings = 3;
+  localparam int HandoverBookings = (SLOT <= 2) ? 4 : 3;
 
   typedef enum int {
     PHASE_MAIN_PATH,
@@ -59,6 +59,7 @@ module pza_queue_bench
   desc_t ingress_queue_desc;
   logic queue_ingress_ready;
   sched_req_t [NUM_PORTS-1:0] queue_sched_req;
+  sched_req_t [NUM_PORTS-1:0] queue_sched_req_taken;
   port_mask_t sched_queue_accept;
   logic ingress_queue_xfer_lead;
   logic queue_ingress_xfer_valid;
@@ -87,6 +88,7 @@ module pza_queue_bench
       .ingress_queue_desc      (ingress_queue_desc),
       .queue_ingress_ready     (queue_ingress_ready),
       .queue_sched_req         (queue_sched_req),
+      .queue_sched_req_taken   (queue_sched_req_taken),
       .sched_queue_accept      (sched_queue_accept),
       .ingress_queue_xfer_lead (ingress_queue_xfer_lead),
       .queue_ingress_xfer_valid(queue_ingress_xfer_valid),
@@ -345,33 +347,37 @@ module pza_queue_bench
     end
   endtask
 
-  // Scheduler model: one accept at a time, never in the cycle an accept is seen
+  // Scheduler model: one accept a cycle. In the cycle after an accept, the
+  // accepted egress offers the request that follows it.
   always @(posedge clk or negedge dut_rst_n) begin
     if (!dut_rst_n) begin
       sched_queue_accept <= '0;
     end else begin
       port_mask_t candidates;
+      sched_req_t offered[NUM_PORTS];
       candidates = '0;
       for (int egress = 0; egress < NUM_PORTS; egress++) begin
-        if (queue_sched_req[egress].valid) begin
+        offered[egress] = sched_queue_accept[egress] ? queue_sched_req_taken[egress] :
+            queue_sched_req[egress];
+        if (offered[egress].valid) begin
           if (egress == SLOT) fail("request toward the own port");
           if (!ingress_queue_xfer_lead_q) fail("request while the reader has no lead");
-          if (!(posted_blocked[egress] && queue_sched_req[egress].tlp_class == CLASS_P)
-              && !(np_blocked[egress] && queue_sched_req[egress].tlp_class == CLASS_NP)
-              && !(cpl_blocked[egress] && queue_sched_req[egress].tlp_class == CLASS_CPL)) begin
+          if (!(posted_blocked[egress] && offered[egress].tlp_class == CLASS_P)
+              && !(np_blocked[egress] && offered[egress].tlp_class == CLASS_NP)
+              && !(cpl_blocked[egress] && offered[egress].tlp_class == CLASS_CPL)) begin
             candidates[egress] = 1'b1;
           end
         end
       end
       sched_queue_accept <= '0;
-      if (sched_queue_accept == '0 && candidates != '0 && $urandom_range(99) < accept_percent) begin
+      if (candidates != '0 && $urandom_range(99) < accept_percent) begin
         int egress;
         booking_t booking;
         accepts++;
         do egress = $urandom_range(NUM_PORTS - 1); while (!candidates[egress]);
         sched_queue_accept[egress] <= 1'b1;
         booking.egress  = egress;
-        booking.request = queue_sched_req[egress];
+        booking.request = offered[egress];
         bookings.push_back(booking);
         if (first_request_cycle < 0) first_request_cycle = cycle;
       end
@@ -795,8 +801,8 @@ module pza_queue_bench
       end
       $display("pza_queue_bench slot %0d: %0d bookings of two-row writes in 1000 cycles", SLOT,
                accepts - start_accepts);
-      if (accepts - start_accepts < 490)
-        fail("one ingress books a two-row packet less than every other cycle");
+      if (accepts - start_accepts < 950)
+        fail("one ingress books two-row packets to one egress less than once a cycle");
       accept_percent = 70;
       ready_percent  = 80;
       lead_percent   = 85;

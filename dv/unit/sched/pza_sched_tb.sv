@@ -16,6 +16,7 @@ module pza_sched_tb;
     PHASE_CREDIT_HOLD,
     PHASE_RANDOM,
     PHASE_DOWN_AND_CLOSED,
+    PHASE_STREAM,
     PHASE_RESET,
     PHASE_DRAIN
   } phase_e;
@@ -32,6 +33,7 @@ module pza_sched_tb;
   logic rst_n = 1'b0;
 
   sched_req_t [NUM_PORTS-1:0][NUM_PORTS-1:0] queue_sched_req;
+  sched_req_t [NUM_PORTS-1:0][NUM_PORTS-1:0] queue_sched_req_taken;
   sched_req_t [NUM_PORTS-1:0] egress_sched_local_req;
   fc_credit_set_t [NUM_PORTS-1:0] egress_sched_credit;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] egress_sched_class_open;
@@ -44,9 +46,14 @@ module pza_sched_tb;
   // Model state: queues [requester][egress], requester 9 is the local queue
   packet_t queues[NUM_REQUESTERS][NUM_PORTS][$];
   sched_req_t shown[NUM_REQUESTERS][NUM_PORTS];
+  sched_req_t shown_taken[NUM_REQUESTERS][NUM_PORTS];
   sched_req_t shown_prev[NUM_REQUESTERS][NUM_PORTS];
   int shown_id[NUM_REQUESTERS][NUM_PORTS];
+  int shown_taken_id[NUM_REQUESTERS][NUM_PORTS];
   int shown_prev_id[NUM_REQUESTERS][NUM_PORTS];
+  int back_to_back;
+  int stream_bookings;
+  port_mask_t accept_prev[NUM_PORTS];
   int hold_back_cycle[NUM_REQUESTERS];
 
   // Egress models: available credits and staging rows, debited from the booking
@@ -87,6 +94,7 @@ module pza_sched_tb;
       .clk                      (clk),
       .rst_n                    (rst_n),
       .queue_sched_req          (queue_sched_req),
+      .queue_sched_req_taken    (queue_sched_req_taken),
       .egress_sched_local_req   (egress_sched_local_req),
       .egress_sched_credit      (egress_sched_credit),
       .egress_sched_class_open  (egress_sched_class_open),
@@ -135,25 +143,42 @@ module pza_sched_tb;
     return total;
   endfunction
 
-  // Present the head of every queue
+  // Build the request of one queue entry
+  function automatic sched_req_t request_of(int requester, int egress, int position);
+    sched_req_t request;
+    request = '0;
+    if (queues[requester][egress].size() > position && requester != egress
+        && cycle >= hold_back_cycle[requester]) begin
+      request.valid = 1'b1;
+      request.tlp_class = queues[requester][egress][position].tlp_class;
+      request.rows = 6'(queues[requester][egress][position].rows);
+      request.data_credits = 16'(queues[requester][egress][position].data);
+      request.intx_op = queues[requester][egress][position].intx_op;
+    end
+    return request;
+  endfunction
+
+  // Present the head of every queue, and for the ingress queues the entry that
+  // follows it. A head accepted in the last cycle is still at the front here,
+  // because its booking is popped a cycle after it is registered.
   function automatic void present();
     for (int requester = 0; requester < NUM_REQUESTERS; requester++) begin
       for (int egress = 0; egress < NUM_PORTS; egress++) begin
-        sched_req_t request;
-        request = '0;
-        shown_id[requester][egress] = -1;
-        if (queues[requester][egress].size() != 0 && requester != egress
-            && cycle >= hold_back_cycle[requester]) begin
-          request.valid = 1'b1;
-          request.tlp_class = queues[requester][egress][0].tlp_class;
-          request.rows = 6'(queues[requester][egress][0].rows);
-          request.data_credits = 16'(queues[requester][egress][0].data);
-          request.intx_op = queues[requester][egress][0].intx_op;
-          shown_id[requester][egress] = queues[requester][egress][0].id;
+        shown[requester][egress] = request_of(requester, egress, 0);
+        shown_id[requester][egress] = shown[requester][egress].valid ?
+            queues[requester][egress][0].id : -1;
+        shown_taken[requester][egress] = '0;
+        shown_taken_id[requester][egress] = -1;
+        if (requester == LOCAL_REQUESTER) begin
+          egress_sched_local_req[egress] <= shown[requester][egress];
+        end else begin
+          shown_taken[requester][egress] = request_of(requester, egress, 1);
+          if (shown_taken[requester][egress].valid) begin
+            shown_taken_id[requester][egress] = queues[requester][egress][1].id;
+          end
+          queue_sched_req[requester][egress] <= shown[requester][egress];
+          queue_sched_req_taken[requester][egress] <= shown_taken[requester][egress];
         end
-        shown[requester][egress] = request;
-        if (requester == LOCAL_REQUESTER) egress_sched_local_req[egress] <= request;
-        else queue_sched_req[requester][egress] <= request;
       end
     end
   endfunction
@@ -243,6 +268,7 @@ module pza_sched_tb;
     end
 
     if (phase == PHASE_CREDIT_HOLD && egress == 2 && requester == 8) held_class_passed++;
+    if (phase == PHASE_STREAM && egress == 0 && requester == 1) stream_bookings++;
     if (phase == PHASE_CREDIT_HOLD && egress == 2 && requester == 3) begin
       large_bookings++;
       if (large_wait > large_worst_wait) large_worst_wait = large_wait;
@@ -289,7 +315,8 @@ module pza_sched_tb;
             credit_data_owed[egress][class_index] = 0;
           end
         end
-        while (rows_in_use[egress].size() != 0 && (phase == PHASE_HOT_SPOT || $urandom_range(
+        while (rows_in_use[egress].size() != 0 && (phase == PHASE_HOT_SPOT
+               || phase == PHASE_STREAM || $urandom_range(
             1
         ) == 0)) begin
           rows_free[egress] += rows_in_use[egress].pop_front();
@@ -302,9 +329,22 @@ module pza_sched_tb;
       port_down_prev[1] = port_down_prev[0];
       port_down_prev[0] = hotplug_port_down;
 
-      // Pop on accept, as the queues do, and show the next heads
+      // Keep what the trees saw in the cycle that ended, the following request
+      // where the ingress was accepted in the cycle before it
       shown_prev = shown;
       shown_prev_id = shown_id;
+      for (int ingress = 0; ingress < NUM_PORTS; ingress++) begin
+        for (int egress = 0; egress < NUM_PORTS; egress++) begin
+          if (sched_queue_accept[ingress][egress]) begin
+            shown_prev[ingress][egress] = shown_taken[ingress][egress];
+            shown_prev_id[ingress][egress] = shown_taken_id[ingress][egress];
+          end
+        end
+        if (sched_queue_accept[ingress] != '0 && accept_prev[ingress] != '0) back_to_back++;
+        accept_prev[ingress] = sched_queue_accept[ingress];
+      end
+
+      // Pop on accept, as the queues do, and show the next heads
       publish();
       cycle++;
       present();
@@ -317,6 +357,7 @@ module pza_sched_tb;
     int dropped;
     dropped = 0;
     queue_sched_req = '0;
+    queue_sched_req_taken = '0;
     egress_sched_local_req = '0;
     for (int requester = 0; requester < NUM_REQUESTERS; requester++) begin
       hold_back_cycle[requester] = 0;
@@ -355,6 +396,9 @@ module pza_sched_tb;
               add_packet(requester, 1, tlp_class_e'($urandom_range(2)), 1 + $urandom_range(1), 4);
             end
           end
+        end
+        PHASE_STREAM: begin
+          if (queues[1][0].size() < 6) add_packet(1, 0, CLASS_P, 1, 32);
         end
         PHASE_CREDIT_HOLD: begin
           if (queues[3][2].size() < 2) add_packet(3, 2, CLASS_P, 4, 32);
@@ -434,6 +478,7 @@ module pza_sched_tb;
     port_down_prev[0] = '0;
     port_down_prev[1] = '0;
     queue_sched_req = '0;
+    queue_sched_req_taken = '0;
     egress_sched_local_req = '0;
     egress_sched_class_open = '1;
     hotplug_port_down = '0;
@@ -492,6 +537,25 @@ module pza_sched_tb;
     hotplug_port_down <= '0;
     egress_sched_class_open <= '1;
     $display("pza_sched_tb: down and closed done, %0d bookings", phase_bookings);
+
+    // One ingress streams one-row writes to one egress and is accepted every cycle
+    $display("pza_sched_tb: one ingress streams one-row writes to one egress");
+    for (
+        int wait_cycles = 0; queued_total() != 0 && wait_cycles < WatchdogCycles; wait_cycles++
+    ) begin
+      @(posedge clk);
+    end
+    credit_infinite[0][CLASS_P] = 1'b1;
+    begin
+      int back_to_back_start;
+      back_to_back_start = back_to_back;
+      stream_bookings = 0;
+      run_phase(PHASE_STREAM, 1000);
+      $display("pza_sched_tb: stream done, %0d bookings in 1000 cycles, %0d back to back",
+               stream_bookings, back_to_back - back_to_back_start);
+      if (stream_bookings < 950) fail("one ingress was booked less than once a cycle");
+    end
+    run_phase(PHASE_IDLE, 100);
 
     // Reset in mid-traffic, then request in the first cycle after it
     $display("pza_sched_tb: reset in mid-traffic");
