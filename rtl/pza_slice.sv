@@ -56,6 +56,7 @@ module pza_slice
 
   // Scheduler
   output sched_req_t [NUM_PORTS-1:0] queue_sched_req,
+  output sched_req_t [NUM_PORTS-1:0] queue_sched_req_taken,
   input  port_mask_t sched_queue_accept,
   output fc_credit_set_t egress_sched_credit,
   output logic [NUM_CLASSES-1:0] egress_sched_class_open,
@@ -356,6 +357,7 @@ module pza_slice
     .ingress_queue_desc(ingress_queue_desc),
     .queue_ingress_ready(queue_ingress_ready),
     .queue_sched_req(queue_sched_req),
+    .queue_sched_req_taken(queue_sched_req_taken),
     .sched_queue_accept(sched_queue_accept),
     .ingress_queue_xfer_lead(ingress_queue_xfer_lead),
     .queue_ingress_xfer_valid(queue_ingress_xfer_valid),

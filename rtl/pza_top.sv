@@ -119,6 +119,7 @@ module pza_top
 
   // Scheduler
   sched_req_t [NUM_PORTS-1:0][NUM_PORTS-1:0] queue_sched_req;
+  sched_req_t [NUM_PORTS-1:0][NUM_PORTS-1:0] queue_sched_req_taken;
   port_mask_t [NUM_PORTS-1:0] sched_queue_accept;
   fc_credit_set_t [NUM_PORTS-1:0] egress_sched_credit;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] egress_sched_class_open;
@@ -363,6 +364,7 @@ module pza_top
       .xbar_egress_side(xbar_egress_side[slot]),
       .egress_xbar_ready(egress_xbar_ready[slot]),
       .queue_sched_req(queue_sched_req[slot]),
+      .queue_sched_req_taken(queue_sched_req_taken[slot]),
       .sched_queue_accept(sched_queue_accept[slot]),
       .egress_sched_credit(egress_sched_credit[slot]),
       .egress_sched_class_open(egress_sched_class_open[slot]),
@@ -426,6 +428,7 @@ module pza_top
     .clk(clk),
     .rst_n(core_rst_n),
     .queue_sched_req(queue_sched_req),
+    .queue_sched_req_taken(queue_sched_req_taken),
     .egress_sched_local_req(egress_sched_local_req),
     .egress_sched_credit(egress_sched_credit),
     .egress_sched_class_open(egress_sched_class_open),
