@@ -216,21 +216,37 @@ soon as it is booked, so its packets cross back to back, and it holds up to
 and five at slots 5 to 8. The function is defined once in ``pza_pkg``, and the
 crossbar checker asserts the bound for every source.
 
-The ordering queue holds at most three of these bookings (``HANDOVER_BOOKINGS``
-in ``pza_queue_pkg``), from the cycle it sees the accept until the reader takes
-the transfer. It also counts a request it is showing, because the trees can
-still accept it in the next cycle. The scheduler ignores the ingress's
-requests in the cycle an accept arrives, since those requests were built
-before the queue saw it. The reader holds the rest, from its take until the
-packet's last row crosses. Both halves are bounded on their own, so
-``ingress_queue_xfer_lead`` only says when the current transfer ends within the
-booking lead.
+The ordering queue holds up to ``handover_bookings(slot)`` of these bookings
+(four at slots 0 to 2, three elsewhere, in ``pza_queue_pkg``), from the cycle it
+sees the accept until the reader takes the transfer. It also counts the
+requests it is showing, because the trees can accept one of them in the next
+cycle. The reader holds the rest, from its take until the packet's last row
+crosses. Both halves are bounded on their own, so ``ingress_queue_xfer_lead``
+only says when the current transfer ends within the booking lead.
+
+An accept reaches the queue a cycle after the trees made it, so the request the
+queue shows in that cycle was built before the queue knew of it. Each queue
+egress therefore shows two requests: ``queue_sched_req`` for its head as it
+stands, and ``queue_sched_req_taken`` for the head that follows if the
+request shown in the last cycle was accepted. In the cycle after an accept of
+an ingress at an egress, that egress's tree takes the second one. An ingress
+can then be booked every cycle, also to one egress. The local queue of an
+egress shows no second request and waits a cycle after each accept.
+
+The queue works out its next state from flops for every outcome of the late
+accept, and the accept only selects among them. Four views of each egress are
+built: nothing taken, the accepted head taken, and each of those with the
+shown head taken as well for the second request. A list keeps its first three
+entries in flops so that the entry after two removals is known a cycle ahead.
+A broadcast retire or a drain that starts in a cycle is not seen in that
+cycle's views, which only delays the next broadcast copy by a cycle, because
+every active egress has been served before a retire and a drained egress shows
+no request.
 
 A booking holds its place from the lead that allowed it until its last row
-crosses, about 11 cycles plus one a row. Because of the ignored cycle, one
-ingress books at most one packet every two cycles. Note that this is below the
-0.74 packets a cycle that 128-byte writes bring at 95% of an x16 link, so
-deeper lists alone do not carry one-row packets at that rate.
+crosses, about 11 cycles plus one a row, so twelve bookings at one a cycle
+cover one-row packets at the 0.74 a cycle that 128-byte writes bring at 95% of
+an x16 link.
 
 The trees are built from two-input cells. A cell's preference flag moves only
 when the level above grants it, and only when the side it granted has finished

@@ -267,9 +267,12 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
      - serious, target missed
      - The booking lists are sized for one-row packets at the peak TLP rate:
        twelve bookings at slots 0 to 2, eight at slots 3 and 4 and five at
-       slots 5 to 8. Three of them wait in the ordering queue for the
-       reader, the rest are held by the reader. Output staging is sized from
-       the row hold measured under the throughput test's load.
+       slots 5 to 8, split between the ordering queue and the reader. An
+       ingress can be booked every cycle, because the queue also shows the
+       request that follows an accept. Output staging is sized from the row
+       hold measured under the throughput test's load.
      - ``xbar_unit`` (one ingress of each slot width holds all its
-       bookings), ``pza_queue_tb`` (a stopped reader leaves three bookings in
-       the queue and no more), ``tb_rate_128``
+       bookings), ``pza_queue_tb`` (a stopped reader leaves the queue's share
+       and no more, two-row writes booked every cycle), ``pza_sched_tb``
+       (one ingress streaming to one egress is booked every cycle),
+       ``tb_rate_128``
