@@ -141,6 +141,10 @@ module pza_queue_bench
   int answers;
   int synthesized_count;
   int posted_worst_wait;
+  int held_egress = -1;
+  tlp_class_e held_class;
+  int held_run;
+  int held_longest_run;
   int first_request_cycle;
   int main_path_sent;
   bit intx_clear_outstanding;
@@ -380,6 +384,21 @@ module pza_queue_bench
         booking.request = offered[egress];
         bookings.push_back(booking);
         if (first_request_cycle < 0) first_request_cycle = cycle;
+      end
+    end
+  end
+
+  // Measure how long a blocked head stays shown while posted writes wait behind it
+  always @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      held_run <= 0;
+    end else if (held_egress >= 0) begin
+      if (queue_sched_req[held_egress].valid && queue_sched_req[held_egress].tlp_class == held_class
+          && posted_order[held_egress].size() != 0) begin
+        held_run <= held_run + 1;
+        if (held_run + 1 > held_longest_run) held_longest_run = held_run + 1;
+      end else begin
+        held_run <= 0;
       end
     end
   end
@@ -907,6 +926,9 @@ module pza_queue_bench
       np_blocked[egress] = held == CLASS_NP;
       cpl_blocked[egress] = held == CLASS_CPL;
       posted_worst_wait = 0;
+      held_longest_run = 0;
+      held_class = held;
+      held_egress = egress;
       for (int step = 0; step < 3000; step++) begin
         int uid;
         desc_t desc;
@@ -935,7 +957,13 @@ module pza_queue_bench
       // A blocked head yields after its 32-cycle wait, so the posted queue catches up well
       // within five such waits
       if (posted_worst_wait > 160) fail("posted writes waited behind a blocked class");
-      np_blocked[egress]  = 0;
+
+      // A head shown 32 cycles without a grant gives way to the waiting posted writes
+      $display("pza_queue_bench slot %0d: blocked %s head shown at most %0d cycles in a row", SLOT,
+               held.name(), held_longest_run);
+      if (held_longest_run > 40) fail("a blocked head did not give way after its wait");
+      held_egress = -1;
+      np_blocked[egress] = 0;
       cpl_blocked[egress] = 0;
       wait_empty("blocked class");
     end
