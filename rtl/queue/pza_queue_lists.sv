@@ -71,8 +71,10 @@ module pza_queue_lists
     assign list_remove[list] = read_remove[list];
     assign list_append[list] = enqueue_append[list];
     assign list_refill[list] = list_remove[list] && count_q[list] >= CountW'(4);
-    assign link_write[list] = list_append[list]
-        && count_q[list] >= CountW'(3) + CountW'(list_remove[list]);
+    // Write the link of an append behind the third entry even when a removal in
+    // the same cycle moves it up into the flops. The spare link is never read,
+    // and the late removal stays out of the memory's write address and enable.
+    assign link_write[list] = list_append[list] && count_q[list] >= CountW'(3);
 
     // The third entry may be arriving from the link memory
     assign third_effective[list] = refill_q[list] ? link_read_data.index : third_q[list];
