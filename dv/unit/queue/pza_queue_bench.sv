@@ -393,8 +393,13 @@ module pza_queue_bench
     if (!dut_rst_n) begin
       held_run <= 0;
     end else if (held_egress >= 0) begin
-      if (queue_sched_req[held_egress].valid && queue_sched_req[held_egress].tlp_class == held_class
-          && posted_order[held_egress].size() != 0) begin
+      // Cycles without any request count too, because the reader's lead drops
+      // the request without ending the head's wait
+      if (posted_order[held_egress].size() == 0) begin
+        held_run <= 0;
+      end else if (!queue_sched_req[held_egress].valid) begin
+        if (held_run != 0) held_run <= held_run + 1;
+      end else if (queue_sched_req[held_egress].tlp_class == held_class) begin
         held_run <= held_run + 1;
         if (held_run + 1 > held_longest_run) held_longest_run = held_run + 1;
       end else begin
