@@ -107,10 +107,9 @@ module pza_sched_tb;
 
   always #5 clk = ~clk;
 
+  // Staging rows of each egress, as the package sizes them
   function automatic int staging_rows(int egress);
-    if (egress <= 2) return 20;
-    if (egress <= 4) return 10;
-    return 6;
+    return int'(slot_staging_rows(egress));
   endfunction
 
   task automatic fail(string message);

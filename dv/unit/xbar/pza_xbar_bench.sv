@@ -15,11 +15,9 @@ module pza_xbar_bench
     output int   error_count
 );
 
-  // Staging rows and strapped beat width of each port, from the architecture tables
+  // Staging rows of each port, as the package sizes them, and strapped beat width
   function automatic int stage_of(int port);
-    if (port <= 2) return 20;
-    if (port <= 4) return 10;
-    return 6;
+    return int'(slot_staging_rows(port));
   endfunction
 
   // Bookings an ingress may hold
