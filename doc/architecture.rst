@@ -272,23 +272,66 @@ its last. A stall of a cut-through source holds the path, and the next booked
 packet crosses in the cycle after the last row. The crossbar raises
 ``xbar_ingress_ready`` for a source when the output of its oldest booking holds
 the path for it, and the ingress reader keeps a presented row until then. Each
-output stages 20 rows (slots 0 to 2), 10 rows (slots 3 and 4) or 6 rows (slots
-5 to 8) of 1,024 bits in a two-port RAM with one write and one read per cycle.
+output stages ``slot_staging_rows(slot)`` rows of 1,024 bits in a two-port RAM
+with one write and one read per cycle, sized below from the measured row hold.
 Rows booked but not yet arrived count against the space, and a packet is
 booked only when its rows fit. The width converter after the RAM read gives 512
 or 256 bits for x8 and x4 ports, and a row is freed when the converter takes
 it.
 
 A row is held from the booking until the converter takes it. In an idle
-switch that is 11 cycles for the first row of a packet. Under the load of the
-throughput test the fabric delay is 27 to 31 cycles (``make
-test.tb_throughput``), about 6 of them after the converter, so a row is held
-for about 23 cycles. An egress kept busy at 95% of its link with 256-byte
-writes takes a packet of two rows every 2.3 cycles at x16, 4.7 at x8 and 9.4
-at x4, so the staging must hold about 20, 10 and 5 rows. The depths above are
-chosen for this, and every depth still holds a 512-byte packet, the largest
-payload. Depths of 12, 6 and 4 rows cover a row hold of only about 14 cycles
-at x16 and x8.
+switch that is 11 cycles for the first row of a packet. A deeper booking list
+lengthens the hold, because an output's oldest booking can wait behind the
+earlier bookings of its source. The crossbar output checker counts the rows
+each output holds in every cycle, and ``make test.tb_throughput`` with the
+plusarg ``+row_hold`` prints the result. The run below is at the x4 strap
+with every port offered 95% of its link, 76,668 cycles, with the reader still
+holding three bookings.
+
+.. list-table:: Row hold under the throughput test's load
+   :header-rows: 1
+   :widths: 22 14 14 14 18 18
+
+   * - Output
+     - Staging rows
+     - Most rows held
+     - Mean rows held
+     - Cycles at full
+     - Mean hold per row (cycles)
+   * - 0 (x16)
+     - 20
+     - 19
+     - 9.96
+     - 0
+     - 22.4
+   * - 1 and 2 (x4)
+     - 20
+     - 20
+     - 3.3
+     - 95 and 109
+     - 29.7 and 30.1
+   * - 3 and 4 (x4)
+     - 10
+     - 10
+     - 2.7
+     - 379 and 359
+     - 24.5
+   * - 5 to 8 (x4)
+     - 6
+     - 6
+     - 2.0 to 2.1
+     - 1,711 to 1,904
+     - 19.1 to 19.2
+
+The outputs of slots 3 to 8 run full, and output 0 comes within one row of its
+20. At 95% of its link an egress takes 0.88 rows a cycle at x16, 0.44 at x8
+and 0.22 at x4, so a hold of 22 to 25 cycles needs about 19, 11 and 5 rows on
+average, and the peaks above reach the limit at every width. The depths are
+therefore set to 24 rows at slots 0 to 2, 12 at slots 3 and 4 and 8 at slots 5
+to 8 (``slot_staging_rows`` in ``pza_pkg``). Each depth fits in one 32-row
+macro column, so the deeper staging costs counter bits only, and every depth
+still holds a 512-byte packet, the largest payload. The x16 and x8 figures are
+taken at the x4 strap only, because the throughput test runs there.
 
 The fabric delay of an idle 64-byte write is 17 cycles (``make
 test.tb_latency``). The table splits it by unit as the RTL pipelines it.
