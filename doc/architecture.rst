@@ -234,28 +234,43 @@ cycle. Each ingress accepts one grant with its own tree and
 releases the rest in that cycle, so an egress never waits on a grant it cannot
 use. An accepted grant adds the packet to the tail of the ingress's and the
 egress's booking lists in the same cycle, so both serve bookings in accept
-order and no two packets wait on each other. An ingress keeps up to three
-bookings and reads each as soon as it is booked, so its packets cross back to
-back. The three are split between the ordering queue and the reader. The queue
-requests only while it holds at most one booking the reader has not taken.
-The reader raises ``ingress_queue_xfer_lead`` while it will hold at most one
-packet taken and not yet crossed at the end of the cycle, or two when the queue
-can hold none. A booking reaches the reader as a waiting transfer four cycles
-after the lead that allowed it, so the reader allows two only after three
-cycles without lead and with no transfer waiting. The last packet taken must
-be stored in both cases. An accept reaches the queue in the cycle after the
-request it answers, and the scheduler ignores the ingress's requests in the
-cycle of an accept, so at most one booking lands on top of the two. The
-crossbar checker asserts the bound of three bookings per ingress.
+order and no two packets wait on each other. An ingress reads each booking as
+soon as it is booked, so its packets cross back to back, and it holds up to
+``slot_bookings(slot)`` of them: twelve at slots 0 to 2, eight at slots 3 and 4
+and five at slots 5 to 8. The function is defined once in ``pza_pkg``, and the
+crossbar checker asserts the bound for every source.
 
-Three bookings do not keep an x16 ingress at its link rate. A booking holds
-its place from the lead that allowed it until its last row crosses. That is 5
-cycles to the reader's take, 6 more to the first crossbar row and one per row,
-so a booking of a 256-byte packet lasts about 13 cycles and an ingress passes
-one such packet every 4 to 5 cycles, where a full x16 link brings one every
-2.3. Posted writes from the root then reach 50% of the x16 link (``make
-test.tb_credit_rate_scaled``). Keeping the link busy needs about six bookings
-per ingress or a shorter read.
+The ordering queue holds up to ``handover_bookings(slot)`` of these bookings
+(four at slots 0 to 2, three elsewhere, in ``pza_queue_pkg``), from the cycle it
+sees the accept until the reader takes the transfer. It also counts the
+requests it is showing, because the trees can accept one of them in the next
+cycle. The reader holds the rest, from its take until the packet's last row
+crosses. Both halves are bounded on their own, so ``ingress_queue_xfer_lead``
+only says when the current transfer ends within the booking lead.
+
+An accept reaches the queue a cycle after the trees made it, so the request the
+queue shows in that cycle was built before the queue knew of it. Each queue
+egress therefore shows two requests: ``queue_sched_req`` for its head as it
+stands, and ``queue_sched_req_taken`` for the head that follows if the
+request shown in the last cycle was accepted. In the cycle after an accept of
+an ingress at an egress, that egress's tree takes the second one. An ingress
+can then be booked every cycle, also to one egress. The local queue of an
+egress shows no second request and waits a cycle after each accept.
+
+The queue works out its next state from flops for every outcome of the late
+accept, and the accept only selects among them. Four views of each egress are
+built: nothing taken, the accepted head taken, and each of those with the
+shown head taken as well for the second request. A list keeps its first three
+entries in flops so that the entry after two removals is known a cycle ahead.
+A broadcast retire or a drain that starts in a cycle is not seen in that
+cycle's views, which only delays the next broadcast copy by a cycle, because
+every active egress has been served before a retire and a drained egress shows
+no request.
+
+A booking holds its place from the lead that allowed it until its last row
+crosses, about 11 cycles plus one a row, so twelve bookings at one a cycle
+cover one-row packets at the 0.74 a cycle that 128-byte writes bring at 95% of
+an x16 link.
 
 The trees are built from two-input cells. A cell's preference flag moves only
 when the level above grants it, and only when the side it granted has finished
@@ -281,23 +296,66 @@ its last. A stall of a cut-through source holds the path, and the next booked
 packet crosses in the cycle after the last row. The crossbar raises
 ``xbar_ingress_ready`` for a source when the output of its oldest booking holds
 the path for it, and the ingress reader keeps a presented row until then. Each
-output stages 20 rows (slots 0 to 2), 10 rows (slots 3 and 4) or 6 rows (slots
-5 to 8) of 1,024 bits in a two-port RAM with one write and one read per cycle.
+output stages ``slot_staging_rows(slot)`` rows of 1,024 bits in a two-port RAM
+with one write and one read per cycle, sized below from the measured row hold.
 Rows booked but not yet arrived count against the space, and a packet is
 booked only when its rows fit. The width converter after the RAM read gives 512
 or 256 bits for x8 and x4 ports, and a row is freed when the converter takes
 it.
 
 A row is held from the booking until the converter takes it. In an idle
-switch that is 11 cycles for the first row of a packet. Under the load of the
-throughput test the fabric delay is 27 to 31 cycles (``make
-test.tb_throughput``), about 6 of them after the converter, so a row is held
-for about 23 cycles. An egress kept busy at 95% of its link with 256-byte
-writes takes a packet of two rows every 2.3 cycles at x16, 4.7 at x8 and 9.4
-at x4, so the staging must hold about 20, 10 and 5 rows. The depths above are
-chosen for this, and every depth still holds a 512-byte packet, the largest
-payload. Depths of 12, 6 and 4 rows cover a row hold of only about 14 cycles
-at x16 and x8.
+switch that is 11 cycles for the first row of a packet. A deeper booking list
+lengthens the hold, because an output's oldest booking can wait behind the
+earlier bookings of its source. The crossbar output checker counts the rows
+each output holds in every cycle, and ``make test.tb_throughput`` with the
+plusarg ``+row_hold`` prints the result. The run below is at the x4 strap
+with every port offered 95% of its link, 76,668 cycles, with the reader still
+holding three bookings.
+
+.. list-table:: Row hold under the throughput test's load
+   :header-rows: 1
+   :widths: 22 14 14 14 18 18
+
+   * - Output
+     - Staging rows
+     - Most rows held
+     - Mean rows held
+     - Cycles at full
+     - Mean hold per row (cycles)
+   * - 0 (x16)
+     - 20
+     - 19
+     - 9.96
+     - 0
+     - 22.4
+   * - 1 and 2 (x4)
+     - 20
+     - 20
+     - 3.3
+     - 95 and 109
+     - 29.7 and 30.1
+   * - 3 and 4 (x4)
+     - 10
+     - 10
+     - 2.7
+     - 379 and 359
+     - 24.5
+   * - 5 to 8 (x4)
+     - 6
+     - 6
+     - 2.0 to 2.1
+     - 1,711 to 1,904
+     - 19.1 to 19.2
+
+The outputs of slots 3 to 8 run full, and output 0 comes within one row of its
+20. At 95% of its link an egress takes 0.88 rows a cycle at x16, 0.44 at x8
+and 0.22 at x4, so a hold of 22 to 25 cycles needs about 19, 11 and 5 rows on
+average, and the peaks above reach the limit at every width. The depths are
+therefore set to 24 rows at slots 0 to 2, 12 at slots 3 and 4 and 8 at slots 5
+to 8 (``slot_staging_rows`` in ``pza_pkg``). Each depth fits in one 32-row
+macro column, so the deeper staging costs counter bits only, and every depth
+still holds a 512-byte packet, the largest payload. The x16 and x8 figures are
+taken at the x4 strap only, because the throughput test runs there.
 
 The fabric delay of an idle 64-byte write is 17 cycles (``make
 test.tb_latency``). The table splits it by unit as the RTL pipelines it.
