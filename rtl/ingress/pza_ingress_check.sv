@@ -54,10 +54,10 @@ module pza_ingress_check
     output logic [DW_BITS-1:0] ingress_msg_data,
     input logic msg_ingress_ready,
 
-    // Storage of TLPs dropped here
+    // Storage of TLPs dropped here, taken every cycle by the release queue
     output logic check_reader_free_valid,
-    output reader_job_t check_reader_free_job,
-    input logic reader_check_free_ready,
+    output hdr_index_t check_reader_free_hdr_index,
+    output group_index_t check_reader_free_group_index,
 
     // Completions for the tracker
     output logic ingress_tracker_cpl_valid,
@@ -418,11 +418,7 @@ module pza_ingress_check
       end else if (msg_ingress_ready) begin
         ingress_msg_valid <= 1'b0;
       end
-      if (free_load) begin
-        check_reader_free_valid <= 1'b1;
-      end else if (reader_check_free_ready) begin
-        check_reader_free_valid <= 1'b0;
-      end
+      check_reader_free_valid <= free_load;
     end
   end
 
@@ -439,24 +435,18 @@ module pza_ingress_check
       ingress_msg_data <= store_check_first_dw[head_bank];
     end
     if (free_load) begin
-      check_reader_free_job <= '{
-          transfer: 1'b0,
-          release_storage: 1'b1,
-          internal: 1'b1,
-          desc: head_desc
-      };
+      check_reader_free_hdr_index   <= head_desc.hdr_index;
+      check_reader_free_group_index <= head_desc.group_index;
     end
   end
 
   logic queue_free;
   logic cfg_free;
   logic msg_free;
-  logic free_free;
 
   assign queue_free = !ingress_queue_valid || queue_ingress_ready;
   assign cfg_free   = !ingress_cfg_valid || cfg_ingress_ready;
   assign msg_free   = !ingress_msg_valid || msg_ingress_ready;
-  assign free_free  = !check_reader_free_valid || reader_check_free_ready;
 
   // Act on the head
   logic report;
@@ -493,22 +483,21 @@ module pza_ingress_check
       ACT_START: begin
         if (routed_valid) begin
           if (head_stale) begin
-            free_load = status.done && free_free;
+            free_load = status.done;
             pop_done  = free_load;
           end else if (tlp_good && !needs_data) begin
             // A head that has already ended good leaves at once, so stored
             // TLPs pass at one a cycle
             if (to_queue) begin
-              queue_load = queue_free && (free_free || result.kind != ROUTE_UNSUPPORTED) &&
-                  (msg_free || !turn_off_head);
+              queue_load = queue_free && (msg_free || !turn_off_head);
               free_load = queue_load && (result.kind == ROUTE_UNSUPPORTED);
               msg_load = queue_load && turn_off_head;
               pop_done = queue_load;
               report = queue_load;
             end else begin
-              free_load = free_free;
-              pop_done = free_free;
-              report = free_free;
+              free_load = 1'b1;
+              pop_done = 1'b1;
+              report = 1'b1;
             end
           end else if (routed.cut_through && !tlp_bad) begin
             queue_load = queue_free;
@@ -521,7 +510,7 @@ module pza_ingress_check
           if (sent_q) begin
             pop_done = status.done;
           end else begin
-            free_load = status.done && free_free;
+            free_load = status.done;
             pop_done  = free_load;
           end
         end else if (tlp_bad) begin
@@ -529,13 +518,12 @@ module pza_ingress_check
           if (sent_q) begin
             pop_done = 1'b1;
           end else begin
-            free_load = free_free;
-            pop_done  = free_free;
+            free_load = 1'b1;
+            pop_done  = 1'b1;
           end
         end else if (tlp_good && !needs_data) begin
           if (to_queue && !sent_q) begin
-            queue_load = queue_free && (free_free || result.kind != ROUTE_UNSUPPORTED) &&
-                (msg_free || !turn_off_head);
+            queue_load = queue_free && (msg_free || !turn_off_head);
             free_load = queue_load && (result.kind == ROUTE_UNSUPPORTED);
             msg_load = queue_load && turn_off_head;
             pop_done = queue_load;
@@ -545,9 +533,9 @@ module pza_ingress_check
             pop_done = msg_free || !turn_off_head;
             report   = pop_done;
           end else begin
-            free_load = free_free;
-            pop_done = free_free;
-            report = free_free;
+            free_load = 1'b1;
+            pop_done = 1'b1;
+            report = 1'b1;
           end
         end
       end
@@ -556,13 +544,13 @@ module pza_ingress_check
       end
       ACT_SEND: begin
         if (head_stale) begin
-          free_load = free_free;
-          pop_done  = free_free;
+          free_load = 1'b1;
+          pop_done  = 1'b1;
         end else begin
           if (result.kind == ROUTE_CONFIG) begin
-            cfg_load = cfg_free && free_free;
+            cfg_load = cfg_free;
           end else begin
-            msg_load = msg_free && free_free;
+            msg_load = msg_free;
           end
           free_load = cfg_load || msg_load;
           report = free_load;

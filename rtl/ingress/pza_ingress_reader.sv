@@ -24,8 +24,8 @@ module pza_ingress_reader
     input desc_t queue_ingress_free_desc,
     output logic ingress_queue_free_ready,
     input logic check_reader_free_valid,
-    input reader_job_t check_reader_free_job,
-    output logic reader_check_free_ready,
+    input hdr_index_t check_reader_free_hdr_index,
+    input group_index_t check_reader_free_group_index,
 
     // Bridge IDs
     input route_table_t cfg_route_table,
@@ -86,9 +86,13 @@ module pza_ingress_reader
     input logic xbar_ingress_ready
 );
 
-  localparam int unsigned JOBS = 4;
-  localparam int unsigned JOB_W = 2;
+  localparam int unsigned READER_BOOKINGS = 3;
+  localparam int unsigned JOBS = 3;
+  localparam int unsigned JOB_W = $clog2(JOBS);
+  localparam int unsigned JOB_COUNT_W = $clog2(JOBS + 1);
+  localparam int unsigned CROSSING_W = $clog2(READER_BOOKINGS + 1);
   localparam int unsigned HEADER_INDEX_W = $clog2(HEADERS);
+  localparam int unsigned RELEASE_QUEUE = 2 ** HEADER_INDEX_W;
 
   // Job in the walk queue
   typedef struct packed {
@@ -108,13 +112,49 @@ module pza_ingress_reader
   logic [JOB_W-1:0] walk_tail_q;
   logic [JOB_W-1:0] walk_fetch_q;
   logic [JOB_W-1:0] walk_head_q;
-  logic [2:0] walk_count_q;
-  logic [2:0] fetch_pending_q;
+  logic [JOB_COUNT_W-1:0] walk_count_q;
+  logic [JOB_COUNT_W-1:0] fetch_pending_q;
   logic walk_push;
   logic walk_pop;
   logic fetch_next_job;
   logic transfer_take;
+  logic transfer_room;
   logic start_busy;
+
+  // Queue the storage of TLPs dropped at the check stage. It holds every
+  // header, so the check stage never waits for it.
+  typedef struct packed {
+    hdr_index_t   hdr_index;
+    group_index_t group_index;
+  } drop_t;
+
+  drop_t drop_push;
+  drop_t drop_head;
+  logic  drop_valid;
+  logic  drop_ready;
+  // The queue holds every header, so it never refuses a push
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  drop_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign drop_push = '{
+          hdr_index: check_reader_free_hdr_index,
+          group_index: check_reader_free_group_index
+      };
+
+  pza_fifo_ram #(
+      .WIDTH($bits(drop_t)),
+      .DEPTH(RELEASE_QUEUE)
+  ) u_drops (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(check_reader_free_valid),
+      .push_ready(drop_push_ready),
+      .push_data (drop_push),
+      .pop_valid (drop_valid),
+      .pop_ready (drop_ready),
+      .pop_data  (drop_head)
+  );
 
   // Take jobs and read their headers
   reader_job_t start_job;
@@ -123,20 +163,22 @@ module pza_ingress_reader
   granule_count_t start_expected;
 
   pza_ingress_reader_start #(
-      .SLOT(SLOT),
-      .JOBS(JOBS)
+      .SLOT     (SLOT),
+      .JOB_LIMIT(JOBS)
   ) u_start (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .queue_ingress_xfer_valid(queue_ingress_xfer_valid),
       .queue_ingress_xfer_desc (queue_ingress_xfer_desc),
       .ingress_queue_xfer_ready(ingress_queue_xfer_ready),
+      .transfer_room           (transfer_room),
       .queue_ingress_free_valid(queue_ingress_free_valid),
       .queue_ingress_free_desc (queue_ingress_free_desc),
       .ingress_queue_free_ready(ingress_queue_free_ready),
-      .check_reader_free_valid (check_reader_free_valid),
-      .check_reader_free_job   (check_reader_free_job),
-      .reader_check_free_ready (reader_check_free_ready),
+      .drop_valid              (drop_valid),
+      .drop_hdr_index          (drop_head.hdr_index),
+      .drop_group_index        (drop_head.group_index),
+      .drop_ready              (drop_ready),
       .transfer_take           (transfer_take),
       .start_busy              (start_busy),
       .walk_count              (walk_count_q),
@@ -270,10 +312,14 @@ module pza_ingress_reader
   assign start_status = end_status[HEADER_INDEX_W'(start_job.desc.hdr_index)];
   assign early_fetch = transfer_take && !start_busy && fetch_pending_q == '0 &&
       !queue_ingress_xfer_desc.synthesized && queue_ingress_xfer_desc.payload_dw != '0 &&
-      take_status.done && !status_bad(take_status);
+      take_status.done && !status_bad(
+      take_status
+  );
   assign late_fetch = walk_push && fetch_pending_q == '0 && start_job.transfer &&
       !start_job.desc.synthesized && start_job.desc.payload_dw != '0 && start_status.done &&
-      !status_bad(start_status);
+      !status_bad(
+      start_status
+  );
 
   // Stage F: fetch group rows in order, one per cycle
   logic [1:0] row_pop_count;
@@ -285,39 +331,39 @@ module pza_ingress_reader
       .GROUP_ROWS (GROUP_ROWS),
       .WRITE_QUEUE(WRITE_QUEUE)
   ) u_fetch (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .fetch_valid         (fetch_valid),
-      .fetch_known         (fetch_known),
-      .fetch_granules      (fetch_granules),
-      .fetch_done          (fetch_status.done),
-      .fetch_transfer      (fetch_job.job.transfer),
-      .fetch_hdr_index     (fetch_job.job.desc.hdr_index),
-      .fetch_group_index   (fetch_job.job.desc.group_index),
-      .fetch_first_bank    (fetch_job.first_bank),
-      .fetch_expected      (fetch_job.expected),
-      .fetch_next_job      (fetch_next_job),
-      .early_valid         (early_fetch || late_fetch),
-      .early_unstarted     (!early_fetch),
+      .clk(clk),
+      .rst_n(rst_n),
+      .fetch_valid(fetch_valid),
+      .fetch_known(fetch_known),
+      .fetch_granules(fetch_granules),
+      .fetch_done(fetch_status.done),
+      .fetch_transfer(fetch_job.job.transfer),
+      .fetch_hdr_index(fetch_job.job.desc.hdr_index),
+      .fetch_group_index(fetch_job.job.desc.group_index),
+      .fetch_first_bank(fetch_job.first_bank),
+      .fetch_expected(fetch_job.expected),
+      .fetch_next_job(fetch_next_job),
+      .early_valid(early_fetch || late_fetch),
+      .early_unstarted(!early_fetch),
       .early_group_index   (early_fetch ? queue_ingress_xfer_desc.group_index :
                                           start_job.desc.group_index),
-      .store_open_valid    (store_open_valid),
-      .store_open_index    (store_open_index),
-      .store_open_placed   (store_open_placed),
-      .store_active_row    (store_active_row),
+      .store_open_valid(store_open_valid),
+      .store_open_index(store_open_index),
+      .store_open_placed(store_open_placed),
+      .store_active_row(store_active_row),
       .store_active_entries(store_active_entries),
-      .store_pending_valid (store_pending_valid),
-      .store_pending       (store_pending),
+      .store_pending_valid(store_pending_valid),
+      .store_pending(store_pending),
       .store_group_write_q5(store_group_write_q5),
       .store_group_index_q5(store_group_index_q5),
-      .store_link_next_q5  (store_link_next_q5),
-      .reader_group_read_q (reader_group_read_q),
+      .store_link_next_q5(store_link_next_q5),
+      .reader_group_read_q(reader_group_read_q),
       .reader_group_index_q(reader_group_index_q),
-      .group_read_data     (group_read_data),
-      .row_pop_count       (row_pop_count),
-      .row_count           (row_fifo_count_q),
-      .row_head_index      (row_head_index),
-      .row_head_entries    (row_head_entries)
+      .group_read_data(group_read_data),
+      .row_pop_count(row_pop_count),
+      .row_count(row_fifo_count_q),
+      .row_head_index(row_head_index),
+      .row_head_entries(row_head_entries)
   );
 
   // Rows ready for the read stage
@@ -538,6 +584,10 @@ module pza_ingress_reader
   end
 
   // Walk queue bookkeeping
+  function automatic logic [JOB_W-1:0] next_job(logic [JOB_W-1:0] entry);
+    return (entry == JOB_W'(JOBS - 1)) ? '0 : entry + 1'b1;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_tail_q <= '0;
@@ -547,16 +597,16 @@ module pza_ingress_reader
       fetch_pending_q <= '0;
     end else begin
       if (walk_push) begin
-        walk_tail_q <= walk_tail_q + 1'b1;
+        walk_tail_q <= next_job(walk_tail_q);
       end
       if (fetch_next_job) begin
-        walk_fetch_q <= walk_fetch_q + 1'b1;
+        walk_fetch_q <= next_job(walk_fetch_q);
       end
       if (walk_pop) begin
-        walk_head_q <= walk_head_q + 1'b1;
+        walk_head_q <= next_job(walk_head_q);
       end
-      walk_count_q <= walk_count_q + 3'(walk_push) - 3'(walk_pop);
-      fetch_pending_q <= fetch_pending_q + 3'(walk_push) - 3'(fetch_next_job);
+      walk_count_q <= walk_count_q + JOB_COUNT_W'(walk_push) - JOB_COUNT_W'(walk_pop);
+      fetch_pending_q <= fetch_pending_q + JOB_COUNT_W'(walk_push) - JOB_COUNT_W'(fetch_next_job);
     end
   end
 
@@ -623,14 +673,15 @@ module pza_ingress_reader
   );
 
   // Count transfers taken and not yet crossed, and remember the last one
-  logic [3:0] crossing_q;
-  logic [3:0] crossing_next;
+  logic [CROSSING_W-1:0] crossing_q;
+  logic [CROSSING_W-1:0] crossing_next;
   logic [HEADER_INDEX_W-1:0] tail_index_q;
   logic tail_synthesized_q;
   logic tail_stored;
   logic tail_stored_next;
 
-  assign crossing_next = crossing_q + 4'(transfer_take) - 4'(output_moved_last);
+  assign crossing_next = crossing_q + CROSSING_W'(transfer_take) - CROSSING_W'(output_moved_last);
+  assign transfer_room = crossing_q < CROSSING_W'(READER_BOOKINGS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -675,9 +726,9 @@ module pza_ingress_reader
       lead_wide_q    <= 1'b0;
       lead_history_q <= '0;
     end else begin
-      lead_narrow_q <= (crossing_next == '0 || tail_stored_next) && crossing_next <= 4'd1 &&
+      lead_narrow_q <= (crossing_next == '0 || tail_stored_next) && crossing_next <= 2'd1 &&
           (!queue_ingress_xfer_valid || transfer_take);
-      lead_wide_q <= tail_stored_next && crossing_next == 4'd2 && !queue_ingress_xfer_valid &&
+      lead_wide_q <= tail_stored_next && crossing_next == 2'd2 && !queue_ingress_xfer_valid &&
           lead_history_q == '0;
       lead_history_q <= {lead_history_q[1:0], ingress_queue_xfer_lead};
     end

@@ -2,19 +2,25 @@
 
 module pza_ingress_reader_checker
   import pza_pkg::*;
-(
+#(
+    parameter int unsigned JOBS = 4,
+    parameter int unsigned READER_BOOKINGS = 2,
+    localparam int unsigned JOB_COUNT_W = $clog2(JOBS + 1),
+    localparam int unsigned CROSSING_W = $clog2(READER_BOOKINGS + 1)
+) (
     input logic clk,
     input logic rst_n,
-    input logic [2:0] walk_count,
-    input logic [2:0] fetch_pending,
+    input logic [JOB_COUNT_W-1:0] walk_count,
+    input logic [JOB_COUNT_W-1:0] fetch_pending,
+    input logic drop_push,
+    input logic drop_push_ready,
     input logic [2:0] row_fifo_count,
     input logic [1:0] row_pop_count,
     input logic step_output,
     input logic step_abort,
     input logic step_header_only,
-    input logic [3:0] crossing,
+    input logic [CROSSING_W-1:0] crossing,
     input logic transfer_take,
-    input logic ingress_queue_xfer_lead,
     input logic output_moved_last,
     input logic ingress_xbar_valid,
     input logic [MAX_BITS-1:0] ingress_xbar_data,
@@ -26,8 +32,14 @@ module pza_ingress_reader_checker
 );
 
   // Queues stay within their sizes
-  a_walk_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_count <= 3'd4);
+  // A count that fills its width is bounded already
+  if (JOBS < 2 ** JOB_COUNT_W - 1) begin : g_walk_bound
+    a_walk_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) walk_count <= JOB_COUNT_W'(JOBS));
+  end
+
+  a_drop_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_push |-> drop_push_ready);
 
   a_fetch_behind_tail :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_pending <= walk_count);
@@ -41,11 +53,15 @@ module pza_ingress_reader_checker
       {step_output, step_abort, step_header_only}
   ));
 
-  // Raise the lead only while at most two packets will be taken and not
-  // crossed. The crossbar checker bounds the ingress to three bookings.
-  a_lead_bound :
+  // The reader holds its own share of the bookings
+  if (READER_BOOKINGS < 2 ** CROSSING_W - 1) begin : g_reader_bookings
+    a_reader_bookings :
+    assert property (@(posedge clk) disable iff (!rst_n) crossing <= CROSSING_W'(READER_BOOKINGS));
+  end
+
+  a_take_with_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_queue_xfer_lead |-> crossing + 4'(transfer_take) <= 4'd2);
+      transfer_take |-> crossing < CROSSING_W'(READER_BOOKINGS));
 
   // Every crossed packet was taken as a transfer
   a_crossed_was_taken :
@@ -69,25 +85,29 @@ module pza_ingress_reader_checker
 
 endmodule
 
-bind pza_ingress_reader pza_ingress_reader_checker u_reader_checker (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .walk_count             (walk_count_q),
-    .fetch_pending          (fetch_pending_q),
-    .row_fifo_count         (row_fifo_count_q),
-    .row_pop_count          (row_pop_count),
-    .step_output            (step_output),
-    .step_abort             (step_abort),
-    .step_header_only       (step_header_only),
-    .crossing               (crossing_q),
-    .transfer_take          (transfer_take),
-    .ingress_queue_xfer_lead(ingress_queue_xfer_lead),
-    .output_moved_last      (output_moved_last),
-    .ingress_xbar_valid     (ingress_xbar_valid),
-    .ingress_xbar_data      (ingress_xbar_data),
-    .ingress_xbar_first     (ingress_xbar_first),
-    .ingress_xbar_last      (ingress_xbar_last),
-    .ingress_xbar_bad_end   (ingress_xbar_bad_end),
-    .ingress_xbar_side      (ingress_xbar_side),
-    .xbar_ingress_ready     (xbar_ingress_ready)
+bind pza_ingress_reader pza_ingress_reader_checker #(
+    .JOBS           (JOBS),
+    .READER_BOOKINGS(READER_BOOKINGS)
+) u_reader_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .walk_count          (walk_count_q),
+    .fetch_pending       (fetch_pending_q),
+    .drop_push           (check_reader_free_valid),
+    .drop_push_ready     (drop_push_ready),
+    .row_fifo_count      (row_fifo_count_q),
+    .row_pop_count       (row_pop_count),
+    .step_output         (step_output),
+    .step_abort          (step_abort),
+    .step_header_only    (step_header_only),
+    .crossing            (crossing_q),
+    .transfer_take       (transfer_take),
+    .output_moved_last   (output_moved_last),
+    .ingress_xbar_valid  (ingress_xbar_valid),
+    .ingress_xbar_data   (ingress_xbar_data),
+    .ingress_xbar_first  (ingress_xbar_first),
+    .ingress_xbar_last   (ingress_xbar_last),
+    .ingress_xbar_bad_end(ingress_xbar_bad_end),
+    .ingress_xbar_side   (ingress_xbar_side),
+    .xbar_ingress_ready  (xbar_ingress_ready)
 );

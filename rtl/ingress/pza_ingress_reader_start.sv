@@ -5,26 +5,29 @@ module pza_ingress_reader_start
   import pza_ingress_pkg::*;
 #(
     parameter int unsigned SLOT = 0,
-    parameter int unsigned JOBS = 4
+    parameter int unsigned JOB_LIMIT = 3,
+    localparam int unsigned JOB_COUNT_W = $clog2(JOB_LIMIT + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Transfers and storage releases, transfers first
-    input  logic        queue_ingress_xfer_valid,
-    input  desc_t       queue_ingress_xfer_desc,
-    output logic        ingress_queue_xfer_ready,
-    input  logic        queue_ingress_free_valid,
-    input  desc_t       queue_ingress_free_desc,
-    output logic        ingress_queue_free_ready,
-    input  logic        check_reader_free_valid,
-    input  reader_job_t check_reader_free_job,
-    output logic        reader_check_free_ready,
-    output logic        transfer_take,
-    output logic        start_busy,
+    // Transfers and releases, taken in turn when both wait
+    input  logic         queue_ingress_xfer_valid,
+    input  desc_t        queue_ingress_xfer_desc,
+    output logic         ingress_queue_xfer_ready,
+    input  logic         transfer_room,
+    input  logic         queue_ingress_free_valid,
+    input  desc_t        queue_ingress_free_desc,
+    output logic         ingress_queue_free_ready,
+    input  logic         drop_valid,
+    input  hdr_index_t   drop_hdr_index,
+    input  group_index_t drop_group_index,
+    output logic         drop_ready,
+    output logic         transfer_take,
+    output logic         start_busy,
 
     // Jobs already in the walk queue
-    input logic [2:0] walk_count,
+    input logic [JOB_COUNT_W-1:0] walk_count,
 
     // Bridge IDs
     input route_table_t cfg_route_table,
@@ -47,7 +50,7 @@ module pza_ingress_reader_start
 );
 
   logic [15:0] bridge_id;
-  logic [2:0] jobs_held;
+  logic [JOB_COUNT_W:0] jobs_held;
   logic job_take;
   logic job_room;
   reader_job_t job_in;
@@ -56,6 +59,12 @@ module pza_ingress_reader_start
   logic [1:0] stage_valid_q;
   reader_job_t [1:0] stage_job_q;
   logic [HDR_BANK_W-1:0] start_bank;
+  logic transfer_waiting;
+  logic release_waiting;
+  logic transfer_turn_q;
+  logic queue_release_turn_q;
+  logic pick_transfer;
+  logic pick_queue_release;
 
   // Bridge ID of this port
   always_comb begin
@@ -70,64 +79,65 @@ module pza_ingress_reader_start
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic tlp_hdr_t synthesized_hdr(desc_t desc, logic [15:0] own_id);
     tlp_hdr_t hdr;
-    hdr = '0;
     if (desc.intx_op == INTX_CLEAR) begin
+      hdr = '0;
       hdr[0][31:29] = FMT_4DW_NO_DATA;
       hdr[0][28:24] = {2'b10, MSG_ROUTE_LOCAL};
       hdr[1][31:16] = own_id;
-      hdr[1][7:0]   = MSG_DEASSERT_INTA + 8'(desc.intx_pin);
+      hdr[1][7:0] = MSG_DEASSERT_INTA + 8'(desc.intx_pin);
     end else begin
-      hdr[0][31:29] = FMT_3DW_NO_DATA;
-      hdr[0][28:24] = TYPE_CPL;
-      hdr[0][23] = desc.cpl_info.tag[9];
-      hdr[0][22:20] = desc.cpl_info.tc;
-      hdr[0][19] = desc.cpl_info.tag[8];
-      hdr[0][18] = desc.cpl_info.attr[2];
-      hdr[0][13:12] = desc.cpl_info.attr[1:0];
-      hdr[1][31:16] = own_id;
-      hdr[1][15:13] = desc.synth_status;
-      hdr[1][11:0] = desc.cpl_info.byte_count;
-      hdr[2][31:16] = desc.cpl_info.requester_id;
-      hdr[2][15:8] = desc.cpl_info.tag[7:0];
-      hdr[2][6:0] = desc.cpl_info.lower_address;
+      hdr = switch_cpl_header(desc.cpl_info, desc.synth_status, own_id);
     end
     return hdr;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Take one job a cycle while the walk queue has room
-  assign jobs_held = walk_count + 3'(stage_valid_q[0]) + 3'(stage_valid_q[1]);
-  assign job_room = jobs_held < 3'(JOBS - 1);
-  assign job_take = job_room &&
-      (queue_ingress_xfer_valid || queue_ingress_free_valid || check_reader_free_valid);
-  assign transfer_take = job_take && queue_ingress_xfer_valid;
-  assign ingress_queue_xfer_ready = job_room;
-  assign ingress_queue_free_ready = job_room && !queue_ingress_xfer_valid;
-  assign reader_check_free_ready = job_room && !queue_ingress_xfer_valid &&
-      !queue_ingress_free_valid;
+  assign jobs_held = (JOB_COUNT_W + 1)'(walk_count) + (JOB_COUNT_W + 1)'(stage_valid_q[0]) +
+      (JOB_COUNT_W + 1)'(stage_valid_q[1]);
+  assign job_room = jobs_held < (JOB_COUNT_W + 1)'(JOB_LIMIT);
+  assign transfer_waiting = queue_ingress_xfer_valid && transfer_room;
+  assign release_waiting = queue_ingress_free_valid || drop_valid;
+
+  // Alternate transfers with releases, and queue releases with drops
+  assign pick_transfer = transfer_waiting && (transfer_turn_q || !release_waiting);
+  assign pick_queue_release = !pick_transfer && queue_ingress_free_valid &&
+      (queue_release_turn_q || !drop_valid);
+  assign job_take = job_room && (transfer_waiting || release_waiting);
+  assign transfer_take = job_room && pick_transfer;
+  assign ingress_queue_xfer_ready = job_room && transfer_room &&
+      (transfer_turn_q || !release_waiting);
+  assign ingress_queue_free_ready = job_room && !pick_transfer &&
+      (queue_release_turn_q || !drop_valid);
+  assign drop_ready = job_room && !pick_transfer && !pick_queue_release;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      transfer_turn_q <= 1'b1;
+      queue_release_turn_q <= 1'b1;
+    end else if (job_take) begin
+      transfer_turn_q <= !pick_transfer;
+      if (!pick_transfer) begin
+        queue_release_turn_q <= !pick_queue_release;
+      end
+    end
+  end
 
   always_comb begin
-    if (queue_ingress_xfer_valid) begin
-      job_in = '{
-          transfer: 1'b1,
-          release_storage:
-          queue_ingress_xfer_desc.route
-          !=
-          ROUTE_BROADCAST
-          && !
-          queue_ingress_xfer_desc.synthesized,
-          internal: 1'b0,
-          desc: queue_ingress_xfer_desc
-      };
-    end else if (queue_ingress_free_valid) begin
-      job_in = '{
-          transfer: 1'b0,
-          release_storage: 1'b1,
-          internal: 1'b0,
-          desc: queue_ingress_free_desc
-      };
+    job_in = '0;
+    if (pick_transfer) begin
+      job_in.transfer = 1'b1;
+      job_in.release_storage = queue_ingress_xfer_desc.route != ROUTE_BROADCAST &&
+          !queue_ingress_xfer_desc.synthesized;
+      job_in.desc = queue_ingress_xfer_desc;
+    end else if (pick_queue_release) begin
+      job_in.release_storage = 1'b1;
+      job_in.desc = queue_ingress_free_desc;
     end else begin
-      job_in = check_reader_free_job;
+      job_in.release_storage = 1'b1;
+      job_in.internal = 1'b1;
+      job_in.desc.hdr_index = drop_hdr_index;
+      job_in.desc.group_index = drop_group_index;
     end
   end
 
@@ -162,7 +172,7 @@ module pza_ingress_reader_start
     stage_job_q[1] <= stage_job_q[0];
   end
 
-  assign start_busy = stage_valid_q != '0;
+  assign start_busy  = stage_valid_q != '0;
 
   // Pick up the header and start details two cycles later
   assign start_valid = stage_valid_q[1];

@@ -1005,6 +1005,8 @@ module pza_ingress_bench
 
   port_mask_t hold_mask;
   desc_t free_list[$];
+  logic queue_hold;
+  logic queue_eager;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1021,7 +1023,9 @@ module pza_ingress_bench
         free_valid <= 1'b1;
         free_desc  <= free_list.pop_front();
       end
-      if ((!xfer_valid || xfer_ready) && $urandom_range(0, 2) != 0) begin
+      if ((!xfer_valid || xfer_ready) && !queue_hold && (queue_eager || $urandom_range(
+              0, 2
+          ) != 0)) begin
         // Take the oldest transfer whose egress is not held, keeping each egress in order
         for (int entry = 0; entry < transfer_list.size(); entry++) begin
           if (transfer_list[entry].route == ROUTE_BROADCAST ||
@@ -1125,6 +1129,20 @@ module pza_ingress_bench
       transfer_row  <= row + 1;
       transfer_busy <= !xbar_last;
       if (xbar_last) transfers_done <= transfers_done + 1;
+    end
+  end
+
+  // Crossbar rows and their first and last cycle while a burst is measured
+  logic rate_measure;
+  int rate_rows;
+  longint rate_first;
+  longint rate_last;
+
+  always @(posedge clk) begin
+    if (rst_n && rate_measure && xbar_valid && xbar_ready) begin
+      if (rate_first < 0) rate_first = cycle;
+      rate_last = cycle;
+      rate_rows++;
     end
   end
 
@@ -1803,10 +1821,11 @@ module pza_ingress_bench
   // The upstream link drops while TLPs wait behind stopped consumers. Only the
   // outputs already presented may leave, the rest are dropped with their
   // storage and credits, and the next session's TLPs pass.
-  task automatic phase_session_drop(int count);
+  task automatic phase_session_drop(int count, int down_cycles);
     int held_outputs;
     int waited;
-    $display("ingress slot %0d: upstream link drops with %0d TLPs held", SLOT, count);
+    $display("ingress slot %0d: upstream link drops for %0d cycles with %0d TLPs held", SLOT,
+             down_cycles, count);
     drain("before session drop", 20000);
     consumers_stopped = 1'b1;
     repeat (4) @(posedge clk);
@@ -1845,7 +1864,7 @@ module pza_ingress_bench
              expect_out[OUT_QUEUE].size() + expect_out[OUT_CFG].size());
 
     // Held is reported for the whole drop
-    for (int k = 0; k < 300; k++) begin
+    for (int k = 0; k < down_cycles; k++) begin
       @(posedge clk);
       if (!held) fail("no held TLPs reported while the upstream link is down");
     end
@@ -1868,6 +1887,158 @@ module pza_ingress_bench
     for (int n = 0; n < count; n++) queue_tlp(random_tlp());
     drain("after session drop", 20000);
     check_credits_returned("after session drop");
+  endtask
+
+  // Send a TLP with no nullified copy ahead of it
+  task automatic send_clean(tlp_t tlp);
+    tlp.id = next_id++;
+    tlp.tlp_class = class_of(tlp);
+    expect_out[OUT_QUEUE].push_back(tlp);
+    send(tlp, 1'b1);
+    sent_count++;
+  endtask
+
+  // Wait until every TLP sent has left the check stage
+  task automatic wait_routed(string phase);
+    fork
+      wait (wire_queue.size() == 0 && expect_out[OUT_QUEUE].size() == 0);
+      begin
+        repeat (20000) @(posedge clk);
+        fail($sformatf("%s: TLPs not routed", phase));
+      end
+    join_any
+    disable fork;
+    repeat (20) @(posedge clk);
+  endtask
+
+  // A request to the port that the rate phases stream to
+  function automatic tlp_t rate_tlp(logic write, int length);
+    tlp_t tlp;
+    tlp = memory_tlp(write, UPSTREAM ? window_address(1) : 64'h1000_0000, length, 1'b0);
+    expect_port(tlp, UPSTREAM ? port_t'(1) : port_t'(0));
+    return tlp;
+  endfunction
+
+  // Port-down rises and falls while the link stays up and TLPs wait in the
+  // buffer. The allocation stays, so every credit comes back once.
+  task automatic phase_port_down_live(int rounds);
+    $display("ingress slot %0d: %0d port-down events on a live link with TLPs held", SLOT, rounds);
+    for (int n = 0; n < rounds; n++) begin
+      queue_hold = 1'b1;
+      // Lengths of 3 DWs mark nullified TLPs in this bench
+      for (int k = 0; k < 8; k++) send_clean(rate_tlp(1'b1, $urandom_range(4, 64)));
+      wait_routed("port down on a live link");
+      port_down = 1'b1;
+      repeat (40) @(posedge clk);
+      port_down = 1'b0;
+      repeat (10) @(posedge clk);
+      queue_hold = 1'b0;
+      drain("port down on a live link", 20000);
+      check_credits_returned("port down on a live link");
+    end
+  endtask
+
+  // Bring the stream to a granule position with 4-byte writes
+  task automatic align_granules(int position);
+    int now;
+    now = int'(u_dut.u_store.position_q);
+    for (int k = 0; k < (position - now + 8) % 8; k++) send_clean(rate_tlp(1'b1, 1));
+    drain("granule alignment", 20000);
+  endtask
+
+  // Hold a burst until it is stored and routed, then hand its transfers over
+  // every cycle with the crossbar always ready. Every release_every-th TLP is
+  // released instead, as the queue drains a down port. The reader must spend
+  // one cycle on each row and each release step, so the rows between the
+  // first and the last leave no idle cycle beyond the release steps.
+  task automatic rate_burst(string name, tlp_t burst[$], int release_every);
+    desc_t kept[$];
+    tlp_t kept_expect[$];
+    desc_t released[$];
+    int rows;
+    int release_steps;
+    longint window;
+    queue_hold = 1'b1;
+    foreach (burst[n]) send_clean(burst[n]);
+    wait_routed(name);
+    rows = 0;
+    release_steps = 0;
+    for (int n = 0; n < transfer_list.size(); n++) begin
+      if (release_every != 0 && n % release_every == release_every - 1) begin
+        released.push_back(transfer_list[n]);
+        release_steps += expected_rows(transfer_expect[n].payload_dws);
+      end else begin
+        kept.push_back(transfer_list[n]);
+        kept_expect.push_back(transfer_expect[n]);
+        rows += expected_rows(transfer_expect[n].payload_dws);
+      end
+    end
+    transfer_list = kept;
+    transfer_expect = kept_expect;
+    rate_rows = 0;
+    rate_first = -1;
+    rate_last = -1;
+    rate_measure = 1'b1;
+    queue_eager = 1'b1;
+    foreach (released[n]) free_list.push_back(released[n]);
+    queue_hold = 1'b0;
+    drain(name, 20000);
+    rate_measure = 1'b0;
+    queue_eager = 1'b0;
+    window = rate_last - rate_first + 1;
+    $display("ingress slot %0d: reader rate, %s: %0d rows and %0d release steps in %0d cycles",
+             SLOT, name, rate_rows, release_steps, window);
+    if (rate_rows != rows)
+      fail($sformatf("%s: %0d rows crossed, expected %0d", name, rate_rows, rows));
+    if (window > longint'(rows + release_steps)) begin
+      fail($sformatf("%s: %0d idle reader cycles", name, window - longint'(rows + release_steps)));
+    end
+    check_credits_returned(name);
+  endtask
+
+  // Two stored writes of one row each, taken in consecutive cycles, cross in
+  // consecutive cycles, and so do two aligned 256-byte writes
+  task automatic phase_back_to_back();
+    tlp_t burst[$];
+    $display("ingress slot %0d: stored writes taken back to back", SLOT);
+    align_granules(0);
+    burst.delete();
+    for (int n = 0; n < 2; n++) burst.push_back(rate_tlp(1'b1, 32));
+    rate_burst("two 128-byte writes", burst, 0);
+    burst.delete();
+    for (int n = 0; n < 2; n++) burst.push_back(rate_tlp(1'b1, 64));
+    rate_burst("two 256-byte writes", burst, 0);
+  endtask
+
+  task automatic phase_reader_rate(int count);
+    tlp_t burst[$];
+    $display("ingress slot %0d: reader rate over bursts of %0d TLPs", SLOT, count);
+    ignore_credits = 1'b0;
+
+    // 256-byte writes from granule 1
+    align_granules(0);
+    burst.delete();
+    burst.push_back(rate_tlp(1'b1, 1));
+    for (int n = 1; n < count; n++) burst.push_back(rate_tlp(1'b1, 64));
+    rate_burst("256-byte writes from granule 1", burst, 0);
+
+    // One-row writes
+    align_granules(0);
+    burst.delete();
+    for (int n = 0; n < count; n++) burst.push_back(rate_tlp(1'b1, 32));
+    rate_burst("128-byte writes", burst, 0);
+
+    // Reads between 256-byte writes
+    align_granules(0);
+    burst.delete();
+    for (int n = 0; n < count; n++) burst.push_back(rate_tlp(n % 2 == 0, (n % 2 == 0) ? 64 : 16));
+    rate_burst("reads between 256-byte writes", burst, 0);
+
+    // Releases between transfers
+    align_granules(0);
+    burst.delete();
+    for (int n = 0; n < count; n++) burst.push_back(rate_tlp(1'b1, 64));
+    rate_burst("releases between 256-byte writes", burst, 2);
   endtask
 
   // Idle latency of one 64-byte write, from its first beat at the input
@@ -1899,6 +2070,9 @@ module pza_ingress_bench
     xbar_stall = 1'b0;
     fc_scaled = 1'b1;
     hold_mask = '0;
+    queue_hold = 1'b0;
+    queue_eager = 1'b0;
+    rate_measure = 1'b0;
     credits_live = 1'b0;
     ignore_credits = 1'b0;
     loose = 1'b0;
@@ -1919,24 +2093,31 @@ module pza_ingress_bench
     repeat (5) @(posedge clk);
     credits_live = 1'b1;
     check_init("start");
-    phase_latency();
-    phase_random(TLPS);
-    phase_skew(UPSTREAM ? 600 : 300);
-    if (UPSTREAM) phase_broadcast(20);
-    else phase_synthesized(20);
-    phase_store_forward(100);
-    phase_malformed(40);
-    phase_refused(20);
-    phase_arrival_down(16);
-    phase_link_down(3);
-    phase_port_down(2);
-    phase_held_read(UPSTREAM ? 40 : 24);
-    phase_unscaled(200);
-    // More writes than the 224 header entries of each quad
-    phase_overrun(int'(QUADS) * 300);
-    phase_xbar_stall(TLPS);
-    phase_locked(20);
-    if (UPSTREAM) phase_session_drop(60);
+    if ($test$plusargs("reader_rate")) begin
+      phase_back_to_back();
+      phase_reader_rate(24);
+    end else begin
+      phase_latency();
+      phase_random(TLPS);
+      phase_skew(UPSTREAM ? 600 : 300);
+      if (UPSTREAM) phase_broadcast(20);
+      else phase_synthesized(20);
+      phase_store_forward(100);
+      phase_malformed(40);
+      phase_refused(20);
+      phase_arrival_down(16);
+      phase_link_down(3);
+      phase_port_down(2);
+      phase_held_read(UPSTREAM ? 40 : 24);
+      phase_unscaled(200);
+      // More writes than the 224 header entries of each quad
+      phase_overrun(int'(QUADS) * 300);
+      phase_xbar_stall(TLPS);
+      phase_locked(20);
+      if (UPSTREAM) phase_session_drop(60, 300);
+      phase_port_down_live(3);
+      if (UPSTREAM) phase_session_drop(60, 2);
+    end
     if (counted_tlps != driven_tlps || counted_dws != driven_dws) begin
       fail($sformatf(
            "counted %0d TLPs and %0d DWs in, %0d and %0d were sent with a good end",
