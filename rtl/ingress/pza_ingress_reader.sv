@@ -86,8 +86,11 @@ module pza_ingress_reader
     input logic xbar_ingress_ready
 );
 
-  localparam int unsigned READER_BOOKINGS = 3;
-  localparam int unsigned JOBS = 3;
+  // Bookings are split between the queue hand-over and the reader. Two walk
+  // entries beyond the reader's bookings keep releases moving past a full list.
+  localparam int unsigned QUEUE_HANDOVER = 3;
+  localparam int unsigned READER_BOOKINGS = slot_bookings(SLOT) - QUEUE_HANDOVER;
+  localparam int unsigned JOBS = READER_BOOKINGS + 2;
   localparam int unsigned JOB_W = $clog2(JOBS);
   localparam int unsigned JOB_COUNT_W = $clog2(JOBS + 1);
   localparam int unsigned CROSSING_W = $clog2(READER_BOOKINGS + 1);
@@ -120,6 +123,12 @@ module pza_ingress_reader
   logic transfer_take;
   logic transfer_room;
   logic start_busy;
+  logic job_take;
+  // Only the index and kind of a taken job are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  reader_job_t taken_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] take_count_q;
 
   // Queue the storage of TLPs dropped at the check stage. It holds every
   // header, so the check stage never waits for it.
@@ -181,6 +190,8 @@ module pza_ingress_reader
       .drop_ready              (drop_ready),
       .transfer_take           (transfer_take),
       .start_busy              (start_busy),
+      .job_take                (job_take),
+      .job_in                  (taken_job),
       .walk_count              (walk_count_q),
       .cfg_route_table         (cfg_route_table),
       .reader_hdr_read         (reader_hdr_read),
@@ -207,6 +218,9 @@ module pza_ingress_reader
     walk_in.tlp_class = start_info.tlp_class;
     walk_in.credits = start_info.credits;
     walk_in.expected = start_expected;
+    walk_in.actual = store_reader_count[hdr_index_bank(start_job.desc.hdr_index)];
+    walk_in.actual_valid = take_count_q[1];
+    walk_in.count_asked = take_count_q[1];
   end
 
   // End status of the fetch and head jobs
@@ -236,6 +250,7 @@ module pza_ingress_reader
   endfunction
 
   // Ask for the final granule count once a dropped or bad TLP has ended
+  logic count_wanted;
   logic count_ask;
   logic [JOB_W-1:0] count_ask_job;
   logic [1:0] count_stage_valid_q;
@@ -245,36 +260,55 @@ module pza_ingress_reader
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    count_ask = 1'b0;
+    count_wanted  = 1'b0;
     count_ask_job = walk_fetch_q;
     if (head_valid && !head_job.job.desc.synthesized && !head_job.count_asked &&
         head_status.done && (!head_job.job.transfer || status_bad(
             head_status
         ))) begin
-      count_ask = 1'b1;
+      count_wanted  = 1'b1;
       count_ask_job = walk_head_q;
     end else if (fetch_valid && !fetch_job.job.desc.synthesized && !fetch_job.count_asked &&
                  fetch_status.done && (!fetch_job.job.transfer || status_bad(
             fetch_status
         ))) begin
-      count_ask = 1'b1;
+      count_wanted = 1'b1;
     end
     count_job = walk_q[count_ask_job];
   end
+
+  // Read the count of a release whose TLP has ended as the release is taken,
+  // so the count lands with its walk entry. It goes first, and a count wanted
+  // by the walk waits a cycle.
+  logic taken_done;
+  logic take_count;
+
+  assign taken_done = end_status[HEADER_INDEX_W'(taken_job.desc.hdr_index)].done;
+  assign take_count = job_take && !taken_job.transfer && !taken_job.desc.synthesized && taken_done;
+  assign count_ask  = count_wanted && !take_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reader_count_read_q <= '0;
       count_stage_valid_q <= '0;
+      take_count_q <= '0;
     end else begin
       reader_count_read_q <= '0;
-      reader_count_read_q[hdr_index_bank(count_job.job.desc.hdr_index)] <= count_ask;
+      if (take_count) begin
+        reader_count_read_q[hdr_index_bank(taken_job.desc.hdr_index)] <= 1'b1;
+      end else begin
+        reader_count_read_q[hdr_index_bank(count_job.job.desc.hdr_index)] <= count_ask;
+      end
       count_stage_valid_q <= {count_stage_valid_q[0], count_ask};
+      take_count_q <= {take_count_q[0], take_count};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (count_ask) begin
+    if (take_count) begin
+      reader_count_row_q[hdr_index_bank(taken_job.desc.hdr_index)] <=
+          hdr_index_row(taken_job.desc.hdr_index);
+    end else if (count_ask) begin
       reader_count_row_q[hdr_index_bank(count_job.job.desc.hdr_index)] <=
           hdr_index_row(count_job.job.desc.hdr_index);
     end
@@ -711,33 +745,21 @@ module pza_ingress_reader
     end
   end
 
-  // Raise the lead for one packet in the reader, or two when the queue holds none.
-  // A booking shows here as a waiting transfer four cycles after the lead that
-  // allowed it, so two are allowed only after three cycles without lead and
-  // with no transfer waiting. This keeps the ingress to three bookings. A
-  // transfer left waiting may be cut-through, so it holds the lead low too.
-  logic lead_narrow_q;
-  logic lead_wide_q;
-  logic [2:0] lead_history_q;
+  // Raise the lead while the newest transfer is stored and none waits untaken.
+  // The queue and the reader each bound their own share of the bookings, so
+  // the lead carries no count. A transfer left waiting may be cut-through.
+  logic lead_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lead_narrow_q  <= 1'b1;
-      lead_wide_q    <= 1'b0;
-      lead_history_q <= '0;
+      lead_q <= 1'b1;
     end else begin
-      lead_narrow_q <= (crossing_next == '0 || tail_stored_next) && crossing_next <= 2'd1 &&
+      lead_q <= (crossing_next == '0 || tail_stored_next) &&
           (!queue_ingress_xfer_valid || transfer_take);
-      lead_wide_q <= tail_stored_next && crossing_next == 2'd2 && !queue_ingress_xfer_valid &&
-          lead_history_q == '0;
-      lead_history_q <= {lead_history_q[1:0], ingress_queue_xfer_lead};
     end
   end
 
-  // Drop the lead for a transfer taken in this cycle that is the second one
-  // or is not yet stored, which the registered lead could not see
-  assign ingress_queue_xfer_lead = (lead_narrow_q &&
-      !(transfer_take && (crossing_q != '0 || !tail_stored_next))) ||
-      (lead_wide_q && !transfer_take);
+  // Drop the lead for a transfer taken in this cycle that is not yet stored
+  assign ingress_queue_xfer_lead = lead_q && !(transfer_take && !tail_stored_next);
 
 endmodule

@@ -25,6 +25,8 @@ module pza_ingress_reader_start
     output logic         drop_ready,
     output logic         transfer_take,
     output logic         start_busy,
+    output logic         job_take,
+    output reader_job_t  job_in,
 
     // Jobs already in the walk queue
     input logic [JOB_COUNT_W-1:0] walk_count,
@@ -51,9 +53,7 @@ module pza_ingress_reader_start
 
   logic [15:0] bridge_id;
   logic [JOB_COUNT_W:0] jobs_held;
-  logic job_take;
   logic job_room;
-  reader_job_t job_in;
   logic [HDR_BANK_W-1:0] job_bank;
   logic job_reads;
   logic [1:0] stage_valid_q;
