@@ -147,6 +147,75 @@ stay off the granule placement path. A TLP that finds no room anyway has its
 writes suppressed and is dropped as a Receiver Overflow. When port-down rises
 in the middle of a TLP, the ingress ends that TLP bad.
 
+Storage is freed in two ways. The reader frees the granules and group rows of
+a transferred TLP as it reads them, and returns the header and the credits with
+the last row. A broadcast TLP is read once for each copy without freeing
+anything, and the ordering queue releases it after its port mask is complete
+and the reader has taken every copy, so its storage returns once. Every other
+TLP is released without a transfer. The check stage drops a TLP routed to a
+down port, one from an old link session, one that ended bad and a message that
+the switch consumes, and the ordering queue drains the descriptors of a down
+port. A drop goes into a release queue in the reader, a RAM FIFO with one entry
+for every header index (1,024 at x16, 512 at x8 and 256 at x4), so the check
+stage never waits for it. The queue's drains wait in the ordering queue, which
+holds every header already. The reader walks a release like a transfer with no
+crossbar row, one step for every eight granules and one for a TLP without
+payload, and returns its credits after the TLP has ended. A release whose TLP
+has already ended reads its final granule count in the cycle it is taken, so
+the count arrives with its walk entry and releases walk at one step a cycle.
+When a transfer and a release both wait, the reader takes them in turn, and it
+alternates drains with drops in the same way.
+
+The reader holds up to ``slot_bookings(SLOT) - 3`` transfers that it has taken
+and not yet crossed (9 at slots 0 to 2, 5 at slots 3 and 4, 2 at slots 5 to 8),
+and the ordering queue holds the other three bookings of ``slot_bookings``.
+Its walk queue has two entries more than its bookings, so releases still enter
+while transfers fill their share. ``ingress_queue_xfer_lead`` is high while the
+newest transfer taken is stored and no transfer waits untaken. It counts no
+bookings, because the queue and the reader each bound their own share.
+
+The reader reads one group row a cycle, and the group table is not banked by
+row parity. A TLP whose payload starts inside a group row spans one group row
+more than its crossbar rows, so it costs the reader one cycle more, and a
+stored transfer that enters the walk queue right behind another one waits
+for its first group row. The table gives the reader cycles measured on held
+bursts with the crossbar always ready (``make test.ingress_reader_rate``). The
+budget is one cycle per crossbar row, per header-only TLP and per release step,
+and the bursts that exceed it are a known issue.
+
+.. list-table:: Reader cycles for held bursts
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Burst
+     - x16
+     - x8
+     - x4
+   * - Two 128-byte writes (2 rows)
+     - 4
+     - 4
+     - 4
+   * - Two 256-byte writes (4 rows)
+     - 5
+     - 5
+     - 5
+   * - A 4-byte write and 23 256-byte writes from granule 1 (47 rows)
+     - 72
+     - 72
+     - 116
+   * - 24 128-byte writes (24 rows)
+     - 26
+     - 40
+     - 85
+   * - 12 reads between 12 256-byte writes (36 rows)
+     - 37
+     - 43
+     - 103
+   * - 12 256-byte writes between 12 released ones (24 rows, 24 steps)
+     - 46
+     - 46
+     - 57
+
 When the upstream link leaves DL_Active, or port-down of port 0 rises on a hot
 reset, the check and route stage drops every header of the old link session
 that it still holds and frees its storage, so nothing from that session leaves

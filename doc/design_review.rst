@@ -259,3 +259,26 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
        bad, so the crossing is nullified and the path freed.
      - ``ingress_unit`` (port-down inside a TLP), ``tb_containment``,
        ``tb_contain_cut_through``
+   * - R25
+     - One 4-byte write puts every later 256-byte write at granule 1, so each
+       spans three group rows. Reading one group row a cycle, the reader frees
+       one write every 3 cycles while the link brings one every 2.37, and a
+       drain into a down port runs at 79% of link rate.
+     - serious, throughput
+     - The group table is to be banked by row parity, with two adjacent rows
+       read in one cycle. This is not built yet, and the reader still reads one
+       group row a cycle. Releases no longer wait behind the check stage, and
+       the reader takes its next booking or release as soon as its walk queue
+       has room.
+     - ``ingress_reader_rate`` (known issue), ``tb_port_down_writes``
+   * - R26
+     - The root broadcasts a Vendor_Defined message with 32 bytes of data to
+       eight ports. Freeing rows as they are read returns its granules on each
+       of the eight reads, so the free lists hold eight copies and later TLPs
+       share granules.
+     - serious, data loss
+     - A broadcast TLP is read for each copy without freeing anything. The
+       ordering queue releases it once, after its port mask is complete and
+       the reader has taken every copy.
+     - ``ingress_unit`` (broadcast messages, credits returned once),
+       ``tb_broadcast``

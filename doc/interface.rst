@@ -1096,6 +1096,26 @@ happens when the partner exceeds its credits, has its writes suppressed, is
 dropped and is a Receiver Overflow error. The credits of that session are
 then not advertised further until the link restarts.
 
+Release of stored TLPs
+----------------------
+
+The storage and credits of a stored TLP return once. A transferred TLP returns
+them with its last crossbar row. A broadcast TLP returns them when the ordering
+queue releases it, after its port mask is complete and every copy has been
+read. Every other TLP is released without a transfer, and you can expect this
+for a TLP routed to a down port, one from an old session of the upstream link,
+one that ended bad, a message that the switch consumes and a descriptor that
+the ordering queue drains for a down port. A release never delays the routing
+of later TLPs of the same port, and it returns its credits only after the TLP
+has ended.
+
+The reader is budgeted one cycle for each crossbar row, each header-only TLP
+and each release step of eight granules, and the cycles it takes today are
+given under Ingress transaction layer in the architecture description. When
+transfers and releases both wait, it takes them in turn. An ingress holds ``slot_bookings(SLOT)`` bookings at most, of
+which up to three wait in the ordering queue and the rest are taken by the
+reader and not yet crossed.
+
 Partner credits
 ---------------
 
