@@ -233,8 +233,19 @@ module pza_ingress_reader
   logic fetch_valid;
   logic head_valid;
 
-  assign fetch_job = walk_q[walk_fetch_q];
-  assign head_job = walk_q[walk_head_q];
+  // Select an entry with a mux over the entries that exist, because the
+  // walk queue need not be a power of two deep
+  function automatic walk_t walk_entry(walk_t [JOBS-1:0] queue, logic [JOB_W-1:0] index);
+    walk_t entry_data;
+    entry_data = '0;
+    for (int unsigned entry = 0; entry < JOBS; entry++) begin
+      if (index == JOB_W'(entry)) entry_data = queue[entry];
+    end
+    return entry_data;
+  endfunction
+
+  assign fetch_job = walk_entry(walk_q, walk_fetch_q);
+  assign head_job = walk_entry(walk_q, walk_head_q);
   assign fetch_valid = (fetch_pending_q != '0);
   assign head_valid = (walk_count_q != '0);
   // Pad the end status to the whole index range, so an index never reads outside it
@@ -274,7 +285,7 @@ module pza_ingress_reader
         ))) begin
       count_wanted = 1'b1;
     end
-    count_job = walk_q[count_ask_job];
+    count_job = walk_entry(walk_q, count_ask_job);
   end
 
   // Read the count of a release whose TLP has ended as the release is taken,
