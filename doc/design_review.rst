@@ -259,6 +259,23 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
        bad, so the crossing is nullified and the path freed.
      - ``ingress_unit`` (port-down inside a TLP), ``tb_containment``,
        ``tb_contain_cut_through``
+   * - R24
+     - Eight bookings at x16, each held about 12 cycles for a one-row packet,
+       pass 0.67 TLPs a cycle. 128-byte writes at 95% of the x16 link arrive
+       at 0.74 a cycle, so they get 86% of the link, and x8 and x4 slots fall
+       short in the same way.
+     - serious, target missed
+     - The booking lists are sized for one-row packets at the peak TLP rate:
+       twelve bookings at slots 0 to 2, eight at slots 3 and 4 and five at
+       slots 5 to 8, split between the ordering queue and the reader. An
+       ingress can be booked every cycle, because the queue also shows the
+       request that follows an accept. Output staging is sized from the row
+       hold measured under the throughput test's load.
+     - ``xbar_unit`` (one ingress of each slot width holds all its
+       bookings), ``pza_queue_tb`` (a stopped reader leaves the queue's share
+       and no more, two-row writes booked every cycle), ``pza_sched_tb``
+       (one ingress streaming to one egress is booked every cycle),
+       ``tb_rate_128``
    * - R25
      - One 4-byte write puts every later 256-byte write at granule 1, so each
        spans three group rows. Reading one group row a cycle, the reader frees

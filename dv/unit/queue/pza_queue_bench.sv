@@ -16,10 +16,12 @@ module pza_queue_bench
 
   localparam int unsigned HdrEntries = HDR_PER_QUAD * slot_quads(SLOT);
   localparam int WatchdogCycles = 20000;
+  localparam int HandoverBookings = (SLOT <= 2) ? 4 : 3;
 
   typedef enum int {
     PHASE_MAIN_PATH,
     PHASE_THROUGHPUT,
+    PHASE_HANDOVER,
     PHASE_RANDOM,
     PHASE_ID_ORDER,
     PHASE_NP_BLOCKED,
@@ -57,6 +59,7 @@ module pza_queue_bench
   desc_t ingress_queue_desc;
   logic queue_ingress_ready;
   sched_req_t [NUM_PORTS-1:0] queue_sched_req;
+  sched_req_t [NUM_PORTS-1:0] queue_sched_req_taken;
   port_mask_t sched_queue_accept;
   logic ingress_queue_xfer_lead;
   logic queue_ingress_xfer_valid;
@@ -85,6 +88,7 @@ module pza_queue_bench
       .ingress_queue_desc      (ingress_queue_desc),
       .queue_ingress_ready     (queue_ingress_ready),
       .queue_sched_req         (queue_sched_req),
+      .queue_sched_req_taken   (queue_sched_req_taken),
       .sched_queue_accept      (sched_queue_accept),
       .ingress_queue_xfer_lead (ingress_queue_xfer_lead),
       .queue_ingress_xfer_valid(queue_ingress_xfer_valid),
@@ -137,6 +141,10 @@ module pza_queue_bench
   int answers;
   int synthesized_count;
   int posted_worst_wait;
+  int held_egress = -1;
+  tlp_class_e held_class;
+  int held_run;
+  int held_longest_run;
   int first_request_cycle;
   int main_path_sent;
   bit intx_clear_outstanding;
@@ -343,35 +351,59 @@ module pza_queue_bench
     end
   endtask
 
-  // Scheduler model: one accept at a time, never in the cycle an accept is seen
+  // Scheduler model: one accept a cycle. In the cycle after an accept, the
+  // accepted egress offers the request that follows it.
   always @(posedge clk or negedge dut_rst_n) begin
     if (!dut_rst_n) begin
       sched_queue_accept <= '0;
     end else begin
       port_mask_t candidates;
+      sched_req_t offered[NUM_PORTS];
       candidates = '0;
       for (int egress = 0; egress < NUM_PORTS; egress++) begin
-        if (queue_sched_req[egress].valid) begin
+        offered[egress] = sched_queue_accept[egress] ? queue_sched_req_taken[egress] :
+            queue_sched_req[egress];
+        if (offered[egress].valid) begin
           if (egress == SLOT) fail("request toward the own port");
           if (!ingress_queue_xfer_lead_q) fail("request while the reader has no lead");
-          if (!(posted_blocked[egress] && queue_sched_req[egress].tlp_class == CLASS_P)
-              && !(np_blocked[egress] && queue_sched_req[egress].tlp_class == CLASS_NP)
-              && !(cpl_blocked[egress] && queue_sched_req[egress].tlp_class == CLASS_CPL)) begin
+          if (!(posted_blocked[egress] && offered[egress].tlp_class == CLASS_P)
+              && !(np_blocked[egress] && offered[egress].tlp_class == CLASS_NP)
+              && !(cpl_blocked[egress] && offered[egress].tlp_class == CLASS_CPL)) begin
             candidates[egress] = 1'b1;
           end
         end
       end
       sched_queue_accept <= '0;
-      if (sched_queue_accept == '0 && candidates != '0 && $urandom_range(99) < accept_percent) begin
+      if (candidates != '0 && $urandom_range(99) < accept_percent) begin
         int egress;
         booking_t booking;
         accepts++;
         do egress = $urandom_range(NUM_PORTS - 1); while (!candidates[egress]);
         sched_queue_accept[egress] <= 1'b1;
         booking.egress  = egress;
-        booking.request = queue_sched_req[egress];
+        booking.request = offered[egress];
         bookings.push_back(booking);
         if (first_request_cycle < 0) first_request_cycle = cycle;
+      end
+    end
+  end
+
+  // Measure how long a blocked head stays shown while posted writes wait behind it
+  always @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      held_run <= 0;
+    end else if (held_egress >= 0) begin
+      // Cycles without any request count too, because the reader's lead drops
+      // the request without ending the head's wait
+      if (posted_order[held_egress].size() == 0) begin
+        held_run <= 0;
+      end else if (!queue_sched_req[held_egress].valid) begin
+        if (held_run != 0) held_run <= held_run + 1;
+      end else if (queue_sched_req[held_egress].tlp_class == held_class) begin
+        held_run <= held_run + 1;
+        if (held_run + 1 > held_longest_run) held_longest_run = held_run + 1;
+      end else begin
+        held_run <= 0;
       end
     end
   end
@@ -793,12 +825,53 @@ module pza_queue_bench
       end
       $display("pza_queue_bench slot %0d: %0d bookings of two-row writes in 1000 cycles", SLOT,
                accepts - start_accepts);
-      if (accepts - start_accepts < 490)
-        fail("one ingress books a two-row packet less than every other cycle");
+      if (accepts - start_accepts < 950)
+        fail("one ingress books two-row packets to one egress less than once a cycle");
       accept_percent = 70;
       ready_percent  = 80;
       lead_percent   = 85;
       wait_empty("throughput");
+    end
+
+    // A stopped reader leaves the queue holding its share of bookings and no more
+    phase = PHASE_HANDOVER;
+    begin
+      int egress;
+      int most;
+      int refused;
+      accept_percent = 100;
+      ready_percent = 0;
+      lead_percent = 100;
+      egress = pick_egress();
+      repeat (8) begin
+        int uid;
+        desc_t desc;
+        uid  = next_uid++;
+        desc = make_desc(uid, egress, CLASS_P, ROUTE_PORT, 32);
+        pending_desc.push_back(desc);
+        pending_uid.push_back(uid);
+      end
+      most = 0;
+      refused = 0;
+      repeat (60) begin
+        @(posedge clk);
+        if (bookings.size() > most) most = bookings.size();
+        if (bookings.size() == HandoverBookings && queue_sched_req[egress].valid == 1'b0) begin
+          refused++;
+        end
+      end
+      $display(
+          "pza_queue_bench slot %0d: %0d bookings held for a stopped reader, %0d cycles refused",
+          SLOT, most, refused);
+      if (most != HandoverBookings) begin
+        fail($sformatf(
+             "queue held %0d bookings for the reader, expected %0d", most, HandoverBookings));
+      end
+      if (refused < 40) fail("queue kept requesting with its share of bookings held");
+      accept_percent = 70;
+      ready_percent  = 80;
+      lead_percent   = 85;
+      wait_empty("handover");
     end
 
     // Random traffic with every route and class
@@ -858,6 +931,9 @@ module pza_queue_bench
       np_blocked[egress] = held == CLASS_NP;
       cpl_blocked[egress] = held == CLASS_CPL;
       posted_worst_wait = 0;
+      held_longest_run = 0;
+      held_class = held;
+      held_egress = egress;
       for (int step = 0; step < 3000; step++) begin
         int uid;
         desc_t desc;
@@ -883,8 +959,16 @@ module pza_queue_bench
       end
       $display("pza_queue_bench slot %0d: posted to %0d behind blocked %s, worst wait %0d", SLOT,
                egress, held.name(), posted_worst_wait);
-      if (posted_worst_wait > 400) fail("posted writes waited behind a blocked class");
-      np_blocked[egress]  = 0;
+      // A blocked head yields after its 32-cycle wait, so the posted queue catches up well
+      // within five such waits
+      if (posted_worst_wait > 160) fail("posted writes waited behind a blocked class");
+
+      // A head shown 32 cycles without a grant gives way to the waiting posted writes
+      $display("pza_queue_bench slot %0d: blocked %s head shown at most %0d cycles in a row", SLOT,
+               held.name(), held_longest_run);
+      if (held_longest_run > 40) fail("a blocked head did not give way after its wait");
+      held_egress = -1;
+      np_blocked[egress] = 0;
       cpl_blocked[egress] = 0;
       wait_empty("blocked class");
     end
