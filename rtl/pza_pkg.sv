@@ -46,11 +46,18 @@ package pza_pkg;
     return 5;
   endfunction
 
+  // Bookings an ingress slot holds in its ordering queue's hand-over, the reader
+  // holding the rest. An x16 ingress accepted every cycle has a booking in each
+  // of the three cycles to the reader's take.
+  function automatic int unsigned handover_bookings(int unsigned slot);
+    return (slot <= 2) ? 4 : 3;
+  endfunction
+
   // Output staging rows of an egress slot
   function automatic int unsigned slot_staging_rows(int unsigned slot);
-    if (slot <= 2) return 20;
-    if (slot <= 4) return 10;
-    return 6;
+    if (slot <= 2) return 24;
+    if (slot <= 4) return 12;
+    return 8;
   endfunction
 
   // Strapped port width in quads (0 for an unused slot)

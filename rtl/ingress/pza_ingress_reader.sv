@@ -88,8 +88,7 @@ module pza_ingress_reader
 
   // Bookings are split between the queue hand-over and the reader. Two walk
   // entries beyond the reader's bookings keep releases moving past a full list.
-  localparam int unsigned QUEUE_HANDOVER = 3;
-  localparam int unsigned READER_BOOKINGS = slot_bookings(SLOT) - QUEUE_HANDOVER;
+  localparam int unsigned READER_BOOKINGS = slot_bookings(SLOT) - handover_bookings(SLOT);
   localparam int unsigned JOBS = READER_BOOKINGS + 2;
   localparam int unsigned JOB_W = $clog2(JOBS);
   localparam int unsigned JOB_COUNT_W = $clog2(JOBS + 1);

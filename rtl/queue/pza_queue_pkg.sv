@@ -15,14 +15,9 @@ package pza_queue_pkg;
   localparam int unsigned SYNTH_ENTRIES = 16;
   localparam int unsigned SYNTH_W = 4;
 
-  // Bookings handed over to the reader or still to be seen as accepts. The
-  // reader holds the rest of the slot's bookings. An x16 ingress accepted every
-  // cycle has a booking in each of the three cycles to the reader's take.
+  // Width of the queue's count of handed-over bookings
   localparam int unsigned HANDOVER_W = 3;
 
-  function automatic int unsigned handover_bookings(int unsigned slot);
-    return (slot <= 2) ? 4 : 3;
-  endfunction
 
   // Posted sequence numbers, twice the deepest queue
   localparam int unsigned STAMP_W = 11;
