@@ -107,6 +107,7 @@ module pza_ingress_reader
     granule_count_t actual;
     logic actual_valid;
     logic count_asked;
+    logic started;
   } walk_t;
 
   // Walk queue occupancy
@@ -121,7 +122,6 @@ module pza_ingress_reader
   logic fetch_next_job;
   logic transfer_take;
   logic transfer_room;
-  logic start_busy;
   logic job_take;
   // Only the index and kind of a taken job are used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -188,7 +188,6 @@ module pza_ingress_reader
       .drop_group_index        (drop_head.group_index),
       .drop_ready              (drop_ready),
       .transfer_take           (transfer_take),
-      .start_busy              (start_busy),
       .job_take                (job_take),
       .job_in                  (taken_job),
       .walk_count              (walk_count_q),
@@ -208,6 +207,7 @@ module pza_ingress_reader
   );
 
   walk_t walk_in;
+  logic  start_fetched_q;
 
   always_comb begin
     walk_in = '0;
@@ -220,6 +220,7 @@ module pza_ingress_reader
     walk_in.actual = store_reader_count[hdr_index_bank(start_job.desc.hdr_index)];
     walk_in.actual_valid = take_count_q[1];
     walk_in.count_asked = take_count_q[1];
+    walk_in.started = start_fetched_q;
   end
 
   // End status of the fetch and head jobs
@@ -325,45 +326,98 @@ module pza_ingress_reader
     count_stage_job_q <= {count_stage_job_q[0], count_ask_job};
   end
 
+  // Fetch a job entering an empty fetch stage in the cycle it is pushed
+  end_status_t take_status;
+  end_status_t start_status;
+  logic target_bypass;
+  logic target_valid;
+  // The fetch uses only the row fields of its job
+  /* verilator lint_off UNUSEDSIGNAL */
+  walk_t target_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  end_status_t target_status;
+
+  assign take_status = end_status[HEADER_INDEX_W'(queue_ingress_xfer_desc.hdr_index)];
+  assign start_status = end_status[HEADER_INDEX_W'(start_job.desc.hdr_index)];
+  assign target_bypass = (fetch_pending_q == '0);
+  assign target_valid = fetch_valid || walk_push;
+  assign target_job = target_bypass ? walk_in : fetch_job;
+  assign target_status = target_bypass ? start_status : fetch_status;
+
   // Granules the fetch may use
   logic fetch_known;
   granule_count_t fetch_granules;
   logic fetch_aborted;
 
   always_comb begin
-    fetch_aborted = fetch_job.job.transfer && status_bad(fetch_status);
-    if (fetch_job.job.desc.synthesized) begin
+    fetch_aborted = target_job.job.transfer && status_bad(target_status);
+    if (target_job.job.desc.synthesized) begin
       fetch_known = 1'b1;
       fetch_granules = '0;
-    end else if (!fetch_job.job.transfer || fetch_aborted) begin
-      fetch_known = fetch_job.actual_valid;
-      fetch_granules = fetch_job.actual;
+    end else if (!target_job.job.transfer || fetch_aborted) begin
+      fetch_known = target_job.actual_valid;
+      fetch_granules = target_job.actual;
     end else begin
       fetch_known = 1'b1;
-      fetch_granules = fetch_job.expected;
+      fetch_granules = target_job.expected;
     end
   end
 
-  // Fetch the first group row of a stored transfer in the cycle it is taken,
-  // when no older job is in the start stages or waits for the fetch, or else
-  // as it enters an empty walk queue
-  end_status_t take_status;
-  end_status_t start_status;
-  logic early_fetch;
-  logic late_fetch;
+  // Fetch the first group row of a stored transfer ahead of its walk entry,
+  // as it is taken or one cycle later. Every older job must have all its rows
+  // fetched by then, because rows reach stage A in job order.
+  logic take_stored;
+  logic take_zero_rows;
+  logic take_single_granule;
+  logic stage_valid_q;
+  logic stage_stored_q;
+  logic stage_zero_rows_q;
+  logic stage_single_granule_q;
+  logic stage_fetched_q;
+  group_index_t stage_group_index_q;
+  logic fetch_free;
+  logic fetch_clear;
+  logic stage_done;
+  logic stage_early;
+  logic take_early;
+  logic early_issue;
 
-  assign take_status = end_status[HEADER_INDEX_W'(queue_ingress_xfer_desc.hdr_index)];
-  assign start_status = end_status[HEADER_INDEX_W'(start_job.desc.hdr_index)];
-  assign early_fetch = transfer_take && !start_busy && fetch_pending_q == '0 &&
-      !queue_ingress_xfer_desc.synthesized && queue_ingress_xfer_desc.payload_dw != '0 &&
+  assign take_stored = transfer_take && !queue_ingress_xfer_desc.synthesized &&
       take_status.done && !status_bad(
       take_status
   );
-  assign late_fetch = walk_push && fetch_pending_q == '0 && start_job.transfer &&
-      !start_job.desc.synthesized && start_job.desc.payload_dw != '0 && start_status.done &&
-      !status_bad(
-      start_status
-  );
+  assign take_zero_rows = queue_ingress_xfer_desc.synthesized ||
+      (take_stored && queue_ingress_xfer_desc.payload_dw == '0);
+  assign take_single_granule = queue_ingress_xfer_desc.payload_dw <= 11'd4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q   <= 1'b0;
+      stage_fetched_q <= 1'b0;
+      start_fetched_q <= 1'b0;
+    end else begin
+      stage_valid_q   <= job_take;
+      stage_fetched_q <= job_take && take_early && early_issue;
+      start_fetched_q <= stage_valid_q && (stage_fetched_q || (stage_early && early_issue));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_take) begin
+      stage_stored_q <= take_stored && queue_ingress_xfer_desc.payload_dw != '0;
+      stage_zero_rows_q <= transfer_take && take_zero_rows;
+      stage_single_granule_q <= take_single_granule;
+      stage_group_index_q <= queue_ingress_xfer_desc.group_index;
+    end
+  end
+
+  assign fetch_clear = fetch_free &&
+      (fetch_pending_q == '0 || (fetch_pending_q == JOB_COUNT_W'(1) && !walk_push));
+  assign stage_done = !stage_valid_q || stage_zero_rows_q ||
+      (stage_fetched_q && stage_single_granule_q);
+  assign stage_early = fetch_clear && stage_valid_q && !stage_fetched_q && stage_stored_q;
+  assign take_early = fetch_clear && !stage_early && stage_done && take_stored &&
+      queue_ingress_xfer_desc.payload_dw != '0;
 
   // Stage F: fetch group rows in order, one per cycle
   logic [1:0] row_pop_count;
@@ -377,20 +431,21 @@ module pza_ingress_reader
   ) u_fetch (
       .clk(clk),
       .rst_n(rst_n),
-      .fetch_valid(fetch_valid),
+      .fetch_valid(target_valid),
       .fetch_known(fetch_known),
       .fetch_granules(fetch_granules),
-      .fetch_done(fetch_status.done),
-      .fetch_transfer(fetch_job.job.transfer),
-      .fetch_hdr_index(fetch_job.job.desc.hdr_index),
-      .fetch_group_index(fetch_job.job.desc.group_index),
-      .fetch_first_bank(fetch_job.first_bank),
-      .fetch_expected(fetch_job.expected),
+      .fetch_done(target_status.done),
+      .fetch_transfer(target_job.job.transfer),
+      .fetch_hdr_index(target_job.job.desc.hdr_index),
+      .fetch_group_index(target_job.job.desc.group_index),
+      .fetch_first_bank(target_job.first_bank),
+      .fetch_expected(target_job.expected),
+      .fetch_started(target_job.started),
       .fetch_next_job(fetch_next_job),
-      .early_valid(early_fetch || late_fetch),
-      .early_unstarted(!early_fetch),
-      .early_group_index   (early_fetch ? queue_ingress_xfer_desc.group_index :
-                                          start_job.desc.group_index),
+      .fetch_free(fetch_free),
+      .early_valid(stage_early || take_early),
+      .early_group_index(stage_early ? stage_group_index_q : queue_ingress_xfer_desc.group_index),
+      .early_issue(early_issue),
       .store_open_valid(store_open_valid),
       .store_open_index(store_open_index),
       .store_open_placed(store_open_placed),

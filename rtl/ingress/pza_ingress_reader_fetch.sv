@@ -22,13 +22,14 @@ module pza_ingress_reader_fetch
     input group_index_t fetch_group_index,
     input logic [SUB_BANK_W-1:0] fetch_first_bank,
     input granule_count_t fetch_expected,
+    input logic fetch_started,
     output logic fetch_next_job,
+    output logic fetch_free,
 
-    // First row of a stored transfer ahead of its walk entry, with no row
-    // fetched yet when unstarted is set
+    // First row of a stored transfer ahead of its walk entry
     input logic early_valid,
-    input logic early_unstarted,
     input group_index_t early_group_index,
+    output logic early_issue,
 
     // Write side state
     input logic store_open_valid,
@@ -61,6 +62,7 @@ module pza_ingress_reader_fetch
   endfunction
 
   granule_count_t fetch_row_q;
+  granule_count_t rows_issued;
   logic link_read;
   // Quad bits above the slot's own quads are always zero
   /* verilator lint_off UNUSEDSIGNAL */
@@ -71,7 +73,6 @@ module pza_ingress_reader_fetch
   group_index_t link_bypass_next_q;
   group_index_t next_index;
   logic fetch_issue;
-  logic early_issue;
   logic row_issue;
   logic row_room;
   logic [2:0] rows_in_flight_q;
@@ -80,12 +81,13 @@ module pza_ingress_reader_fetch
   granule_count_t fetch_need;
   logic fetch_allowed;
 
-  assign fetch_rows = rows_of(fetch_first_bank, fetch_granules);
-  assign next_index = link_bypass_q ? link_bypass_next_q : link_data;
+  assign fetch_rows  = rows_of(fetch_first_bank, fetch_granules);
+  assign rows_issued = fetch_row_q + granule_count_t'(fetch_started);
+  assign next_index  = link_bypass_q ? link_bypass_next_q : link_data;
 
   always_comb begin
     logic [GRANULE_COUNT_W+1:0] row_end;
-    row_end = ((GRANULE_COUNT_W + 2)'(fetch_row_q) << 3) + 11'd8 - 11'(fetch_first_bank);
+    row_end = ((GRANULE_COUNT_W + 2)'(rows_issued) << 3) + 11'd8 - 11'(fetch_first_bank);
     fetch_need = (row_end > 11'(fetch_expected)) ? fetch_expected : granule_count_t'(row_end);
     if (fetch_done) begin
       fetch_allowed = fetch_known;
@@ -94,20 +96,22 @@ module pza_ingress_reader_fetch
           (store_open_placed >= fetch_need);
     end
     row_room = (rows_in_flight_q + row_fifo_count_q < 3'(ROW_FIFO));
-    fetch_issue = fetch_valid && fetch_allowed && (fetch_row_q < fetch_rows) && row_room;
-    early_issue = !fetch_valid && early_valid && (!early_unstarted || fetch_row_q == '0) &&
-        row_room;
-    row_issue = fetch_issue || early_issue;
+    fetch_issue = fetch_valid && fetch_allowed && (rows_issued < fetch_rows) && row_room;
     fetch_next_job = fetch_valid && fetch_known && (fetch_done || fetch_transfer) &&
-        ((fetch_row_q >= fetch_rows) || (fetch_issue && fetch_row_q + 1'b1 >= fetch_rows));
+        ((rows_issued >= fetch_rows) || (fetch_issue && rows_issued + 1'b1 >= fetch_rows));
+    fetch_free = !fetch_valid || (fetch_next_job && !fetch_issue);
   end
+
+  // Keep the early issue apart, because the reader's early request depends on fetch_free
+  assign early_issue = early_valid && !fetch_issue && row_room;
+  assign row_issue   = fetch_issue || early_issue;
 
   // Follow the links of the TLP's rows
   group_index_t fetch_address;
   always_comb begin
     if (early_issue) begin
       fetch_address = early_group_index;
-    end else if (fetch_row_q == '0) begin
+    end else if (rows_issued == '0) begin
       fetch_address = fetch_group_index;
     end else begin
       fetch_address = next_index;
@@ -167,7 +171,7 @@ module pza_ingress_reader_fetch
     end else begin
       if (fetch_next_job) begin
         fetch_row_q <= '0;
-      end else if (row_issue) begin
+      end else if (fetch_issue) begin
         fetch_row_q <= fetch_row_q + 1'b1;
       end
       if (row_issue) begin

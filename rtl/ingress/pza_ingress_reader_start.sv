@@ -24,7 +24,6 @@ module pza_ingress_reader_start
     input  group_index_t drop_group_index,
     output logic         drop_ready,
     output logic         transfer_take,
-    output logic         start_busy,
     output logic         job_take,
     output reader_job_t  job_in,
 
@@ -171,8 +170,6 @@ module pza_ingress_reader_start
     stage_job_q[0] <= job_in;
     stage_job_q[1] <= stage_job_q[0];
   end
-
-  assign start_busy  = stage_valid_q != '0;
 
   // Pick up the header and start details two cycles later
   assign start_valid = stage_valid_q[1];
