@@ -24,8 +24,8 @@ module pza_ingress_reader
     input desc_t queue_ingress_free_desc,
     output logic ingress_queue_free_ready,
     input logic check_reader_free_valid,
-    input reader_job_t check_reader_free_job,
-    output logic reader_check_free_ready,
+    input hdr_index_t check_reader_free_hdr_index,
+    input group_index_t check_reader_free_group_index,
 
     // Bridge IDs
     input route_table_t cfg_route_table,
@@ -86,9 +86,15 @@ module pza_ingress_reader
     input logic xbar_ingress_ready
 );
 
-  localparam int unsigned JOBS = 4;
-  localparam int unsigned JOB_W = 2;
+  // Bookings are split between the queue hand-over and the reader. Two walk
+  // entries beyond the reader's bookings keep releases moving past a full list.
+  localparam int unsigned READER_BOOKINGS = slot_bookings(SLOT) - handover_bookings(SLOT);
+  localparam int unsigned JOBS = READER_BOOKINGS + 2;
+  localparam int unsigned JOB_W = $clog2(JOBS);
+  localparam int unsigned JOB_COUNT_W = $clog2(JOBS + 1);
+  localparam int unsigned CROSSING_W = $clog2(READER_BOOKINGS + 1);
   localparam int unsigned HEADER_INDEX_W = $clog2(HEADERS);
+  localparam int unsigned RELEASE_QUEUE = 2 ** HEADER_INDEX_W;
 
   // Job in the walk queue
   typedef struct packed {
@@ -101,6 +107,7 @@ module pza_ingress_reader
     granule_count_t actual;
     logic actual_valid;
     logic count_asked;
+    logic started;
   } walk_t;
 
   // Walk queue occupancy
@@ -108,13 +115,54 @@ module pza_ingress_reader
   logic [JOB_W-1:0] walk_tail_q;
   logic [JOB_W-1:0] walk_fetch_q;
   logic [JOB_W-1:0] walk_head_q;
-  logic [2:0] walk_count_q;
-  logic [2:0] fetch_pending_q;
+  logic [JOB_COUNT_W-1:0] walk_count_q;
+  logic [JOB_COUNT_W-1:0] fetch_pending_q;
   logic walk_push;
   logic walk_pop;
   logic fetch_next_job;
   logic transfer_take;
-  logic start_busy;
+  logic transfer_room;
+  logic job_take;
+  // Only the index and kind of a taken job are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  reader_job_t taken_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] take_count_q;
+
+  // Queue the storage of TLPs dropped at the check stage. It holds every
+  // header, so the check stage never waits for it.
+  typedef struct packed {
+    hdr_index_t   hdr_index;
+    group_index_t group_index;
+  } drop_t;
+
+  drop_t drop_push;
+  drop_t drop_head;
+  logic  drop_valid;
+  logic  drop_ready;
+  // The queue holds every header, so it never refuses a push
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  drop_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign drop_push = '{
+          hdr_index: check_reader_free_hdr_index,
+          group_index: check_reader_free_group_index
+      };
+
+  pza_fifo_ram #(
+      .WIDTH($bits(drop_t)),
+      .DEPTH(RELEASE_QUEUE)
+  ) u_drops (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(check_reader_free_valid),
+      .push_ready(drop_push_ready),
+      .push_data (drop_push),
+      .pop_valid (drop_valid),
+      .pop_ready (drop_ready),
+      .pop_data  (drop_head)
+  );
 
   // Take jobs and read their headers
   reader_job_t start_job;
@@ -123,22 +171,25 @@ module pza_ingress_reader
   granule_count_t start_expected;
 
   pza_ingress_reader_start #(
-      .SLOT(SLOT),
-      .JOBS(JOBS)
+      .SLOT     (SLOT),
+      .JOB_LIMIT(JOBS)
   ) u_start (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .queue_ingress_xfer_valid(queue_ingress_xfer_valid),
       .queue_ingress_xfer_desc (queue_ingress_xfer_desc),
       .ingress_queue_xfer_ready(ingress_queue_xfer_ready),
+      .transfer_room           (transfer_room),
       .queue_ingress_free_valid(queue_ingress_free_valid),
       .queue_ingress_free_desc (queue_ingress_free_desc),
       .ingress_queue_free_ready(ingress_queue_free_ready),
-      .check_reader_free_valid (check_reader_free_valid),
-      .check_reader_free_job   (check_reader_free_job),
-      .reader_check_free_ready (reader_check_free_ready),
+      .drop_valid              (drop_valid),
+      .drop_hdr_index          (drop_head.hdr_index),
+      .drop_group_index        (drop_head.group_index),
+      .drop_ready              (drop_ready),
       .transfer_take           (transfer_take),
-      .start_busy              (start_busy),
+      .job_take                (job_take),
+      .job_in                  (taken_job),
       .walk_count              (walk_count_q),
       .cfg_route_table         (cfg_route_table),
       .reader_hdr_read         (reader_hdr_read),
@@ -156,6 +207,7 @@ module pza_ingress_reader
   );
 
   walk_t walk_in;
+  logic  start_fetched_q;
 
   always_comb begin
     walk_in = '0;
@@ -165,6 +217,10 @@ module pza_ingress_reader
     walk_in.tlp_class = start_info.tlp_class;
     walk_in.credits = start_info.credits;
     walk_in.expected = start_expected;
+    walk_in.actual = store_reader_count[hdr_index_bank(start_job.desc.hdr_index)];
+    walk_in.actual_valid = take_count_q[1];
+    walk_in.count_asked = take_count_q[1];
+    walk_in.started = start_fetched_q;
   end
 
   // End status of the fetch and head jobs
@@ -177,8 +233,19 @@ module pza_ingress_reader
   logic fetch_valid;
   logic head_valid;
 
-  assign fetch_job = walk_q[walk_fetch_q];
-  assign head_job = walk_q[walk_head_q];
+  // Select an entry with a mux over the entries that exist, because the
+  // walk queue need not be a power of two deep
+  function automatic walk_t walk_entry(walk_t [JOBS-1:0] queue, logic [JOB_W-1:0] index);
+    walk_t entry_data;
+    entry_data = '0;
+    for (int unsigned entry = 0; entry < JOBS; entry++) begin
+      if (index == JOB_W'(entry)) entry_data = queue[entry];
+    end
+    return entry_data;
+  endfunction
+
+  assign fetch_job = walk_entry(walk_q, walk_fetch_q);
+  assign head_job = walk_entry(walk_q, walk_head_q);
   assign fetch_valid = (fetch_pending_q != '0);
   assign head_valid = (walk_count_q != '0);
   // Pad the end status to the whole index range, so an index never reads outside it
@@ -194,6 +261,7 @@ module pza_ingress_reader
   endfunction
 
   // Ask for the final granule count once a dropped or bad TLP has ended
+  logic count_wanted;
   logic count_ask;
   logic [JOB_W-1:0] count_ask_job;
   logic [1:0] count_stage_valid_q;
@@ -203,41 +271,78 @@ module pza_ingress_reader
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    count_ask = 1'b0;
+    count_wanted  = 1'b0;
     count_ask_job = walk_fetch_q;
     if (head_valid && !head_job.job.desc.synthesized && !head_job.count_asked &&
         head_status.done && (!head_job.job.transfer || status_bad(
             head_status
         ))) begin
-      count_ask = 1'b1;
+      count_wanted  = 1'b1;
       count_ask_job = walk_head_q;
     end else if (fetch_valid && !fetch_job.job.desc.synthesized && !fetch_job.count_asked &&
                  fetch_status.done && (!fetch_job.job.transfer || status_bad(
             fetch_status
         ))) begin
-      count_ask = 1'b1;
+      count_wanted = 1'b1;
     end
-    count_job = walk_q[count_ask_job];
+    count_job = walk_entry(walk_q, count_ask_job);
   end
+
+  // Read the count of a release whose TLP has ended as the release is taken,
+  // so the count lands with its walk entry. It goes first, and a count wanted
+  // by the walk waits a cycle.
+  logic taken_done;
+  logic take_count;
+
+  assign taken_done = end_status[HEADER_INDEX_W'(taken_job.desc.hdr_index)].done;
+  assign take_count = job_take && !taken_job.transfer && !taken_job.desc.synthesized && taken_done;
+  assign count_ask  = count_wanted && !take_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reader_count_read_q <= '0;
       count_stage_valid_q <= '0;
+      take_count_q <= '0;
     end else begin
       reader_count_read_q <= '0;
-      reader_count_read_q[hdr_index_bank(count_job.job.desc.hdr_index)] <= count_ask;
+      if (take_count) begin
+        reader_count_read_q[hdr_index_bank(taken_job.desc.hdr_index)] <= 1'b1;
+      end else begin
+        reader_count_read_q[hdr_index_bank(count_job.job.desc.hdr_index)] <= count_ask;
+      end
       count_stage_valid_q <= {count_stage_valid_q[0], count_ask};
+      take_count_q <= {take_count_q[0], take_count};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (count_ask) begin
+    if (take_count) begin
+      reader_count_row_q[hdr_index_bank(taken_job.desc.hdr_index)] <=
+          hdr_index_row(taken_job.desc.hdr_index);
+    end else if (count_ask) begin
       reader_count_row_q[hdr_index_bank(count_job.job.desc.hdr_index)] <=
           hdr_index_row(count_job.job.desc.hdr_index);
     end
     count_stage_job_q <= {count_stage_job_q[0], count_ask_job};
   end
+
+  // Fetch a job entering an empty fetch stage in the cycle it is pushed
+  end_status_t take_status;
+  end_status_t start_status;
+  logic target_bypass;
+  logic target_valid;
+  // The fetch uses only the row fields of its job
+  /* verilator lint_off UNUSEDSIGNAL */
+  walk_t target_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  end_status_t target_status;
+
+  assign take_status = end_status[HEADER_INDEX_W'(queue_ingress_xfer_desc.hdr_index)];
+  assign start_status = end_status[HEADER_INDEX_W'(start_job.desc.hdr_index)];
+  assign target_bypass = (fetch_pending_q == '0);
+  assign target_valid = fetch_valid || walk_push;
+  assign target_job = target_bypass ? walk_in : fetch_job;
+  assign target_status = target_bypass ? start_status : fetch_status;
 
   // Granules the fetch may use
   logic fetch_known;
@@ -245,35 +350,74 @@ module pza_ingress_reader
   logic fetch_aborted;
 
   always_comb begin
-    fetch_aborted = fetch_job.job.transfer && status_bad(fetch_status);
-    if (fetch_job.job.desc.synthesized) begin
+    fetch_aborted = target_job.job.transfer && status_bad(target_status);
+    if (target_job.job.desc.synthesized) begin
       fetch_known = 1'b1;
       fetch_granules = '0;
-    end else if (!fetch_job.job.transfer || fetch_aborted) begin
-      fetch_known = fetch_job.actual_valid;
-      fetch_granules = fetch_job.actual;
+    end else if (!target_job.job.transfer || fetch_aborted) begin
+      fetch_known = target_job.actual_valid;
+      fetch_granules = target_job.actual;
     end else begin
       fetch_known = 1'b1;
-      fetch_granules = fetch_job.expected;
+      fetch_granules = target_job.expected;
     end
   end
 
-  // Fetch the first group row of a stored transfer in the cycle it is taken,
-  // when no older job is in the start stages or waits for the fetch, or else
-  // as it enters an empty walk queue
-  end_status_t take_status;
-  end_status_t start_status;
-  logic early_fetch;
-  logic late_fetch;
+  // Fetch the first group row of a stored transfer ahead of its walk entry,
+  // as it is taken or one cycle later. Every older job must have all its rows
+  // fetched by then, because rows reach stage A in job order.
+  logic take_stored;
+  logic take_zero_rows;
+  logic take_single_granule;
+  logic stage_valid_q;
+  logic stage_stored_q;
+  logic stage_zero_rows_q;
+  logic stage_single_granule_q;
+  logic stage_fetched_q;
+  group_index_t stage_group_index_q;
+  logic fetch_free;
+  logic fetch_clear;
+  logic stage_done;
+  logic stage_early;
+  logic take_early;
+  logic early_issue;
 
-  assign take_status = end_status[HEADER_INDEX_W'(queue_ingress_xfer_desc.hdr_index)];
-  assign start_status = end_status[HEADER_INDEX_W'(start_job.desc.hdr_index)];
-  assign early_fetch = transfer_take && !start_busy && fetch_pending_q == '0 &&
-      !queue_ingress_xfer_desc.synthesized && queue_ingress_xfer_desc.payload_dw != '0 &&
-      take_status.done && !status_bad(take_status);
-  assign late_fetch = walk_push && fetch_pending_q == '0 && start_job.transfer &&
-      !start_job.desc.synthesized && start_job.desc.payload_dw != '0 && start_status.done &&
-      !status_bad(start_status);
+  assign take_stored = transfer_take && !queue_ingress_xfer_desc.synthesized &&
+      take_status.done && !status_bad(
+      take_status
+  );
+  assign take_zero_rows = queue_ingress_xfer_desc.synthesized ||
+      (take_stored && queue_ingress_xfer_desc.payload_dw == '0);
+  assign take_single_granule = queue_ingress_xfer_desc.payload_dw <= 11'd4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q   <= 1'b0;
+      stage_fetched_q <= 1'b0;
+      start_fetched_q <= 1'b0;
+    end else begin
+      stage_valid_q   <= job_take;
+      stage_fetched_q <= job_take && take_early && early_issue;
+      start_fetched_q <= stage_valid_q && (stage_fetched_q || (stage_early && early_issue));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_take) begin
+      stage_stored_q <= take_stored && queue_ingress_xfer_desc.payload_dw != '0;
+      stage_zero_rows_q <= transfer_take && take_zero_rows;
+      stage_single_granule_q <= take_single_granule;
+      stage_group_index_q <= queue_ingress_xfer_desc.group_index;
+    end
+  end
+
+  assign fetch_clear = fetch_free &&
+      (fetch_pending_q == '0 || (fetch_pending_q == JOB_COUNT_W'(1) && !walk_push));
+  assign stage_done = !stage_valid_q || stage_zero_rows_q ||
+      (stage_fetched_q && stage_single_granule_q);
+  assign stage_early = fetch_clear && stage_valid_q && !stage_fetched_q && stage_stored_q;
+  assign take_early = fetch_clear && !stage_early && stage_done && take_stored &&
+      queue_ingress_xfer_desc.payload_dw != '0;
 
   // Stage F: fetch group rows in order, one per cycle
   logic [1:0] row_pop_count;
@@ -285,39 +429,40 @@ module pza_ingress_reader
       .GROUP_ROWS (GROUP_ROWS),
       .WRITE_QUEUE(WRITE_QUEUE)
   ) u_fetch (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .fetch_valid         (fetch_valid),
-      .fetch_known         (fetch_known),
-      .fetch_granules      (fetch_granules),
-      .fetch_done          (fetch_status.done),
-      .fetch_transfer      (fetch_job.job.transfer),
-      .fetch_hdr_index     (fetch_job.job.desc.hdr_index),
-      .fetch_group_index   (fetch_job.job.desc.group_index),
-      .fetch_first_bank    (fetch_job.first_bank),
-      .fetch_expected      (fetch_job.expected),
-      .fetch_next_job      (fetch_next_job),
-      .early_valid         (early_fetch || late_fetch),
-      .early_unstarted     (!early_fetch),
-      .early_group_index   (early_fetch ? queue_ingress_xfer_desc.group_index :
-                                          start_job.desc.group_index),
-      .store_open_valid    (store_open_valid),
-      .store_open_index    (store_open_index),
-      .store_open_placed   (store_open_placed),
-      .store_active_row    (store_active_row),
+      .clk(clk),
+      .rst_n(rst_n),
+      .fetch_valid(target_valid),
+      .fetch_known(fetch_known),
+      .fetch_granules(fetch_granules),
+      .fetch_done(target_status.done),
+      .fetch_transfer(target_job.job.transfer),
+      .fetch_hdr_index(target_job.job.desc.hdr_index),
+      .fetch_group_index(target_job.job.desc.group_index),
+      .fetch_first_bank(target_job.first_bank),
+      .fetch_expected(target_job.expected),
+      .fetch_started(target_job.started),
+      .fetch_next_job(fetch_next_job),
+      .fetch_free(fetch_free),
+      .early_valid(stage_early || take_early),
+      .early_group_index(stage_early ? stage_group_index_q : queue_ingress_xfer_desc.group_index),
+      .early_issue(early_issue),
+      .store_open_valid(store_open_valid),
+      .store_open_index(store_open_index),
+      .store_open_placed(store_open_placed),
+      .store_active_row(store_active_row),
       .store_active_entries(store_active_entries),
-      .store_pending_valid (store_pending_valid),
-      .store_pending       (store_pending),
+      .store_pending_valid(store_pending_valid),
+      .store_pending(store_pending),
       .store_group_write_q5(store_group_write_q5),
       .store_group_index_q5(store_group_index_q5),
-      .store_link_next_q5  (store_link_next_q5),
-      .reader_group_read_q (reader_group_read_q),
+      .store_link_next_q5(store_link_next_q5),
+      .reader_group_read_q(reader_group_read_q),
       .reader_group_index_q(reader_group_index_q),
-      .group_read_data     (group_read_data),
-      .row_pop_count       (row_pop_count),
-      .row_count           (row_fifo_count_q),
-      .row_head_index      (row_head_index),
-      .row_head_entries    (row_head_entries)
+      .group_read_data(group_read_data),
+      .row_pop_count(row_pop_count),
+      .row_count(row_fifo_count_q),
+      .row_head_index(row_head_index),
+      .row_head_entries(row_head_entries)
   );
 
   // Rows ready for the read stage
@@ -538,6 +683,10 @@ module pza_ingress_reader
   end
 
   // Walk queue bookkeeping
+  function automatic logic [JOB_W-1:0] next_job(logic [JOB_W-1:0] entry);
+    return (entry == JOB_W'(JOBS - 1)) ? '0 : entry + 1'b1;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_tail_q <= '0;
@@ -547,16 +696,16 @@ module pza_ingress_reader
       fetch_pending_q <= '0;
     end else begin
       if (walk_push) begin
-        walk_tail_q <= walk_tail_q + 1'b1;
+        walk_tail_q <= next_job(walk_tail_q);
       end
       if (fetch_next_job) begin
-        walk_fetch_q <= walk_fetch_q + 1'b1;
+        walk_fetch_q <= next_job(walk_fetch_q);
       end
       if (walk_pop) begin
-        walk_head_q <= walk_head_q + 1'b1;
+        walk_head_q <= next_job(walk_head_q);
       end
-      walk_count_q <= walk_count_q + 3'(walk_push) - 3'(walk_pop);
-      fetch_pending_q <= fetch_pending_q + 3'(walk_push) - 3'(fetch_next_job);
+      walk_count_q <= walk_count_q + JOB_COUNT_W'(walk_push) - JOB_COUNT_W'(walk_pop);
+      fetch_pending_q <= fetch_pending_q + JOB_COUNT_W'(walk_push) - JOB_COUNT_W'(fetch_next_job);
     end
   end
 
@@ -623,14 +772,15 @@ module pza_ingress_reader
   );
 
   // Count transfers taken and not yet crossed, and remember the last one
-  logic [3:0] crossing_q;
-  logic [3:0] crossing_next;
+  logic [CROSSING_W-1:0] crossing_q;
+  logic [CROSSING_W-1:0] crossing_next;
   logic [HEADER_INDEX_W-1:0] tail_index_q;
   logic tail_synthesized_q;
   logic tail_stored;
   logic tail_stored_next;
 
-  assign crossing_next = crossing_q + 4'(transfer_take) - 4'(output_moved_last);
+  assign crossing_next = crossing_q + CROSSING_W'(transfer_take) - CROSSING_W'(output_moved_last);
+  assign transfer_room = crossing_q < CROSSING_W'(READER_BOOKINGS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -660,33 +810,21 @@ module pza_ingress_reader
     end
   end
 
-  // Raise the lead for one packet in the reader, or two when the queue holds none.
-  // A booking shows here as a waiting transfer four cycles after the lead that
-  // allowed it, so two are allowed only after three cycles without lead and
-  // with no transfer waiting. This keeps the ingress to three bookings. A
-  // transfer left waiting may be cut-through, so it holds the lead low too.
-  logic lead_narrow_q;
-  logic lead_wide_q;
-  logic [2:0] lead_history_q;
+  // Raise the lead while the newest transfer is stored and none waits untaken.
+  // The queue and the reader each bound their own share of the bookings, so
+  // the lead carries no count. A transfer left waiting may be cut-through.
+  logic lead_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lead_narrow_q  <= 1'b1;
-      lead_wide_q    <= 1'b0;
-      lead_history_q <= '0;
+      lead_q <= 1'b1;
     end else begin
-      lead_narrow_q <= (crossing_next == '0 || tail_stored_next) && crossing_next <= 4'd1 &&
+      lead_q <= (crossing_next == '0 || tail_stored_next) &&
           (!queue_ingress_xfer_valid || transfer_take);
-      lead_wide_q <= tail_stored_next && crossing_next == 4'd2 && !queue_ingress_xfer_valid &&
-          lead_history_q == '0;
-      lead_history_q <= {lead_history_q[1:0], ingress_queue_xfer_lead};
     end
   end
 
-  // Drop the lead for a transfer taken in this cycle that is the second one
-  // or is not yet stored, which the registered lead could not see
-  assign ingress_queue_xfer_lead = (lead_narrow_q &&
-      !(transfer_take && (crossing_q != '0 || !tail_stored_next))) ||
-      (lead_wide_q && !transfer_take);
+  // Drop the lead for a transfer taken in this cycle that is not yet stored
+  assign ingress_queue_xfer_lead = lead_q && !(transfer_take && !tail_stored_next);
 
 endmodule
