@@ -57,14 +57,47 @@ module pza_egress_credit
   logic epoch_q;
   logic [HDR_CREDIT_W-1:0] posted_sent_q;
   logic [HDR_CREDIT_W-1:0] posted_left;
+  logic return_valid_q;
+  tlp_class_e return_class_q;
+  logic [2:0] return_hdr_q;
+  logic [DATA_CREDIT_W-1:0] return_data_q;
+  logic return_epoch_q;
   logic return_current;
+  logic posted_start_q;
+  logic posted_nullified_q;
+  logic np_arrived_q;
   logic [NP_PENDING_W-1:0] np_pending_q;
   logic [NP_PENDING_W-1:0] np_pending_next;
   logic tracker_alloc_q;
   logic [9:0] tracker_room;
   logic np_open;
 
-  assign return_current = return_valid && return_epoch == epoch_q;
+  // Apply returns and sent TLPs a cycle late. They depend on the crossbar
+  // sideband, which arrives too late to pass through the credit sums in the
+  // same cycle. A late return only holds credits back for a cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_valid_q <= 1'b0;
+      return_class_q <= CLASS_P;
+      return_hdr_q <= '0;
+      return_data_q <= '0;
+      return_epoch_q <= 1'b0;
+      posted_start_q <= 1'b0;
+      posted_nullified_q <= 1'b0;
+      np_arrived_q <= 1'b0;
+    end else begin
+      return_valid_q <= return_valid;
+      return_class_q <= return_class;
+      return_hdr_q <= return_hdr;
+      return_data_q <= return_data;
+      return_epoch_q <= return_epoch;
+      posted_start_q <= fc_valid && posted_start;
+      posted_nullified_q <= fc_valid && posted_nullified;
+      np_arrived_q <= np_arrived;
+    end
+  end
+
+  assign return_current = return_valid_q && return_epoch_q == epoch_q;
 
   // Count consumed credits per class, cleared while the limits are invalid
   for (genvar index = 0; index < NUM_CLASSES; index++) begin : g_class
@@ -80,9 +113,10 @@ module pza_egress_credit
     assign hdr_debit = (debit_valid && debit_class == tlp_class_e'(index)) ?
         HDR_CREDIT_W'(debit_hdr) : '0;
     assign data_debit = (debit_valid && debit_class == tlp_class_e'(index)) ? debit_data : '0;
-    assign hdr_return = (return_current && return_class == tlp_class_e'(index)) ?
-        HDR_CREDIT_W'(return_hdr) : '0;
-    assign data_return = (return_current && return_class == tlp_class_e'(index)) ? return_data : '0;
+    assign hdr_return = (return_current && return_class_q == tlp_class_e'(index)) ?
+        HDR_CREDIT_W'(return_hdr_q) : '0;
+    assign data_return = (return_current && return_class_q == tlp_class_e'(index)) ?
+        return_data_q : '0;
     assign hdr_next = consumed_q[index].hdr + hdr_debit - hdr_return;
     assign data_next = consumed_q[index].data + data_debit - data_return;
 
@@ -127,23 +161,27 @@ module pza_egress_credit
 
   assign epoch = epoch_q;
 
-  // Count posted headers actually sent
+  // Count posted headers actually sent, the last cycle's still held apart
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       posted_sent_q <= '0;
-    end else if (!fc_valid || posted_start != posted_nullified) begin
-      posted_sent_q <= !fc_valid ? '0 : (posted_start ? posted_sent_q + 1'b1 : posted_sent_q - 1'b1);
+    end else if (!fc_valid || posted_start_q != posted_nullified_q) begin
+      posted_sent_q <= !fc_valid ? '0 :
+          (posted_start_q ? posted_sent_q + 1'b1 : posted_sent_q - 1'b1);
     end
   end
 
-  assign posted_left = fc_limit[CLASS_P].hdr - posted_sent_q;
+  assign posted_left = fc_limit[CLASS_P].hdr - posted_sent_q - HDR_CREDIT_W'(posted_start_q)
+      + HDR_CREDIT_W'(posted_nullified_q);
   assign posted_room = fc_limit[CLASS_P].hdr_infinite || (posted_left != '0 && room_of(
       DATA_CREDIT_W'(posted_left), HDR_CREDIT_W
   ) != '0);
 
-  // Keep one spare tracker entry for a booking in flight
-  assign np_pending_next = np_pending_q + NP_PENDING_W'(np_booked) - NP_PENDING_W'(np_arrived);
-  assign tracker_room = {1'b0, tracker_free_count} - 10'(tracker_alloc) - 10'(tracker_alloc_q);
+  // Keep one spare tracker entry for a booking in flight. A request that
+  // arrived last cycle still counts as pending and its entry is not yet taken
+  // from the free count, so the room is never overstated.
+  assign np_pending_next = np_pending_q + NP_PENDING_W'(np_booked) - NP_PENDING_W'(np_arrived_q);
+  assign tracker_room = {1'b0, tracker_free_count} - 10'(tracker_alloc_q);
   assign np_open = !TRACKED || (!tracker_room[9] && tracker_room > 10'(np_pending_next) + 10'd1);
 
   always_ff @(posedge clk or negedge rst_n) begin

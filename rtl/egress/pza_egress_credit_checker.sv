@@ -62,8 +62,8 @@ bind pza_egress_credit pza_egress_credit_checker u_checker (
     .consumed_q  (consumed_q),
     .np_pending_q(np_pending_q),
     .np_booked   (np_booked),
-    .np_arrived  (np_arrived),
-    .return_valid(return_valid),
-    .return_epoch(return_epoch),
+    .np_arrived  (np_arrived_q),
+    .return_valid(return_valid_q),
+    .return_epoch(return_epoch_q),
     .epoch_q     (epoch_q)
 );
