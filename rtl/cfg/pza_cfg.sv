@@ -11,7 +11,7 @@ module pza_cfg
     input logic clk,
     input logic rst_n,
     input lane_mode_e strap_lane_mode,
-    input logic strap_valid,
+    input port_mask_t strap_active,
 
     // Configuration requests of the upstream port
     input logic ingress_cfg_valid,
@@ -72,7 +72,6 @@ module pza_cfg
 
   localparam port_mask_t DownstreamMask = ~port_mask_t'(1);
 
-  port_mask_t strap_active;
   port_mask_t bridge_config_reset;
   reg_write_t [NUM_PORTS-1:0] request_bridge_write;
   reg_index_t request_bridge_read_index;
@@ -119,17 +118,6 @@ module pza_cfg
   port_mask_t unused_l1_active;
   assign unused_l1_active = link_l1_active;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Take the active ports once the strap is sampled
-  // Every slot output and downstream control stays low until then, because
-  // the strap register holds its reset value through the core reset.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      strap_active <= '0;
-    end else if (strap_valid) begin
-      strap_active <= active_ports(strap_lane_mode);
-    end
-  end
 
   // Register the upstream reset
   // The reset clears thousands of flops, so it is retimed here. Requests stay

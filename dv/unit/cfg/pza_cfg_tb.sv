@@ -24,6 +24,7 @@ module pza_cfg_tb;
   logic rst_n = 1'b0;
   lane_mode_e strap_lane_mode = LANE_MODE_X16;
   logic strap_valid;
+  port_mask_t strap_active;
   logic ingress_cfg_valid;
   tlp_hdr_t ingress_cfg_hdr;
   logic [DW_BITS-1:0] ingress_cfg_data;
@@ -87,7 +88,7 @@ module pza_cfg_tb;
       .clk                         (clk),
       .rst_n                       (rst_n),
       .strap_lane_mode             (strap_lane_mode),
-      .strap_valid                 (strap_valid),
+      .strap_active                (strap_active),
       .ingress_cfg_valid           (ingress_cfg_valid),
       .ingress_cfg_hdr             (ingress_cfg_hdr),
       .ingress_cfg_data            (ingress_cfg_data),
@@ -361,17 +362,31 @@ module pza_cfg_tb;
 
   task automatic check_slot_outputs_low(string what);
     if (cfg_slot_power_enable != '0 || cfg_slot_attention_led != '0 || cfg_slot_power_led != '0) begin
-      check(0, $sformatf("%s: slot outputs %b, %b, %b are not low", what, cfg_slot_power_enable,
-                         cfg_slot_attention_led, cfg_slot_power_led));
+      check(0, $sformatf(
+            "%s: slot outputs %b, %b, %b are not low",
+            what,
+            cfg_slot_power_enable,
+            cfg_slot_attention_led,
+            cfg_slot_power_led
+            ));
     end
   endtask
 
-  // Mark the strap sampled one cycle after reset, as the top level does
+  // Sample the strap one cycle after reset and take the active ports a cycle
+  // later, as the top level does
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       strap_valid <= 1'b0;
     end else begin
       strap_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strap_active <= '0;
+    end else if (strap_valid) begin
+      strap_active <= active_ports(strap_lane_mode);
     end
   end
 
