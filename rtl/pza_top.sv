@@ -466,7 +466,7 @@ module pza_top
     .clk(clk),
     .rst_n(core_rst_n),
     .strap_lane_mode(strap_lane_mode_q),
-    .strap_valid(strap_valid_q),
+    .strap_active(slot_enable_q),
     .ingress_cfg_valid(ingress_cfg_valid[UPSTREAM_PORT]),
     .ingress_cfg_hdr(ingress_cfg_hdr[UPSTREAM_PORT]),
     .ingress_cfg_data(ingress_cfg_data[UPSTREAM_PORT]),
