@@ -165,8 +165,10 @@ help:
 	@echo "make equiv         prove the mutants of formal/mutants.txt equivalent (outside CI)"
 	@echo "make formal        every SymbiYosys task in formal/, and its simulation checkers"
 	@echo "make coverage      lines, branches and cover points of the unit and switch tests"
-	@echo "make synth         synthesis and timing of DESIGN=$(DESIGN) on ASAP7 (outside CI)"
+	@echo "make synth         synthesis and timing of DESIGN=$(DESIGN) on ASAP7; for pza_top every unit and the budgets (outside CI)"
 	@echo "make synth-all     synthesis and timing of every unit in turn (outside CI)"
+	@echo "make synth-sta     timing of the existing netlist of DESIGN=$(DESIGN) (outside CI)"
+	@echo "make budget        port budgets in syn/budget.txt from the unit runs under $(BUILD)/syn (outside CI)"
 	@echo "make pnr           layout of DESIGN=$(DESIGN) through detailed route, and its checks (outside CI)"
 	@echo "make gate-reset    the synthesized egress netlist in Icarus from unknown state through reset"
 	@echo "make gate-unit     the slot 0 benches of the egress unit test on the synthesized netlist"
@@ -530,45 +532,95 @@ check_setup -verbose > $$reports/sta_check.rpt
 puts $$summary "end"
 close $$summary
 file rename -force $$reports/sta_summary.rpt.part $$reports/sta_summary.rpt
+source $(abspath syn/ports.tcl)
 endef
 
-# Every unit at its widest slot, one after another. The whole switch does not
-# fit the build machine's memory, so this set stands in for it. The lane map
-# has no clock and is timed only inside the whole switch.
-SYNTH_UNITS ?= pza_link pza_hotplug pza_egress pza_queue pza_sched pza_cfg pza_mgmt pza_xbar \
-               pza_bank_pool pza_rx_align pza_ingress
+# Every distinct unit, one after another. A slot-parameterized unit is taken
+# at slot 0 (upstream, x16), 1 (downstream x16), 3 (x8) and 5 (x4), and the
+# slots left out share the build of the slot before them. The lane map has no
+# clock and sits in the glue logic of pza_top.
+SYNTH_UNITS ?= pza_link:0 pza_link:1 pza_link:3 pza_link:5 pza_hotplug \
+               pza_egress:0 pza_egress:1 pza_egress:3 pza_egress:5 \
+               pza_queue:0 pza_queue:1 pza_queue:3 pza_queue:5 pza_sched pza_cfg pza_mgmt \
+               pza_xbar pza_bank_pool pza_rx_align \
+               pza_ingress:0 pza_ingress:1 pza_ingress:3 pza_ingress:5
+SYNTH_STEP ?= synth
 
-.PHONY: synth synth-report synth-all
+.PHONY: synth synth-report synth-sta synth-all
 synth-all:
 	@mkdir -p $(BUILD)/syn
 	@failed=(); \
-	for unit in $(SYNTH_UNITS); do \
-	  echo "synth-all: $$unit, log in $(BUILD)/syn/$$unit.log"; \
+	for entry in $(SYNTH_UNITS); do \
+	  unit=$${entry%%:*}; slot=0; [[ $$entry == *:* ]] && slot=$${entry##*:}; \
+	  log=$(BUILD)/syn/$$unit$$( ((slot)) && echo _slot$$slot).log; \
+	  echo "synth-all: $(SYNTH_STEP) $$unit slot $$slot, log in $$log"; \
 	  start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory synth DESIGN=$$unit >$(BUILD)/syn/$$unit.log 2>&1; then \
-	    echo "synth-all: $$unit done in $$(($$(date +%s) - start)) s"; \
-	    grep -E '^design |^  clk ' $(BUILD)/syn/$$unit.log | sed 's/^/  /'; \
+	  if $(MAKE) --no-print-directory $(SYNTH_STEP) DESIGN=$$unit SLOT=$$slot >$$log 2>&1; then \
+	    echo "synth-all: $$unit slot $$slot done in $$(($$(date +%s) - start)) s"; \
+	    grep -E '^design |^  clk ' $$log | sed 's/^/  /'; \
 	  else \
-	    echo "synth-all: $$unit FAIL after $$(($$(date +%s) - start)) s"; \
-	    tail -n 5 $(BUILD)/syn/$$unit.log | sed 's/^/  /'; \
-	    failed+=($$unit); \
+	    echo "synth-all: $$unit slot $$slot FAIL after $$(($$(date +%s) - start)) s"; \
+	    tail -n 5 $$log | sed 's/^/  /'; \
+	    failed+=($$entry); \
 	  fi; \
 	done; \
 	[[ $${#failed[@]} -eq 0 ]] || { echo "synth-all: failed: $${failed[*]}" >&2; exit 1; }
 
+# The whole switch does not fit the build machine's memory in one timing run,
+# so make synth of pza_top synthesizes every unit, joins their port timing into
+# the budgets and times every unit again against them.
 synth:
+ifeq ($(DESIGN),pza_top)
+	+@$(MAKE) --no-print-directory synth-all
+	+@$(MAKE) --no-print-directory budget
+	+@$(MAKE) --no-print-directory synth-all SYNTH_STEP=synth-sta
+else
 	@$(call require,yosys)
 	@$(call require,openroad)
 	@echo "synth: $(DESIGN) in $(SYN_WORK)"
-	@rm -f $(SYN_REPORTS)/sta_summary.rpt
+	@rm -f $(SYN_REPORTS)/sta_summary.rpt $(SYN_REPORTS)/sta_ports.rpt
 	@: $(shell mkdir -p $(SYN_WORK))$(file >$(SYN_WORK)/sta.tcl,$(SYN_STA_TCL))
 	$(SYN_FLOW) synth
 	@echo "synth: timing $(DESIGN) at the WC and BC corners"
 	$(SYN_FLOW) run RUN_SCRIPT=$(SYN_WORK)/sta.tcl RUN_LOG_NAME_STEM=sta
 	@python3 syn/report.py $(SYN_REPORTS)
+endif
 
 synth-report:
 	@python3 syn/report.py $(SYN_REPORTS)
+
+# Time a netlist that is already synthesized, without running synthesis again
+synth-sta:
+	@$(call require,openroad)
+	@[[ -f $(SYN_RESULTS)/1_synth.odb ]] || { echo "synth-sta: $(SYN_RESULTS)/1_synth.odb is missing" >&2; exit 1; }
+	@echo "synth-sta: timing $(DESIGN) at the WC and BC corners"
+	@rm -f $(SYN_REPORTS)/sta_summary.rpt $(SYN_REPORTS)/sta_ports.rpt
+	cp syn/pza.sdc $(SYN_RESULTS)/1_2_yosys.sdc
+	@: $(shell mkdir -p $(SYN_WORK))$(file >$(SYN_WORK)/sta.tcl,$(SYN_STA_TCL))
+	$(SYN_FLOW) run RUN_SCRIPT=$(SYN_WORK)/sta.tcl RUN_LOG_NAME_STEM=sta
+	@python3 syn/report.py $(SYN_REPORTS)
+
+# ============================================================================
+# Port budgets
+#
+# make budget   rewrites syn/budget.txt from the port timing of every unit run
+# under $(BUILD)/syn and the connections of pza_top, read with the units as
+# blackboxes. Every unit must have been timed (make synth or make synth-sta).
+
+BUDGET_UNITS = pza_link pza_rx_align pza_ingress pza_queue pza_egress pza_sched pza_xbar \
+               pza_cfg pza_hotplug pza_mgmt pza_bank_pool
+BUDGET_PORTS = $(wildcard $(BUILD)/syn/*/reports/asap7/*/base/sta_ports.rpt)
+
+.PHONY: budget
+budget:
+	@$(call require,yosys)
+	@mkdir -p $(BUILD)/budget
+	@echo "budget: reading the connections of pza_top"
+	@yosys -q -l $(BUILD)/budget/connect.log -p "read_slang -f rtl/pza.f --top pza_top \
+	  -I rtl -I include $(addprefix --blackboxed-module ,$(BUDGET_UNITS)); \
+	  hierarchy -top pza_top; proc; opt_clean; write_json $(BUILD)/budget/pza_top.json"
+	@python3 syn/budget.py --top $(BUILD)/budget/pza_top.json --output syn/budget.txt \
+	  $(or $(BUDGET_PORTS),$(error budget: no unit has been timed under $(BUILD)/syn))
 
 # ============================================================================
 # Layout on ASAP7

@@ -4,12 +4,44 @@
 set clk_period 1876
 set pclk_period 1876
 
-# Split every block port evenly between this block and its neighbor, so
-# that blocks that meet timing alone also meet it when joined.
+# Give a port with no budget half the cycle on each side. This holds for the
+# ports of the whole switch, whose neighbors (the PHY and the APB master) are
+# outside it, and for modules taken out of a unit for layout.
 set port_share 0.5
 set port_hold 0
 set port_driver BUFx2_ASAP7_75t_R
 set port_load 3.9
+
+# Read the budgets of this unit and slot. Setup is checked against the latest
+# arrival at WC and hold against the earliest at BC, because one constraint
+# set serves both corners.
+set budget_file [file join [file dirname [info script]] budget.txt]
+if {[info exists ::env(SDC_FILE)]} {
+  set budget_file [file join [file dirname $::env(SDC_FILE)] budget.txt]
+}
+set budget_slot -
+if {[info exists ::env(VERILOG_TOP_PARAMS)]
+    && [regexp {SLOT\s+(\d+)} $::env(VERILOG_TOP_PARAMS) -> slot_value]} {
+  set budget_slot $slot_value
+}
+array set budget_max {}
+array set budget_min {}
+if {[file exists $budget_file]} {
+  set budget_channel [open $budget_file r]
+  while {[gets $budget_channel line] >= 0} {
+    if {[string match "#*" $line] || [llength $line] != 8} {
+      continue
+    }
+    lassign $line design slot port direction max_wc min_wc max_bc min_bc
+    if {$design == $::env(DESIGN_NAME) && $slot == $budget_slot} {
+      set budget_max($direction,$port) $max_wc
+      set budget_min($direction,$port) $min_bc
+    }
+  }
+  close $budget_channel
+}
+set budget_ports [array size budget_max]
+puts "pza.sdc: $budget_ports port budgets for $::env(DESIGN_NAME) slot $budget_slot"
 
 # Create the clocks present on this block
 create_clock -name clk -period $clk_period [get_ports clk]
@@ -39,11 +71,31 @@ foreach port [all_outputs] {
   }
 }
 
-# Constrain the core ports
-set_input_delay -clock clk -max [expr {$port_share * $clk_period}] $core_inputs
-set_input_delay -clock clk -min $port_hold $core_inputs
-set_output_delay -clock clk -max [expr {$port_share * $clk_period}] $core_outputs
-set_output_delay -clock clk -min $port_hold $core_outputs
+# Constrain the core ports from their budgets, bus by bus
+proc ports_by_bus {ports} {
+  set buses [dict create]
+  foreach port $ports {
+    regsub {\[[0-9]+\]$} [get_property $port name] {} bus
+    dict lappend buses $bus $port
+  }
+  return $buses
+}
+proc budget_of {table key fallback} {
+  upvar #0 $table budget
+  if {[info exists budget($key)] && $budget($key) != "none"} {
+    return $budget($key)
+  }
+  return $fallback
+}
+set port_max [expr {$port_share * $clk_period}]
+dict for {bus ports} [ports_by_bus $core_inputs] {
+  set_input_delay -clock clk -max [budget_of budget_max input,$bus $port_max] $ports
+  set_input_delay -clock clk -min [budget_of budget_min input,$bus $port_hold] $ports
+}
+dict for {bus ports} [ports_by_bus $core_outputs] {
+  set_output_delay -clock clk -max [budget_of budget_max output,$bus $port_max] $ports
+  set_output_delay -clock clk -min [budget_of budget_min output,$bus $port_hold] $ports
+}
 
 # Constrain the APB ports
 if {$apb_present} {

@@ -1,0 +1,361 @@
+#!/usr/bin/env python3
+"""Port budgets of every unit from the port timing of each unit's own run"""
+
+import argparse
+import json
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+UNITS = ("pza_link", "pza_rx_align", "pza_ingress", "pza_queue", "pza_egress", "pza_sched",
+         "pza_xbar", "pza_cfg", "pza_hotplug", "pza_mgmt", "pza_bank_pool")
+SLOTTED = ("pza_link", "pza_ingress", "pza_queue", "pza_egress")
+SAME_WIDTH = (0, 1, 1, 3, 3, 5, 5, 5, 5)
+OTHER_CLOCK_PORTS = ("clk", "pclk", "presetn")
+COMBINATIONAL_GLUE = ("$and", "$or", "$xor", "$xnor", "$not", "$mux", "$pmux", "$bmux", "$eq",
+                      "$ne", "$logic_not", "$logic_or", "$logic_and", "$reduce_or",
+                      "$reduce_and", "$reduce_bool", "$mul", "$add", "$sub", "$shr", "$shl",
+                      "$demux", "$pos", "$lt", "$le", "$gt", "$ge", "$shiftx", "$shift")
+REGISTER_GLUE = ("$dff", "$adff", "$aldff", "$dffe", "$adffe", "$sdff", "$sdffe")
+
+
+def fail(message):
+    print(f"budget: FAIL {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+def number(word):
+    return None if word == "none" else float(word)
+
+
+def read_ports(path):
+    """Read one sta_ports.rpt into per-corner tables"""
+    facts = {"input": {}, "output": {}, "through": defaultdict(dict)}
+    design = period = None
+    ended = False
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "design":
+            design = words[1]
+        elif words[0] == "period":
+            period = float(words[1])
+        elif words[0] in ("input", "output") and len(words) == 5:
+            facts[words[0]][(words[1], words[2])] = (number(words[3]), number(words[4]))
+        elif words[0] == "through" and len(words) == 6:
+            facts["through"][(words[1], words[3])][words[2]] = (number(words[4]),
+                                                                number(words[5]))
+        elif words[0] == "end":
+            ended = True
+        else:
+            fail(f"{path}: unparsed line '{line}'")
+    if not ended or design is None or period is None:
+        fail(f"{path} is incomplete")
+    return design, period, facts
+
+
+def slot_of(cell):
+    value = cell.get("parameters", {}).get("SLOT")
+    return int(value, 2) if value is not None else None
+
+
+def bus_key(instance, port):
+    return (instance, port)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--top", required=True, help="JSON netlist of pza_top, units as blackboxes")
+    parser.add_argument("--output", required=True, help="budget table to write")
+    parser.add_argument("reports", nargs="+", help="sta_ports.rpt of each unit run")
+    args = parser.parse_args()
+
+    # Read the unit runs, keyed by design and slot
+    runs = {}
+    period = None
+    for name in args.reports:
+        path = Path(name)
+        if not path.is_file():
+            fail(f"{path} is missing")
+        design, run_period, facts = read_ports(path)
+        match = re.search(r"/syn/(pza_\w+?)(?:_slot(\d+))?/reports/", str(path.resolve()))
+        slot = int(match.group(2)) if match and match.group(2) else 0
+        if design not in SLOTTED:
+            slot = None
+        if period is not None and run_period != period:
+            fail(f"{path} has period {run_period}, others {period}")
+        period = run_period
+        runs[(design, slot)] = (facts, path)
+        print(f"budget: read {design} slot {slot if slot is not None else '-'} from {path}")
+    for unit in UNITS:
+        if not any(design == unit for design, _ in runs):
+            fail(f"no port timing of {unit}")
+    half = 0.5 * period
+
+    # Read the connections of the switch
+    top = json.loads(Path(args.top).read_text())["modules"]["pza_top"]
+    instances = {}
+    for name, cell in top["cells"].items():
+        if cell["type"] in UNITS:
+            slot = slot_of(cell) if cell["type"] in SLOTTED else None
+            run = (cell["type"], None)
+            if slot is not None:
+                run = (cell["type"], SAME_WIDTH[slot])
+                if run not in runs:
+                    run = (cell["type"], 0)
+                if run not in runs:
+                    fail(f"no run of {cell['type']} at slot {SAME_WIDTH[slot]} or 0")
+            instances[name] = (cell["type"], slot, run)
+    print(f"budget: {len(instances)} unit instances in pza_top")
+
+    # Find the driver of every bit
+    driver = {}
+    for port, info in top["ports"].items():
+        if info["direction"] == "input":
+            for bit in info["bits"]:
+                driver[bit] = ("port", port)
+    for name, cell in top["cells"].items():
+        directions = cell.get("port_directions", {})
+        for port, bits in cell["connections"].items():
+            if directions.get(port) != "output":
+                continue
+            for bit in bits:
+                if isinstance(bit, int):
+                    driver[bit] = ("cell", name, port)
+
+    # Trace each bit back through the glue logic of the top level to unit
+    # outputs, top-level inputs and top-level registers
+    sources_memo = {}
+
+    def sources_of(bit):
+        if not isinstance(bit, int):
+            return frozenset()
+        if bit in sources_memo:
+            return sources_memo[bit]
+        sources_memo[bit] = frozenset()
+        found = set()
+        origin = driver.get(bit)
+        if origin is None:
+            pass
+        elif origin[0] == "port":
+            found.add(("top_input", origin[1]))
+        else:
+            name, port = origin[1], origin[2]
+            cell = top["cells"][name]
+            if name in instances:
+                found.add(("unit", name, port))
+            elif cell["type"] in REGISTER_GLUE:
+                found.add(("top_register", name))
+            elif cell["type"] in COMBINATIONAL_GLUE:
+                directions = cell["port_directions"]
+                for input_port, bits in cell["connections"].items():
+                    if directions[input_port] == "input":
+                        for source in bits:
+                            found |= sources_of(source)
+            else:
+                fail(f"glue cell {name} of type {cell['type']} is not known")
+        sources_memo[bit] = frozenset(found)
+        return sources_memo[bit]
+
+    sys.setrecursionlimit(100000)
+
+    # Collect the edges between buses: unit inputs, top outputs and top register inputs
+    edges = defaultdict(set)
+    for name, (unit, _, _) in instances.items():
+        cell = top["cells"][name]
+        for port, bits in cell["connections"].items():
+            if cell["port_directions"][port] != "input":
+                continue
+            for bit in bits:
+                for source in sources_of(bit):
+                    edges[("unit", name, port)].add(source)
+    for port, info in top["ports"].items():
+        if info["direction"] == "output":
+            for bit in info["bits"]:
+                for source in sources_of(bit):
+                    edges[("top_output", port)].add(source)
+    for name, cell in top["cells"].items():
+        if cell["type"] in REGISTER_GLUE:
+            for port, bits in cell["connections"].items():
+                if cell["port_directions"][port] == "input":
+                    for bit in bits:
+                        for source in sources_of(bit):
+                            edges[("top_register_input", name)].add(source)
+    sinks = defaultdict(set)
+    for sink, sources in edges.items():
+        for source in sources:
+            sinks[source].add(sink)
+
+    def facts_of(name):
+        return runs[instances[name][2]][0]
+
+    # A register of the top level launches and captures like the fastest
+    # register-to-port and port-to-register path measured in any unit
+    top_launch = {}
+    top_capture = {}
+    for corner in CORNERS:
+        arrivals = [value for facts, _ in runs.values()
+                    for (bus, at), value in facts["output"].items() if at == corner]
+        latest = [value[0] for value in arrivals if value[0] is not None]
+        earliest = [value[1] for value in arrivals if value[1] is not None]
+        needs = [value for facts, _ in runs.values()
+                 for (bus, at), value in facts["input"].items() if at == corner]
+        setup = [period - value[0] for value in needs if value[0] is not None]
+        hold = [value[1] for value in needs if value[1] is not None]
+        top_launch[corner] = (min(latest), min(earliest))
+        top_capture[corner] = (min(setup), min(hold))
+
+    # Propagate arrivals forward and needs backward until nothing changes
+    arrival = {}
+    need = {}
+    for corner in CORNERS:
+        for name in instances:
+            facts = facts_of(name)
+            for (bus, at), (latest, earliest) in facts["output"].items():
+                if at == corner:
+                    arrival[(name, bus, corner)] = (latest, earliest)
+            for (bus, at), (setup, hold) in facts["input"].items():
+                if at == corner:
+                    need[(name, bus, corner)] = (None if setup is None else period - setup, hold)
+
+    def source_arrival(source, corner):
+        if source[0] == "top_input":
+            return (half, 0.0)
+        if source[0] == "top_register":
+            return top_launch[corner]
+        return arrival.get((source[1], source[2], corner), (None, None))
+
+    def sink_need(sink, corner):
+        if sink[0] == "top_output":
+            return (half, 0.0)
+        if sink[0] == "top_register_input":
+            return top_capture[corner]
+        return need.get((sink[1], sink[2], corner), (None, None))
+
+    def combine(values, late):
+        present = [value for value in values if value is not None]
+        if not present:
+            return None
+        return max(present) if late else min(present)
+
+    input_budget = {}
+    output_budget = {}
+    for step in range(1, 51):
+        changed = False
+        for corner in CORNERS:
+            for name in instances:
+                facts = facts_of(name)
+                ports = top["cells"][name]["port_directions"]
+                for port, direction in ports.items():
+                    if port in OTHER_CLOCK_PORTS or port.startswith("apb_"):
+                        continue
+                    if direction == "input":
+                        values = [source_arrival(source, corner)
+                                  for source in edges.get(("unit", name, port), ())]
+                        budget = (combine([value[0] for value in values], True),
+                                  combine([value[1] for value in values], False))
+                        if input_budget.get((name, port, corner)) != budget:
+                            input_budget[(name, port, corner)] = budget
+                            changed = True
+                    else:
+                        values = [sink_need(sink, corner)
+                                  for sink in sinks.get(("unit", name, port), ())]
+                        budget = (combine([value[0] for value in values], True),
+                                  combine([value[1] for value in values], False))
+                        if output_budget.get((name, port, corner)) != budget:
+                            output_budget[(name, port, corner)] = budget
+                            changed = True
+
+                # Carry input arrivals and output needs through the unit
+                for (source_bus, at), targets in facts["through"].items():
+                    if at != corner:
+                        continue
+                    for target_bus, (longest, shortest) in targets.items():
+                        latest, earliest = input_budget.get((name, source_bus, corner),
+                                                            (None, None))
+                        old = arrival.get((name, target_bus, corner), (None, None))
+                        new = (combine([old[0], None if latest is None or longest is None
+                                        else latest + longest], True),
+                               combine([old[1], None if earliest is None or shortest is None
+                                        else earliest + shortest], False))
+                        if new != old:
+                            arrival[(name, target_bus, corner)] = new
+                            changed = True
+                        setup_need, hold_margin = output_budget.get((name, target_bus, corner),
+                                                                    (None, None))
+                        old = need.get((name, source_bus, corner), (None, None))
+                        new = (combine([old[0], None if setup_need is None or longest is None
+                                        else setup_need + longest], True),
+                               combine([old[1], None if hold_margin is None or shortest is None
+                                        else hold_margin + shortest], False))
+                        if new != old:
+                            need[(name, source_bus, corner)] = new
+                            changed = True
+        if not changed:
+            print(f"budget: settled after {step} passes")
+            break
+    else:
+        fail("the budgets do not settle, there is a loop through the units")
+
+    # Report the worst slack of every path between units
+    worst = {}
+    for corner in CORNERS:
+        for (name, port, at), (latest, earliest) in input_budget.items():
+            setup_need, hold_margin = need.get((name, port, at), (None, None))
+            if at != corner:
+                continue
+            if latest is not None and setup_need is not None:
+                slack = period - latest - setup_need
+                if corner not in worst or slack < worst[corner][0]:
+                    worst[corner] = (slack, name, port)
+    for corner, (slack, name, port) in sorted(worst.items()):
+        print(f"budget: worst setup slack between units at {corner} {slack:.1f} ps into "
+              f"{name}.{port}")
+
+    # Merge instances of the same design and slot, keeping the worst
+    rows = {}
+    for (name, port, corner), (latest, earliest) in input_budget.items():
+        unit, slot, _ = instances[name]
+        key = (unit, slot, port, "input")
+        merged = rows.setdefault(key, {})
+        old = merged.get(corner, (None, None))
+        merged[corner] = (combine([old[0], latest], True), combine([old[1], earliest], False))
+    for (name, port, corner), (setup_need, hold_margin) in output_budget.items():
+        unit, slot, _ = instances[name]
+        key = (unit, slot, port, "output")
+        merged = rows.setdefault(key, {})
+        old = merged.get(corner, (None, None))
+        merged[corner] = (combine([old[0], setup_need], True),
+                          combine([old[1], hold_margin], False))
+
+    # Write the table
+    def text(value):
+        return "none" if value is None else f"{value:.1f}"
+
+    measured = sorted(f"{design}{'' if slot is None else f':{slot}'}" for design, slot in runs)
+    lines = [
+        "# Generated by syn/budget.py (make budget); do not edit by hand.",
+        f"# Period {period:.0f} ps. Unit runs: {' '.join(measured)}.",
+        "# Input rows give set_input_delay and output rows set_output_delay, in ps.",
+        "# design slot port direction max_WC min_WC max_BC min_BC",
+    ]
+    for (unit, slot, port, direction), merged in sorted(rows.items(),
+                                                         key=lambda item: (item[0][0],
+                                                                           item[0][1] or 0,
+                                                                           item[0][3],
+                                                                           item[0][2])):
+        values = []
+        for corner in CORNERS:
+            maximum, minimum = merged.get(corner, (None, None))
+            values += [text(maximum), text(minimum)]
+        lines.append(f"{unit} {'-' if slot is None else slot} {port} {direction} "
+                     + " ".join(values))
+    Path(args.output).write_text("\n".join(lines) + "\n")
+    print(f"budget: wrote {len(rows)} port rows to {args.output}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,132 @@
+# Port timing of one synthesized unit
+#
+# Sourced after load_design. Writes sta_ports.rpt into the reports folder, one
+# line per port bus, corner and fact, in picoseconds:
+#   input <bus> <corner> <setup slack> <hold slack>
+#   output <bus> <corner> <latest arrival> <earliest arrival>
+#   through <input bus> <output bus> <corner> <longest delay> <shortest delay>
+# Inputs are timed into the registers with no input delay, outputs from the
+# registers, and through paths from input to output. A bus with no timed path
+# of a kind gets "none".
+
+set reports $::env(REPORTS_DIR)
+file delete $reports/sta_ports.rpt
+set period [get_property [get_clocks clk] period]
+
+# Group the bit ports by bus name
+proc bus_of {port} {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} name
+  return $name
+}
+proc group_buses {ports} {
+  set buses [dict create]
+  foreach port $ports {
+    dict lappend buses [bus_of $port] $port
+  }
+  return $buses
+}
+
+# Measure every core port from the clock edge, with no delay outside
+set core_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {![string match apb_* [get_full_name $port]] && [get_full_name $port] != "presetn"} {
+    lappend core_inputs $port
+  }
+}
+set core_outputs {}
+foreach port [all_outputs] {
+  if {![string match apb_* [get_full_name $port]]} {
+    lappend core_outputs $port
+  }
+}
+set_input_delay -clock clk 0 $core_inputs
+set_output_delay -clock clk 0 $core_outputs
+set input_buses [group_buses $core_inputs]
+set output_buses [group_buses $core_outputs]
+
+# Pick the worst slack, or the latest or earliest arrival, of a path list
+proc worst_slack {ends} {
+  set worst none
+  foreach end $ends {
+    set slack [$end slack]
+    if {$worst == "none" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+proc extreme_arrival {ends kind} {
+  set extreme none
+  foreach end $ends {
+    set arrival [$end data_arrival_time]
+    if {$extreme == "none" || ($kind == "max" && $arrival > $extreme)
+        || ($kind == "min" && $arrival < $extreme)} {
+      set extreme $arrival
+    }
+  }
+  return $extreme
+}
+proc ps {value} {
+  if {$value == "none"} {
+    return none
+  }
+  return [format %.1f [expr {$value * 1e12}]]
+}
+
+set registers [all_registers]
+set report [open $reports/sta_ports.rpt.part w]
+puts $report "design $::env(DESIGN_NAME)"
+puts $report "period $period"
+foreach corner $::env(CORNERS) {
+  puts "ports: $::env(DESIGN_NAME) at $corner"
+
+  # Time each input bus into the registers
+  dict for {bus ports} $input_buses {
+    set setup [worst_slack [find_timing_paths -from $ports -to $registers -path_delay max \
+      -corner $corner -group_path_count 1 -endpoint_path_count 1]]
+    set hold [worst_slack [find_timing_paths -from $ports -to $registers -path_delay min \
+      -corner $corner -group_path_count 1 -endpoint_path_count 1]]
+    puts $report "input $bus $corner [ps $setup] [ps $hold]"
+  }
+
+  # Time each output bus from the registers
+  dict for {bus ports} $output_buses {
+    set latest [extreme_arrival [find_timing_paths -from $registers -to $ports -path_delay max \
+      -corner $corner -group_path_count 1 -endpoint_path_count 1] max]
+    set earliest [extreme_arrival [find_timing_paths -from $registers -to $ports -path_delay min \
+      -corner $corner -group_path_count 1 -endpoint_path_count 1] min]
+    puts $report "output $bus $corner [ps $latest] [ps $earliest]"
+  }
+
+  # Time the paths that run from an input bus straight to an output, per output bus
+  dict for {bus ports} $input_buses {
+    set longest [dict create]
+    set shortest [dict create]
+    foreach end [find_timing_paths -from $ports -to $core_outputs -path_delay max \
+                   -corner $corner -group_path_count 100000 -endpoint_path_count 1] {
+      set target [bus_of [$end pin]]
+      set arrival [$end data_arrival_time]
+      if {![dict exists $longest $target] || $arrival > [dict get $longest $target]} {
+        dict set longest $target $arrival
+      }
+    }
+    foreach end [find_timing_paths -from $ports -to $core_outputs -path_delay min \
+                   -corner $corner -group_path_count 100000 -endpoint_path_count 1] {
+      set target [bus_of [$end pin]]
+      set arrival [$end data_arrival_time]
+      if {![dict exists $shortest $target] || $arrival < [dict get $shortest $target]} {
+        dict set shortest $target $arrival
+      }
+    }
+    dict for {target arrival} $longest {
+      set low none
+      if {[dict exists $shortest $target]} {
+        set low [dict get $shortest $target]
+      }
+      puts $report "through $bus $target $corner [ps $arrival] [ps $low]"
+    }
+  }
+}
+puts $report "end"
+close $report
+file rename -force $reports/sta_ports.rpt.part $reports/sta_ports.rpt
