@@ -522,6 +522,10 @@ foreach corner $$::env(CORNERS) {
   foreach clock $$clocks {
     puts $$summary "internal $$corner $$clock [worst_by_clock $$ends $$clock]"
   }
+  set ends [find_timing_paths -path_delay min -corner $$corner -sort_by_slack -group_path_count 1]
+  foreach clock $$clocks {
+    puts $$summary "hold $$corner $$clock [worst_by_clock $$ends $$clock]"
+  }
   report_checks -path_delay max -corner $$corner -group_path_count 10 \
     -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 > $$reports/sta_paths_$$corner.rpt
 }
