@@ -459,3 +459,56 @@ alone clears the switch and drops the links, and APB accesses during it end
 with PSLVERR. An APB reset alone returns the APB side to idle and leaves the
 core untouched. Each port also has the soft resets DL_Down, hot reset,
 Secondary Bus Reset and Link Disable, which act through port-down.
+
+Timing
+======
+
+Each unit is synthesized on its own, once for every slot width it is built at,
+and timed at the slow (WC) and fast (BC) corners. The linked switch is not
+timed in one run. At about 7.4 million cells it would need some 25 GB in
+OpenSTA, and a synthesis job on the build machine is given 8 GB. Instead, the
+paths between units are timed through port budgets that every unit run shares.
+
+A unit run also times its own ports with no delay outside the unit. It reports
+the setup and hold slack of each input bus into its registers, the latest and
+earliest arrival of each output bus from its registers, and the delay of every
+path that runs straight from an input to an output. ``make budget`` reads the
+connections of ``pza_top`` with the units as blackboxes and traces each unit
+input back through the logic of the top level to the unit outputs that drive
+it. Arrivals are carried forward and needs backward through the straight
+paths until they settle, and the result is written to ``syn/budget.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Delay on a unit port
+     - Taken from
+   * - Input, maximum
+     - Latest arrival of the driving unit outputs
+   * - Input, minimum
+     - Earliest arrival of the driving unit outputs
+   * - Output, maximum
+     - Largest setup need (period minus setup slack) of the receiving inputs
+   * - Output, minimum
+     - Smallest hold slack of the receiving inputs
+
+The table holds all four delays at WC and BC. Because one constraint set
+serves both corners, ``syn/pza.sdc`` applies the WC maximum and the BC
+minimum. With these delays, a path between two units shows the same slack in
+the run of either unit, and ``make budget`` prints the worst of them.
+
+A port with no budget keeps half the cycle on each side. These are the ports
+of the whole switch, whose neighbors (the PHY and the APB master) are outside
+it, and the ports of a module taken out of a unit for layout.
+
+Note the limits of the method:
+
+- The logic of ``pza_top`` between units (the lane map, a few gates and the
+  route state register) is counted as zero delay. Its registers launch and
+  capture like the fastest register-to-port and port-to-register paths
+  measured in any unit.
+- Wires between units are not modeled before placement.
+- Slots 2, 4 and 6 to 8 take the runs of slots 1, 3 and 5, which have the
+  same widths. A slot without a run of its own takes the run of slot 0, and
+  the first lines of ``syn/budget.txt`` name the runs it was built from.

@@ -259,3 +259,15 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
        bad, so the crossing is nullified and the path freed.
      - ``ingress_unit`` (port-down inside a TLP), ``tb_containment``,
        ``tb_contain_cut_through``
+   * - R28
+     - Port budgets taken only from the latest arrivals give no minimum
+       delays for the hold check at the fast corner, and a 30,000-cell layout
+       limit reduces blocks that are to be laid out whole up to 40,000 cells.
+     - minor
+     - Every unit port gets a minimum and a maximum delay at WC and BC from
+       the port timing of the unit runs, joined through the connections of
+       the whole switch, because the linked switch does not fit the build
+       machine's memory in one timing run. Layout takes blocks up to 40,000
+       cells whole.
+     - ``make budget`` (``syn/budget.txt``), ``make synth``; ``make pnr``
+       for the layout limit

@@ -69,8 +69,10 @@ issues.
 | `make mutants` | The deliberate test bugs of `dv/mutants.tsv` listed in `dv/mutants_ci.txt`, each applied to a copy of the RTL |
 | `make model` | The Ack/Nak models with rumur (outside CI) |
 | `make vectors` | Regenerates the cocotbext-pcie reference vectors in `dv/tests/cases` |
-| `make synth DESIGN=pza_queue` | OpenROAD flow synthesis and OpenSTA timing of one unit, with cells and worst slack per submodule (outside CI) |
-| `make synth-all` | Every unit in turn at its widest slot with the same constraints, because the whole switch does not fit the build machine's memory (outside CI) |
+| `make synth DESIGN=pza_queue` | OpenROAD flow synthesis and OpenSTA timing of one unit, with cells and worst slack per submodule and the timing of its ports (outside CI) |
+| `make synth` | The whole switch: every unit at each slot width (`make synth-all`), the port budgets (`make budget`), then every unit timed again against them (outside CI) |
+| `make synth-sta DESIGN=pza_queue` | OpenSTA timing of a unit that is already synthesized, with the current constraints (outside CI) |
+| `make budget` | Rewrites the port budgets in `syn/budget.txt` from the port timing of the unit runs and the connections of `pza_top` (outside CI) |
 | `make pnr DESIGN=pza_egress SLOT=5` | OpenROAD flow layout of one unit or module through detailed route from the synthesis of `make synth`, then the wire, rule and timing checks of the routed block at WC and BC (outside CI) |
 | `make gate-reset` | The synthesized `pza_egress` netlist in Icarus with the ASAP7 cell models, from unknown state through reset, checking that every control output is known (`SLOT=5 GATE_STAGE=route` takes the routed netlist of `make pnr`) |
 | `make formal` | Every task of the SymbiYosys harnesses in `formal/`, and the check that each proved property is also a concurrent assertion in a simulated checker |
