@@ -120,9 +120,12 @@ if {$apb_present} {
 
 # The lane strap is static after reset, because it is sampled once when the
 # core reset is released. Every path from the strap port and from the
-# strap register is false.
+# strap register is false, and so is every path from the active port mask,
+# which the top level writes from the strap once and the configuration unit
+# takes as an input.
 set strap_sources [concat [get_ports -quiet strap_lane_mode*] \
-  [get_cells -quiet -hierarchical strap_lane_mode_q*]]
+  [get_cells -quiet -hierarchical strap_lane_mode_q*] \
+  [get_ports -quiet strap_active*] [get_cells -quiet -hierarchical slot_enable_q*]]
 if {[llength $strap_sources] > 0} {
   set_false_path -from $strap_sources
 }
