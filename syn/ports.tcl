@@ -5,9 +5,10 @@
 #   input <bus> <corner> <setup slack> <hold slack>
 #   output <bus> <corner> <latest arrival> <earliest arrival>
 #   through <input bus> <output bus> <corner> <longest delay> <shortest delay>
-# Inputs are timed into the registers with no input delay, outputs from the
-# registers, and through paths from input to output. A bus with no timed path
-# of a kind gets "none".
+# Every port is timed with no delay outside the unit, so an input's slack and
+# an output's arrival also cover any path straight from input to output, which
+# the through lines give again pair by pair. A bus with no timed path of a
+# kind gets "none".
 
 set reports $::env(REPORTS_DIR)
 file delete $reports/sta_ports.rpt
@@ -73,58 +74,55 @@ proc ps {value} {
   return [format %.1f [expr {$value * 1e12}]]
 }
 
-set registers [all_registers]
 set report [open $reports/sta_ports.rpt.part w]
 puts $report "design $::env(DESIGN_NAME)"
 puts $report "period $period"
 foreach corner $::env(CORNERS) {
   puts "ports: $::env(DESIGN_NAME) at $corner"
 
-  # Time each input bus into the registers
+  # Time each input bus forward and each output bus back
   dict for {bus ports} $input_buses {
-    set setup [worst_slack [find_timing_paths -from $ports -to $registers -path_delay max \
-      -corner $corner -group_path_count 1 -endpoint_path_count 1]]
-    set hold [worst_slack [find_timing_paths -from $ports -to $registers -path_delay min \
-      -corner $corner -group_path_count 1 -endpoint_path_count 1]]
+    set setup [worst_slack [find_timing_paths -from $ports -path_delay max -corner $corner \
+      -group_path_count 1 -endpoint_path_count 1]]
+    set hold [worst_slack [find_timing_paths -from $ports -path_delay min -corner $corner \
+      -group_path_count 1 -endpoint_path_count 1]]
     puts $report "input $bus $corner [ps $setup] [ps $hold]"
   }
-
-  # Time each output bus from the registers
   dict for {bus ports} $output_buses {
-    set latest [extreme_arrival [find_timing_paths -from $registers -to $ports -path_delay max \
-      -corner $corner -group_path_count 1 -endpoint_path_count 1] max]
-    set earliest [extreme_arrival [find_timing_paths -from $registers -to $ports -path_delay min \
-      -corner $corner -group_path_count 1 -endpoint_path_count 1] min]
+    set latest [extreme_arrival [find_timing_paths -to $ports -path_delay max -corner $corner \
+      -group_path_count 1 -endpoint_path_count 1] max]
+    set earliest [extreme_arrival [find_timing_paths -to $ports -path_delay min -corner $corner \
+      -group_path_count 1 -endpoint_path_count 1] min]
     puts $report "output $bus $corner [ps $latest] [ps $earliest]"
   }
 
-  # Time the paths that run from an input bus straight to an output, per output bus
-  dict for {bus ports} $input_buses {
-    set longest [dict create]
-    set shortest [dict create]
-    foreach end [find_timing_paths -from $ports -to $core_outputs -path_delay max \
-                   -corner $corner -group_path_count 100000 -endpoint_path_count 1] {
-      set target [bus_of [$end pin]]
-      set arrival [$end data_arrival_time]
-      if {![dict exists $longest $target] || $arrival > [dict get $longest $target]} {
-        dict set longest $target $arrival
-      }
+  # Collect the paths from an input straight to an output, per pair of buses
+  set longest [dict create]
+  set shortest [dict create]
+  foreach end [find_timing_paths -from $core_inputs -to $core_outputs -path_delay max \
+                 -corner $corner -group_path_count 100000 -endpoint_path_count 20 \
+                 -unique_paths_to_endpoint] {
+    set pair [list [bus_of [lindex [[$end path] pins] end]] [bus_of [$end pin]]]
+    set arrival [$end data_arrival_time]
+    if {![dict exists $longest $pair] || $arrival > [dict get $longest $pair]} {
+      dict set longest $pair $arrival
     }
-    foreach end [find_timing_paths -from $ports -to $core_outputs -path_delay min \
-                   -corner $corner -group_path_count 100000 -endpoint_path_count 1] {
-      set target [bus_of [$end pin]]
-      set arrival [$end data_arrival_time]
-      if {![dict exists $shortest $target] || $arrival < [dict get $shortest $target]} {
-        dict set shortest $target $arrival
-      }
+  }
+  foreach end [find_timing_paths -from $core_inputs -to $core_outputs -path_delay min \
+                 -corner $corner -group_path_count 100000 -endpoint_path_count 20 \
+                 -unique_paths_to_endpoint] {
+    set pair [list [bus_of [lindex [[$end path] pins] end]] [bus_of [$end pin]]]
+    set arrival [$end data_arrival_time]
+    if {![dict exists $shortest $pair] || $arrival < [dict get $shortest $pair]} {
+      dict set shortest $pair $arrival
     }
-    dict for {target arrival} $longest {
-      set low none
-      if {[dict exists $shortest $target]} {
-        set low [dict get $shortest $target]
-      }
-      puts $report "through $bus $target $corner [ps $arrival] [ps $low]"
+  }
+  dict for {pair arrival} $longest {
+    set low none
+    if {[dict exists $shortest $pair]} {
+      set low [dict get $shortest $pair]
     }
+    puts $report "through [lindex $pair 0] [lindex $pair 1] $corner [ps $arrival] [ps $low]"
   }
 }
 puts $report "end"
