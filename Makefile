@@ -609,7 +609,9 @@ synth-sta:
 #
 # make budget   rewrites syn/budget.txt from the port timing of every unit run
 # under $(BUILD)/syn and the connections of pza_top, read with the units as
-# blackboxes. Every unit must have been timed (make synth or make synth-sta).
+# blackboxes. Every unit must have been timed (make synth or make synth-sta),
+# unless BUDGET_PARTIAL=1, which leaves the ports next to an untimed unit on
+# the half-cycle split and names that unit in the table.
 
 BUDGET_UNITS = pza_link pza_rx_align pza_ingress pza_queue pza_egress pza_sched pza_xbar \
                pza_cfg pza_hotplug pza_mgmt pza_bank_pool
@@ -624,6 +626,7 @@ budget:
 	  -I rtl -I include $(addprefix --blackboxed-module ,$(BUDGET_UNITS)); \
 	  hierarchy -top pza_top; proc; opt_clean; write_json $(BUILD)/budget/pza_top.json"
 	@python3 syn/budget.py --top $(BUILD)/budget/pza_top.json --output syn/budget.txt \
+	  $(if $(BUDGET_PARTIAL),--partial) \
 	  $(or $(BUDGET_PORTS),$(error budget: no unit has been timed under $(BUILD)/syn))
 
 # ============================================================================

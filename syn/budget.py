@@ -14,6 +14,7 @@ UNITS = ("pza_link", "pza_rx_align", "pza_ingress", "pza_queue", "pza_egress", "
 SLOTTED = ("pza_link", "pza_ingress", "pza_queue", "pza_egress")
 SAME_WIDTH = (0, 1, 1, 3, 3, 5, 5, 5, 5)
 OTHER_CLOCK_PORTS = ("clk", "pclk", "presetn")
+UNKNOWN = "unknown"
 COMBINATIONAL_GLUE = ("$and", "$or", "$xor", "$xnor", "$not", "$mux", "$pmux", "$bmux", "$eq",
                       "$ne", "$logic_not", "$logic_or", "$logic_and", "$reduce_or",
                       "$reduce_and", "$reduce_bool", "$mul", "$add", "$sub", "$shr", "$shl",
@@ -70,6 +71,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--top", required=True, help="JSON netlist of pza_top, units as blackboxes")
     parser.add_argument("--output", required=True, help="budget table to write")
+    parser.add_argument("--partial", action="store_true",
+                        help="leave the ports next to an untimed unit without a budget")
     parser.add_argument("reports", nargs="+", help="sta_ports.rpt of each unit run")
     args = parser.parse_args()
 
@@ -90,9 +93,11 @@ def main():
         period = run_period
         runs[(design, slot)] = (facts, path)
         print(f"budget: read {design} slot {slot if slot is not None else '-'} from {path}")
-    for unit in UNITS:
-        if not any(design == unit for design, _ in runs):
-            fail(f"no port timing of {unit}")
+    missing = [unit for unit in UNITS if not any(design == unit for design, _ in runs)]
+    if missing and not args.partial:
+        fail(f"no port timing of {' '.join(missing)}")
+    for unit in missing:
+        print(f"budget: {unit} has not been timed, its neighbors keep the half-cycle split")
     half = 0.5 * period
 
     # Read the connections of the switch
@@ -102,7 +107,9 @@ def main():
         if cell["type"] in UNITS:
             slot = slot_of(cell) if cell["type"] in SLOTTED else None
             run = (cell["type"], None)
-            if slot is not None:
+            if cell["type"] in missing:
+                run = None
+            elif slot is not None:
                 run = (cell["type"], SAME_WIDTH[slot])
                 if run not in runs:
                     run = (cell["type"], 0)
@@ -190,7 +197,12 @@ def main():
             sinks[source].add(sink)
 
     def facts_of(name):
+        if instances[name][2] is None:
+            return {"input": {}, "output": {}, "through": {}}
         return runs[instances[name][2]][0]
+
+    def timed(name):
+        return instances[name][2] is not None
 
     # A register of the top level launches and captures like the fastest
     # register-to-port and port-to-register path measured in any unit
@@ -226,6 +238,8 @@ def main():
             return (half, 0.0)
         if source[0] == "top_register":
             return top_launch[corner]
+        if not timed(source[1]):
+            return (UNKNOWN, UNKNOWN)
         return arrival.get((source[1], source[2], corner), (None, None))
 
     def sink_need(sink, corner):
@@ -233,13 +247,20 @@ def main():
             return (half, 0.0)
         if sink[0] == "top_register_input":
             return top_capture[corner]
+        if not timed(sink[1]):
+            return (UNKNOWN, UNKNOWN)
         return need.get((sink[1], sink[2], corner), (None, None))
 
     def combine(values, late):
+        if UNKNOWN in values:
+            return UNKNOWN
         present = [value for value in values if value is not None]
         if not present:
             return None
         return max(present) if late else min(present)
+
+    def known(pair):
+        return tuple(None if value == UNKNOWN else value for value in pair)
 
     input_budget = {}
     output_budget = {}
@@ -274,8 +295,8 @@ def main():
                     if at != corner:
                         continue
                     for target_bus, (longest, shortest) in targets.items():
-                        latest, earliest = input_budget.get((name, source_bus, corner),
-                                                            (None, None))
+                        latest, earliest = known(input_budget.get((name, source_bus, corner),
+                                                                  (None, None)))
                         old = arrival.get((name, target_bus, corner), (None, None))
                         new = (combine([old[0], None if latest is None or longest is None
                                         else latest + longest], True),
@@ -284,8 +305,8 @@ def main():
                         if new != old:
                             arrival[(name, target_bus, corner)] = new
                             changed = True
-                        setup_need, hold_margin = output_budget.get((name, target_bus, corner),
-                                                                    (None, None))
+                        setup_need, hold_margin = known(
+                            output_budget.get((name, target_bus, corner), (None, None)))
                         old = need.get((name, source_bus, corner), (None, None))
                         new = (combine([old[0], None if setup_need is None or longest is None
                                         else setup_need + longest], True),
@@ -304,7 +325,8 @@ def main():
     worst = {}
     for corner in CORNERS:
         for (name, port, at), (latest, earliest) in input_budget.items():
-            setup_need, hold_margin = need.get((name, port, at), (None, None))
+            setup_need, hold_margin = known(need.get((name, port, at), (None, None)))
+            latest, earliest = known((latest, earliest))
             if at != corner:
                 continue
             if latest is not None and setup_need is not None:
@@ -318,13 +340,17 @@ def main():
     # Merge instances of the same design and slot, keeping the worst
     rows = {}
     for (name, port, corner), (latest, earliest) in input_budget.items():
-        unit, slot, _ = instances[name]
+        unit, slot, run = instances[name]
+        if run is None:
+            continue
         key = (unit, slot, port, "input")
         merged = rows.setdefault(key, {})
         old = merged.get(corner, (None, None))
         merged[corner] = (combine([old[0], latest], True), combine([old[1], earliest], False))
     for (name, port, corner), (setup_need, hold_margin) in output_budget.items():
-        unit, slot, _ = instances[name]
+        unit, slot, run = instances[name]
+        if run is None:
+            continue
         key = (unit, slot, port, "output")
         merged = rows.setdefault(key, {})
         old = merged.get(corner, (None, None))
@@ -333,12 +359,14 @@ def main():
 
     # Write the table
     def text(value):
-        return "none" if value is None else f"{value:.1f}"
+        return "none" if value is None or value == UNKNOWN else f"{value:.1f}"
 
     measured = sorted(f"{design}{'' if slot is None else f':{slot}'}" for design, slot in runs)
     lines = [
         "# Generated by syn/budget.py (make budget); do not edit by hand.",
         f"# Period {period:.0f} ps. Unit runs: {' '.join(measured)}.",
+        *([f"# Not timed, so its neighbors keep the half-cycle split: {' '.join(missing)}."]
+          if missing else []),
         "# Input rows give set_input_delay and output rows set_output_delay, in ps.",
         "# design slot port direction max_WC min_WC max_BC min_BC",
     ]
