@@ -13,7 +13,7 @@ UNITS = ("pza_link", "pza_rx_align", "pza_ingress", "pza_queue", "pza_egress", "
          "pza_xbar", "pza_cfg", "pza_hotplug", "pza_mgmt", "pza_bank_pool")
 SLOTTED = ("pza_link", "pza_ingress", "pza_queue", "pza_egress")
 SAME_WIDTH = (0, 1, 1, 3, 3, 5, 5, 5, 5)
-OTHER_CLOCK_PORTS = ("clk", "pclk", "presetn")
+OTHER_CLOCK_PORTS = ("clk", "pclk", "presetn", "rst_n")
 UNKNOWN = "unknown"
 COMBINATIONAL_GLUE = ("$and", "$or", "$xor", "$xnor", "$not", "$mux", "$pmux", "$bmux", "$eq",
                       "$ne", "$logic_not", "$logic_or", "$logic_and", "$reduce_or",
@@ -334,8 +334,26 @@ def main():
                 if corner not in worst or slack < worst[corner][0]:
                     worst[corner] = (slack, name, port)
     for corner, (slack, name, port) in sorted(worst.items()):
-        print(f"budget: worst setup slack between units at {corner} {slack:.1f} ps into "
+        print(f"budget: worst setup slack into a unit input at {corner} {slack:.1f} ps, "
               f"{name}.{port}")
+
+    # Report the worst setup and hold slack into the inputs of each unit
+    by_unit = {}
+    for (name, port, corner), pair in input_budget.items():
+        latest, earliest = known(pair)
+        setup_need, hold_margin = known(need.get((name, port, corner), (None, None)))
+        unit = instances[name][0]
+        entry = by_unit.setdefault((unit, corner), [None, None])
+        if latest is not None and setup_need is not None:
+            slack = period - latest - setup_need
+            entry[0] = slack if entry[0] is None else min(entry[0], slack)
+        if earliest is not None and hold_margin is not None:
+            slack = earliest + hold_margin
+            entry[1] = slack if entry[1] is None else min(entry[1], slack)
+    for (unit, corner), (setup, hold) in sorted(by_unit.items()):
+        setup_text = "none" if setup is None else f"{setup:.1f}"
+        hold_text = "none" if hold is None else f"{hold:.1f}"
+        print(f"budget: into {unit} at {corner} setup {setup_text} ps, hold {hold_text} ps")
 
     # Merge instances of the same design and slot, keeping the worst
     rows = {}
