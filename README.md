@@ -151,34 +151,43 @@ shortfall fails the stage unless `dv/known_issues.txt` lists it as
 The throughput figure is the CI form of the test; `make test-full` runs the
 200,000-cycle form, which has not been run.
 
-Pre-placement timing of single units at 533 MHz, ASAP7 slow corner (WC), from
-`make synth DESIGN=<unit>`. Each unit alone gets half the cycle on each side of
-its ports, so paths from an input to an output fail by construction; the
-register-to-register figure is the one that counts. The whole switch does not
-fit the build machine's memory, so every unit is synthesized alone at its
-widest slot (`make synth-all`).
+Timing is measured before placement at 533 MHz on ASAP7, unit by unit. The
+whole switch is not timed in one run. It has about 7.4 million cells (the
+units at slot 0 scaled by slot width), and OpenSTA holds about 5.6 kB a cell
+while it times the ingress (5.45 GB at 969,843 cells), so the linked switch
+would need some 40 GB against the 8 GB that one synthesis job is given on the
+23 GB build machine. The paths between units are timed through the port
+budgets of `syn/budget.txt` instead, as the architecture description explains
+under Timing. `make synth DESIGN=<unit>` also writes the port timing that
+`make budget` joins into that table, and `syn/pza.sdc` gives every port with a
+budget its delays from it.
 
-| Unit | Cells | Worst slack, all paths | Worst slack, register to register |
-|---|---|---|---|
-| `pza_ingress` (slot 0) | 969,019 | -1,049 ps | -323 ps |
-| `pza_link` (slot 0) | 243,013 | -666 ps | +24 ps |
-| `pza_hotplug` | 438,969 | +277 ps | +372 ps |
-| `pza_xbar` | 146,790 | +26 ps | +385 ps |
-| `pza_queue` (slot 0) | 50,433 | -602 ps | +32 ps |
-| `pza_sched` | 50,871 | -542 ps | +298 ps |
-| `pza_egress` (slot 0) | 39,452 | -713 ps | +204 ps |
-| `pza_cfg` | 40,223 | -191 ps | +935 ps |
-| `pza_mgmt` | 49,382 | +648 ps | +1,134 ps |
+The figures below come from unit runs made before the budget table was
+filled, so every port had half the cycle on each side. Paths from an input to
+an output fail by construction under that split, and the register-to-register
+figure is the one that counts. `pza_hotplug`, `pza_link`, `pza_queue`,
+`pza_sched` and `pza_xbar` have not been run again on this tree, and their
+RTL is unchanged since their figures were taken.
 
-The ingress figure was taken with headers placed a cycle ahead of their
-granules, before the kept-granule counts moved into that cycle. Its failing
-register paths run from the registered header placement through the granule
-counts and granule placement to the count table, and its worst input path runs
-from the queue's transfer descriptor into the reader. The link's failing paths
-all start at the `phy_link_up` input. The configuration, hot-plug and
-management figures predate the changes made to those units since. In the egress, the paths from the crossbar sideband
-input (`xbar_egress_side`) to the partner credit registers miss the half cycle
-that they are given by 636 ps at WC.
+| Unit | Cells | Register to register, WC | All paths, half-cycle split, WC | Hold, BC | Run |
+|---|---|---|---|---|---|
+| `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress` |
+| `pza_hotplug` | 438,969 | +372 ps | +277 ps | | `make synth DESIGN=pza_hotplug` |
+| `pza_link` (slot 0) | 243,013 | +24 ps | -666 ps | | `make synth DESIGN=pza_link` |
+| `pza_xbar` | 146,790 | +385 ps | +26 ps | | `make synth DESIGN=pza_xbar` |
+| `pza_queue` (slot 0) | 50,433 | +32 ps | -602 ps | | `make synth DESIGN=pza_queue` |
+| `pza_sched` | 50,871 | +298 ps | -542 ps | | `make synth DESIGN=pza_sched` |
+| `pza_mgmt` | 50,011 | +1,068 ps | +663 ps | +2 ps | `make synth DESIGN=pza_mgmt` |
+| `pza_cfg` | 37,726 | +1,010 ps | -180 ps | -9 ps | `make synth DESIGN=pza_cfg` |
+
+The negative hold figures are inputs that reach a register directly with no
+minimum input delay, which the budgets replace. The worst ingress paths run
+from the queue's transfer descriptor (`queue_ingress_xfer_desc`) into the
+reader's fetch stage. The worst configuration path runs from
+`hotplug_cfg_upstream_reset` straight to `cfg_ingress_ready`. The egress has
+not been timed since its partner credit registers stopped taking the crossbar
+sideband in the same cycle, which the earlier run showed failing its half
+cycle by 636 ps.
 
 Layout runs from the same configuration (`syn/config.mk`) and constraints
 (`syn/pza.sdc`) as synthesis. `make pnr` takes one unit or one module of a unit
