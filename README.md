@@ -163,7 +163,8 @@ under Timing. `make synth DESIGN=<unit>` also writes the port timing that
 budget its delays from it.
 
 The figures below come from unit runs made before the budget table was
-filled, so every port had half the cycle on each side. Paths from an input to
+filled, so every port had half the cycle on each side (the hold figures are
+the worst of any path). Paths from an input to
 an output fail by construction under that split, and the register-to-register
 figure is the one that counts. `pza_hotplug`, `pza_link`, `pza_queue`,
 `pza_sched` and `pza_xbar` have not been run again on this tree, and their
@@ -178,16 +179,25 @@ RTL is unchanged since their figures were taken.
 | `pza_queue` (slot 0) | 50,433 | +32 ps | -602 ps | | `make synth DESIGN=pza_queue` |
 | `pza_sched` | 50,871 | +298 ps | -542 ps | | `make synth DESIGN=pza_sched` |
 | `pza_mgmt` | 50,011 | +1,068 ps | +663 ps | +2 ps | `make synth DESIGN=pza_mgmt` |
+| `pza_egress` (slot 0) | 38,728 | +587 ps | -717 ps | -8 ps | `make synth DESIGN=pza_egress` |
 | `pza_cfg` | 37,726 | +1,010 ps | -180 ps | -9 ps | `make synth DESIGN=pza_cfg` |
 
 The negative hold figures are inputs that reach a register directly with no
 minimum input delay, which the budgets replace. The worst ingress paths run
 from the queue's transfer descriptor (`queue_ingress_xfer_desc`) into the
 reader's fetch stage. The worst configuration path runs from
-`hotplug_cfg_upstream_reset` straight to `cfg_ingress_ready`. The egress has
-not been timed since its partner credit registers stopped taking the crossbar
-sideband in the same cycle, which the earlier run showed failing its half
-cycle by 636 ps.
+`hotplug_cfg_upstream_reset` straight to `cfg_ingress_ready`, and the worst
+egress path from `xbar_egress_side` straight to `egress_xbar_ready`. The egress
+credit registers take the crossbar sideband a cycle late, so the worst path
+from `xbar_egress_side` into a register now needs 1,069 ps from the clock edge
+(it missed the half cycle by 636 ps before), and the worst from `sched_book`
+needs 1,350 ps.
+
+The budget table has been filled from the runs of `pza_cfg`, `pza_egress`
+(slot 0) and `pza_mgmt` only (`BUDGET_PARTIAL=1 make budget`), so the ports
+that face any other unit still keep the half-cycle split, and no whole-switch
+figure has been measured yet. Within those runs, every path into a unit input
+has at least +565 ps of setup slack at WC and +32 ps of hold slack at BC.
 
 Layout runs from the same configuration (`syn/config.mk`) and constraints
 (`syn/pza.sdc`) as synthesis. `make pnr` takes one unit or one module of a unit
