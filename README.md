@@ -197,7 +197,7 @@ The budget table has been filled from the runs of `pza_cfg`, `pza_egress`
 (slot 0) and `pza_mgmt` only (`BUDGET_PARTIAL=1 make budget`), so the ports
 that face any other unit still keep the half-cycle split, and no whole-switch
 figure has been measured yet. Within those runs, every path into a unit input
-has at least +565 ps of setup slack at WC and +32 ps of hold slack at BC.
+has at least +564 ps of setup slack at WC and +32 ps of hold slack at BC.
 
 Layout runs from the same configuration (`syn/config.mk`) and constraints
 (`syn/pza.sdc`) as synthesis. `make pnr` takes one unit or one module of a unit
