@@ -194,10 +194,16 @@ from `xbar_egress_side` into a register now needs 1,069 ps from the clock edge
 needs 1,350 ps.
 
 The budget table has been filled from the runs of `pza_cfg`, `pza_egress`
-(slot 0) and `pza_mgmt` only (`BUDGET_PARTIAL=1 make budget`), so the ports
-that face any other unit still keep the half-cycle split, and no whole-switch
-figure has been measured yet. Within those runs, every path into a unit input
-has at least +564 ps of setup slack at WC and +32 ps of hold slack at BC.
+(slot 0), `pza_link` (slot 0) and `pza_mgmt` only (`BUDGET_PARTIAL=1 make
+budget`), so the ports that face any other unit still keep the half-cycle
+split, and no whole-switch figure has been measured yet. The link run was
+timed with `make synth-sta` on a netlist of a later link layer than this
+tree's (242,793 cells, -100 ps register to register at WC, 1.6 GB in OpenSTA).
+Within these runs the worst path into a unit input has +84 ps of setup slack
+at WC, from the `phy_link_tx_ready` port of the switch into the link, and
+every input from another unit has at least +451 ps. Hold is met at BC on every
+input from another unit (+32 ps at worst), and the inputs from the PHY, with
+no minimum delay, miss it by up to 9 ps.
 
 Layout runs from the same configuration (`syn/config.mk`) and constraints
 (`syn/pza.sdc`) as synthesis. `make pnr` takes one unit or one module of a unit
