@@ -200,10 +200,11 @@ split, and no whole-switch figure has been measured yet. The link run was
 timed with `make synth-sta` on a netlist of a later link layer than this
 tree's (242,793 cells, -100 ps register to register at WC, 1.6 GB in OpenSTA).
 Within these runs the worst path into a unit input has +84 ps of setup slack
-at WC, from the `phy_link_tx_ready` port of the switch into the link, and
-every input from another unit has at least +451 ps. Hold is met at BC on every
-input from another unit (+32 ps at worst), and the inputs from the PHY, with
-no minimum delay, miss it by up to 9 ps.
+at WC, from the `phy_link_tx_ready` port of the switch into the link. The
+worst into the egress is +451 ps, into the configuration unit +564 ps and into
+the management unit +914 ps. Hold at BC is met into these three (+32 ps at
+worst), and the link's inputs from the PHY, with no minimum delay, miss it by
+up to 9 ps.
 
 Layout runs from the same configuration (`syn/config.mk`) and constraints
 (`syn/pza.sdc`) as synthesis. `make pnr` takes one unit or one module of a unit
