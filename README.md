@@ -204,7 +204,10 @@ at WC, from the `phy_link_tx_ready` port of the switch into the link. The
 worst into the egress is +451 ps, into the configuration unit +564 ps and into
 the management unit +914 ps. Hold at BC is met into these three (+32 ps at
 worst), and the link's inputs from the PHY, with no minimum delay, miss it by
-up to 9 ps.
+up to 9 ps. The egress has been timed once against the table
+(`make synth-sta DESIGN=pza_egress`, 43 budgeted port buses); its worst paths
+face the crossbar and the scheduler, which have no budget yet, so its figures
+above are unchanged.
 
 Layout runs from the same configuration (`syn/config.mk`) and constraints
 (`syn/pza.sdc`) as synthesis. `make pnr` takes one unit or one module of a unit
