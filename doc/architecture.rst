@@ -465,7 +465,7 @@ Timing
 
 Each unit is synthesized on its own, once for every slot width it is built at,
 and timed at the slow (WC) and fast (BC) corners. The linked switch is not
-timed in one run. At about 7.4 million cells it would need some 25 GB in
+timed in one run. At about 7.4 million cells it would need some 40 GB in
 OpenSTA, and a synthesis job on the build machine is given 8 GB. Instead, the
 paths between units are timed through port budgets that every unit run shares.
 
