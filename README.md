@@ -69,8 +69,10 @@ issues.
 | `make mutants` | The deliberate test bugs of `dv/mutants.tsv` listed in `dv/mutants_ci.txt`, each applied to a copy of the RTL |
 | `make model` | The Ack/Nak models with rumur (outside CI) |
 | `make vectors` | Regenerates the cocotbext-pcie reference vectors in `dv/tests/cases` |
-| `make synth DESIGN=pza_queue` | OpenROAD flow synthesis and OpenSTA timing of one unit, with cells and worst slack per submodule (outside CI) |
-| `make synth-all` | Every unit in turn at its widest slot with the same constraints, because the whole switch does not fit the build machine's memory (outside CI) |
+| `make synth DESIGN=pza_queue` | OpenROAD flow synthesis and OpenSTA timing of one unit, with cells and worst slack per submodule and the timing of its ports (outside CI) |
+| `make synth` | The whole switch: every unit at each slot width (`make synth-all`), the port budgets (`make budget`), then every unit timed again against them (outside CI) |
+| `make synth-sta DESIGN=pza_queue` | OpenSTA timing of a unit that is already synthesized, with the current constraints (outside CI) |
+| `make budget` | Rewrites the port budgets in `syn/budget.txt` from the port timing of the unit runs and the connections of `pza_top` (outside CI) |
 | `make pnr DESIGN=pza_egress SLOT=5` | OpenROAD flow layout of one unit or module through detailed route from the synthesis of `make synth`, then the wire, rule and timing checks of the routed block at WC and BC (outside CI) |
 | `make gate-reset` | The synthesized `pza_egress` netlist in Icarus with the ASAP7 cell models, from unknown state through reset, checking that every control output is known (`SLOT=5 GATE_STAGE=route` takes the routed netlist of `make pnr`) |
 | `make formal` | Every task of the SymbiYosys harnesses in `formal/`, and the check that each proved property is also a concurrent assertion in a simulated checker |
@@ -152,34 +154,63 @@ failing tests.
 The throughput figure is the CI form of the test; `make test-full` runs the
 200,000-cycle form, which has not been run.
 
-Pre-placement timing of single units at 533 MHz, ASAP7 slow corner (WC), from
-`make synth DESIGN=<unit>`. Each unit alone gets half the cycle on each side of
-its ports, so paths from an input to an output fail by construction; the
-register-to-register figure is the one that counts. The whole switch does not
-fit the build machine's memory, so every unit is synthesized alone at its
-widest slot (`make synth-all`).
+Timing is measured before placement at 533 MHz on ASAP7, unit by unit. The
+whole switch is not timed in one run. It has about 7.4 million cells (the
+units at slot 0 scaled by slot width), and OpenSTA holds about 5.6 kB a cell
+while it times the ingress (5.45 GB at 969,843 cells), so the linked switch
+would need some 40 GB against the 8 GB that one synthesis job is given on the
+23 GB build machine. The paths between units are timed through the port
+budgets of `syn/budget.txt` instead, as the architecture description explains
+under Timing. `make synth DESIGN=<unit>` also writes the port timing that
+`make budget` joins into that table, and `syn/pza.sdc` gives every port with a
+budget its delays from it.
 
-| Unit | Cells | Worst slack, all paths | Worst slack, register to register |
-|---|---|---|---|
-| `pza_ingress` (slot 0) | 969,019 | -1,049 ps | -323 ps |
-| `pza_link` (slot 0) | 243,013 | -666 ps | +24 ps |
-| `pza_hotplug` | 438,969 | +277 ps | +372 ps |
-| `pza_xbar` | 146,790 | +26 ps | +385 ps |
-| `pza_queue` (slot 0) | 50,433 | -602 ps | +32 ps |
-| `pza_sched` | 50,871 | -542 ps | +298 ps |
-| `pza_egress` (slot 0) | 39,452 | -713 ps | +204 ps |
-| `pza_cfg` | 40,223 | -191 ps | +935 ps |
-| `pza_mgmt` | 49,382 | +648 ps | +1,134 ps |
+The figures below come from unit runs made before the budget table was
+filled, so every port had half the cycle on each side (the hold figures are
+the worst of any path). Paths from an input to
+an output fail by construction under that split, and the register-to-register
+figure is the one that counts. `pza_hotplug`, `pza_link`, `pza_queue`,
+`pza_sched` and `pza_xbar` have not been run again on this tree, and their
+RTL is unchanged since their figures were taken.
 
-The ingress figure was taken with headers placed a cycle ahead of their
-granules, before the kept-granule counts moved into that cycle. Its failing
-register paths run from the registered header placement through the granule
-counts and granule placement to the count table, and its worst input path runs
-from the queue's transfer descriptor into the reader. The link's failing paths
-all start at the `phy_link_up` input. The configuration, hot-plug and
-management figures predate the changes made to those units since. In the egress, the paths from the crossbar sideband
-input (`xbar_egress_side`) to the partner credit registers miss the half cycle
-that they are given by 636 ps at WC.
+| Unit | Cells | Register to register, WC | All paths, half-cycle split, WC | Hold, BC | Run |
+|---|---|---|---|---|---|
+| `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress` |
+| `pza_hotplug` | 438,969 | +372 ps | +277 ps | | `make synth DESIGN=pza_hotplug` |
+| `pza_link` (slot 0) | 243,013 | +24 ps | -666 ps | | `make synth DESIGN=pza_link` |
+| `pza_xbar` | 146,790 | +385 ps | +26 ps | | `make synth DESIGN=pza_xbar` |
+| `pza_queue` (slot 0) | 50,433 | +32 ps | -602 ps | | `make synth DESIGN=pza_queue` |
+| `pza_sched` | 50,871 | +298 ps | -542 ps | | `make synth DESIGN=pza_sched` |
+| `pza_mgmt` | 50,011 | +1,068 ps | +663 ps | +2 ps | `make synth DESIGN=pza_mgmt` |
+| `pza_egress` (slot 0) | 38,728 | +587 ps | -717 ps | -8 ps | `make synth DESIGN=pza_egress` |
+| `pza_cfg` | 37,726 | +1,010 ps | -180 ps | -9 ps | `make synth DESIGN=pza_cfg` |
+
+The negative hold figures are inputs that reach a register directly with no
+minimum input delay, which the budgets replace. The worst ingress paths run
+from the queue's transfer descriptor (`queue_ingress_xfer_desc`) into the
+reader's fetch stage. The worst configuration path runs from
+`hotplug_cfg_upstream_reset` straight to `cfg_ingress_ready`, and the worst
+egress path from `xbar_egress_side` straight to `egress_xbar_ready`. The egress
+credit registers take the crossbar sideband a cycle late, so the worst path
+from `xbar_egress_side` into a register now needs 1,069 ps from the clock edge
+(it missed the half cycle by 636 ps before), and the worst from `sched_book`
+needs 1,350 ps.
+
+The budget table has been filled from the runs of `pza_cfg`, `pza_egress`
+(slot 0), `pza_link` (slot 0) and `pza_mgmt` only (`BUDGET_PARTIAL=1 make
+budget`), so the ports that face any other unit still keep the half-cycle
+split, and no whole-switch figure has been measured yet. The link run was
+timed with `make synth-sta` on a netlist of a later link layer than this
+tree's (242,793 cells, -100 ps register to register at WC, 1.6 GB in OpenSTA).
+Within these runs the worst path into a unit input has +84 ps of setup slack
+at WC, from the `phy_link_tx_ready` port of the switch into the link. The
+worst into the egress is +451 ps, into the configuration unit +564 ps and into
+the management unit +914 ps. Hold at BC is met into these three (+32 ps at
+worst), and the link's inputs from the PHY, with no minimum delay, miss it by
+up to 9 ps. The egress has been timed once against the table
+(`make synth-sta DESIGN=pza_egress`, 43 budgeted port buses); its worst paths
+face the crossbar and the scheduler, which have no budget yet, so its figures
+above are unchanged.
 
 ### Layout
 
