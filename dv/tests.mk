@@ -58,10 +58,10 @@ TESTS += tb_hotplug:pza_tb:dv/pza_tb.f
 tb_hotplug_ARGS := +test=tb_hotplug +lane_mode=1
 
 TESTS += tb_throughput:pza_tb:dv/pza_tb.f
-tb_throughput_ARGS := +test=tb_throughput +lane_mode=2 +max_cycles=400000
+tb_throughput_ARGS := +test=tb_throughput +lane_mode=2 +max_cycles=400000 +row_hold
 
 TESTS_FULL += tb_throughput_full:pza_tb:dv/pza_tb.f
-tb_throughput_full_ARGS := +test=tb_throughput +lane_mode=2 +measure_cycles=200000 +max_cycles=1000000
+tb_throughput_full_ARGS := +test=tb_throughput +lane_mode=2 +measure_cycles=200000 +max_cycles=1000000 +row_hold
 
 TESTS += tb_credit_rate_scaled:pza_tb:dv/pza_tb.f
 tb_credit_rate_scaled_ARGS := +test=tb_credit_rate +lane_mode=0 +scaled_fc
