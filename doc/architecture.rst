@@ -174,14 +174,21 @@ while transfers fill their share. ``ingress_queue_xfer_lead`` is high while the
 newest transfer taken is stored and no transfer waits untaken. It counts no
 bookings, because the queue and the reader each bound their own share.
 
-The reader reads one group row a cycle, and the group table is not banked by
-row parity. A TLP whose payload starts inside a group row spans one group row
-more than its crossbar rows, so it costs the reader one cycle more, and a
-stored transfer that enters the walk queue right behind another one waits
-for its first group row. The table gives the reader cycles measured on held
-bursts with the crossbar always ready (``make test.ingress_reader_rate``). The
-budget is one cycle per crossbar row, per header-only TLP and per release step,
-and the bursts that exceed it are a known issue.
+The first group row of a stored transfer is fetched as the transfer is taken,
+or in the next cycle, ahead of its walk entry. This is allowed only once every
+older job has all its rows fetched, because rows reach the read stage in job
+order. A job that enters an empty fetch stage is fetched in the cycle it is
+pushed. Back-to-back bookings therefore reach the crossbar with no idle cycle
+between them.
+
+The reader still reads one group row a cycle, and the group table is not yet
+banked by row parity. A TLP whose payload starts inside a group row spans one
+group row more than its crossbar rows, so it costs the reader one cycle more.
+The table gives the reader cycles measured on held bursts with the crossbar
+always ready (``make test.ingress_reader_rate``). The budget is one cycle per
+crossbar row, per header-only TLP and per release step. The bursts that exceed
+it are a known issue, and at x8 and x4 they include every burst of short
+writes.
 
 .. list-table:: Reader cycles for held bursts
    :header-rows: 1
@@ -192,29 +199,29 @@ and the bursts that exceed it are a known issue.
      - x8
      - x4
    * - Two 128-byte writes (2 rows)
-     - 4
-     - 4
-     - 4
+     - 2
+     - 2
+     - 2
    * - Two 256-byte writes (4 rows)
-     - 5
-     - 5
-     - 5
+     - 4
+     - 4
+     - 4
    * - A 4-byte write and 23 256-byte writes from granule 1 (47 rows)
-     - 72
-     - 72
-     - 116
-   * - 24 128-byte writes (24 rows)
-     - 26
-     - 40
-     - 85
-   * - 12 reads between 12 256-byte writes (36 rows)
-     - 37
-     - 43
+     - 70
+     - 70
      - 103
+   * - 24 128-byte writes (24 rows)
+     - 24
+     - 32
+     - 79
+   * - 12 reads between 12 256-byte writes (36 rows)
+     - 36
+     - 36
+     - 91
    * - 12 256-byte writes between 12 released ones (24 rows, 24 steps)
      - 46
      - 46
-     - 57
+     - 54
 
 When the upstream link leaves DL_Active, or port-down of port 0 rises on a hot
 reset, the check and route stage drops every header of the old link session

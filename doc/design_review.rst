@@ -284,9 +284,10 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
      - serious, throughput
      - The group table is to be banked by row parity, with two adjacent rows
        read in one cycle. This is not built yet, and the reader still reads one
-       group row a cycle. Releases no longer wait behind the check stage, and
-       the reader takes its next booking or release as soon as its walk queue
-       has room.
+       group row a cycle. Releases no longer wait behind the check stage. The
+       first group row of the next stored transfer is fetched ahead of its walk
+       entry, so the reader takes its next booking in the cycle after the last
+       row of the previous one.
      - ``ingress_reader_rate`` (known issue), ``tb_port_down_writes``
    * - R26
      - The root broadcasts a Vendor_Defined message with 32 bytes of data to
