@@ -259,8 +259,9 @@ module pza_ingress_store_end
 
   for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_start_info
     pza_ram_2p #(
-        .WIDTH($bits(start_info_t)),
-        .DEPTH(HDR_BANK_ROWS)
+        .WIDTH    ($bits(start_info_t)),
+        .DEPTH    (HDR_BANK_ROWS),
+        .FLOP_BITS(TABLE_FLOP_BITS)
     ) u_start (
         .clk          (clk),
         .read_enable  (reader_start_read[bank]),
@@ -297,8 +298,9 @@ module pza_ingress_store_end
 
   for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_count
     pza_ram_2p #(
-        .WIDTH(GRANULE_COUNT_W),
-        .DEPTH(HDR_BANK_ROWS)
+        .WIDTH    (GRANULE_COUNT_W),
+        .DEPTH    (HDR_BANK_ROWS),
+        .FLOP_BITS(TABLE_FLOP_BITS)
     ) u_count (
         .clk          (clk),
         .read_enable  (reader_count_read[bank]),
@@ -373,8 +375,9 @@ module pza_ingress_store_end
 
   for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_first
     pza_ram_2p #(
-        .WIDTH(DW_BITS),
-        .DEPTH(HDR_BANK_ROWS)
+        .WIDTH    (DW_BITS),
+        .DEPTH    (HDR_BANK_ROWS),
+        .FLOP_BITS(TABLE_FLOP_BITS)
     ) u_first (
         .clk          (clk),
         .read_enable  (check_first_read[bank]),

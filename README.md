@@ -50,8 +50,10 @@ Ack delays, all checked by the scoreboard against the reference model.
 `tb_containment`, `tb_contain_cut_through`, `tb_contain_link_up`, `tb_intx`,
 `tb_broadcast`, `tb_pme_gather`, `tb_config`, `tb_credit_rate_unscaled`, the
 three `tb_fabric` straps, the two `tb_fabric_trained` runs, which train ports
-narrower than their strap, and `tb_fabric_rate_x16` and `tb_fabric_rate_x8`,
-which train two ports at 5 GT/s, pass as well, with the bound checkers of `rtl/checkers.f`
+narrower than their strap, `tb_fabric_rate_x8` and `tb_fabric_rate_x4`, which
+train two ports at 5 GT/s, `tb_resets`, which takes each reset alone in
+mid-traffic with an access in its first cycle after, and `tb_cover_tracker`
+pass as well, with the bound checkers of `rtl/checkers.f`
 compiled into the whole-switch model. The other top-level tests are known
 issues.
 
@@ -95,12 +97,17 @@ model recompiles only the files that its changed line touches. A mutant waits
 for its test's model in the main tree, which fills the cache for it.
 
 The last full run of `.ci/run`, on a clean clone with an empty HOME on an
-8-core build machine with 23 GB of memory, took 1,241 s with all seven stages
-and passed, while another run shared the machine for its first eight minutes.
-The formal stage ended 587 s after the start, the test stage 1,155 s, the
-coverage runs 1,157 s and the mutants 1,224 s. Its build folder stayed under
-2 GB, because each model keeps only its binary and each mutant copy is removed
-after its verdict.
+8-core build machine with 23 GB of memory, took 2,211 s with all seven stages
+on the tree before its last changes to `dv/known_issues.txt` and
+`dv/mutants.tsv`, and failed in three of them: `tb_fabric_rate_x16` and its
+coverage run stopped on an assertion (now listed as a known issue, with the
+cover point that only it reaches), the coverage run of `ingress_reader_rate`
+was not listed, and the line of mutant row 19 had moved out of the script's
+search window (pointed at its new line since, where it survives, so it is
+listed below and left out of `dv/mutants_ci.txt`). The formal stage ended 847 s
+after the start, the coverage runs 2,100 s, the test stage 2,109 s and the
+mutants 2,193 s. Each model keeps only its binary and each mutant copy is
+removed after its verdict, which keeps the build folder small.
 
 A mutant passes when its test fails. A survivor passes only if `make equiv`
 proves it equivalent (its row is listed in `formal/mutants.txt`, and the proof
@@ -138,21 +145,23 @@ failing tests.
 | Figure | Value | Target | Make target |
 |---|---|---|---|
 | Idle latency, 64-byte write x16 to x16, first beat in to first beat out | 36 cycles (cut-through 18, queuing 1, fabric 17) | 40 cycles | `make test.tb_latency` |
-| Egress beats carrying TLP data, x4 strap, 95% offered, 40,000 cycles | 67.6% to 99.7% per egress | 90% | `make test.tb_throughput` |
-| Containment under 95% load: contained port quiet after the software trigger | 1,305 cycles, every tracked read answered after 1,417 | 4,000 cycles | `make test.tb_containment` |
-| Containment under 95% load: traffic between the other ports, 4,000 cycles before and after | 12.00 and 12.85 DW per cycle, no dip (-7.1%) | dip at most 10% | `make test.tb_containment` |
-| Ack latency at 32 GT/s, 128-byte writes back to back, x16, x8 and x4 | 18, 20 and 20 cycles | 19, 21 and 22 cycles (AckNak limit) | `make test.link_x16_ack_latency`, `test.link_slot3_x8_ack_latency`, `test.link_slot5_x4_ack_latency` |
+| Egress beats carrying TLP data, x4 strap, 95% offered, 40,000 cycles | 71.3% to 95.9% per egress | 90% | `make test.tb_throughput` |
+| Egress beats carrying TLP data, x4 strap, 95% offered, 200,000 cycles | 68.9% to 95.8% per egress | 90% | `make test-full` (`tb_throughput_full`) |
+| Containment under 95% load: contained port quiet after the software trigger | 1,564 cycles, every tracked read answered after 1,647 | 4,000 cycles | `make test.tb_containment` |
+| Containment under 95% load: traffic between the other ports, 4,000 cycles before and after | 20.00 and 19.39 DW per cycle, dip 3.0% | dip at most 10% | `make test.tb_containment` |
+| Ack latency at 32 GT/s, 128-byte writes back to back, x16, x8 and x4 | 15, 16 and 13 cycles | 19, 21 and 22 cycles (AckNak limit, 128 bytes) | `make test.link_x16_ack_latency`, `test.link_slot3_x8_ack_latency`, `test.link_slot5_x4_ack_latency` |
+| Ack latency at 32 GT/s while the switch sends back to back, Max_Payload_Size 256 and 512 bytes, x16, x8 and x4 | 17 and 19, 22 and 22, 21 and 28 cycles | 22 and 24, 27 and 24, 28 and 33 cycles (AckNak limit) | `make test.link_x16_ack_latency_loaded`, `test.link_slot3_x8_ack_latency_loaded`, `test.link_slot5_x4_ack_latency_loaded` |
 | Transmit beats per back-to-back TLP at x16, 64, 132 and 256 bytes | 1.000, 1.225, 2.192 | 1.000, 1.219, 2.188 (wire) | `make test.link_x16_packing` |
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
 | SymbiYosys harnesses of the scheduler and the trackers | 9 tasks proved (bounded tasks to depth 12, 22 and 30, covers to depth 16 and 22) | | `make formal` |
 | Mutant rows 4, 17, 25 and 27 against the original from reset | 7 proofs, all equivalent | | `make equiv` |
-| Mutant rows of `dv/mutants_ci.txt` against their tests, `JOBS=2` | 32 rows pass (26 killed, 4 proved equivalent, 2 waived) in 1,170 s | | `make mutants` |
-| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS` | 98.9% of lines and 98.8% of branches, every unit at 94.9% of lines and 96.0% of branches or more | 90% | `make coverage` |
-| Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins) | 158 of 261, every checker property among them; the other 103 are listed in `dv/known_issues.txt` | every one | `make coverage` |
+| Mutant rows of `dv/mutants_ci.txt` against their tests, in the `.ci/run` above | 35 of 36 rows pass (29 killed, 4 proved equivalent, 2 waived); row 19 failed as gone, survives at its moved line and has left the list since | | `make mutants` |
+| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the `.ci/run` above | 98.3% of lines and 98.5% of branches, every unit at 94.9% of lines and 96.2% of branches or more | 90% | `make coverage` |
+| Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the `.ci/run` above | 153 of 261; the others are listed in `dv/known_issues.txt` | every one | `make coverage` |
 
-The throughput figure is the CI form of the test; `make test-full` runs the
-200,000-cycle form, which has not been run.
+The two throughput figures come from the CI form of the test and from the
+200,000-cycle form that `make test-full` runs.
 
 Timing is measured before placement at 533 MHz on ASAP7, unit by unit. The
 whole switch is not timed in one run. It has about 7.4 million cells (the
@@ -375,55 +384,54 @@ The ingress has not been synthesized again since the change.
 Failing tests are listed with their reasons in `dv/known_issues.txt`; they run
 in CI and their failures do not fail it. Beyond those:
 
-- The throughput target is missed (67.6% to 99.7% per egress in the CI form),
-  against a root with a 600 ns credit round trip posted writes reach 35% to
-  94% of the x16 link (`tb_credit_rate_scaled`), and held reads slow posted
-  writes to about 67% (`tb_header_banks`). Each ingress keeps at most three
-  bookings, and a 256-byte booking lasts about 13 cycles from the lead to its
-  last crossbar row, so an ingress passes a packet every 4 to 5 cycles where a
-  full x16 link needs one every 2.3. About six bookings per ingress would be
-  needed, and a deeper bound needs a faster drop path first (below).
-- Timing at 533 MHz is missed register to register by the ingress. Headers
-  are now placed, and the kept granules of each beat counted, a cycle before
-  granule placement, which adds one cycle of latency. The remaining failing
-  path runs from the granule free-list heads through granule placement and the
-  granule count of each TLP to the count table. Writing the count table a cycle
-  later, as the first-DW table is, would take the count out of the placement
-  cycle. Input paths of the link from `phy_link_up` and of the ordering queues
-  from the scheduler's accept fail in the single-unit runs, which give an input
-  half the cycle.
-- No block has been laid out through detailed route, so the release check of
-  `make pnr` has not been met for any unit. The egress at slot 0 (39,452
-  cells) is over the 30,000-cell limit of the shared build machine, and every
-  other unit is over 40,000 cells and must be taken module by module.
+- The throughput target is missed. In the CI form of `tb_throughput` the
+  egresses carry TLP data in 71.3% to 95.9% of their beat slots (egress 0
+  95.9%, the x4 egresses 5 to 8 71.3% to 72.3%). Against a root with a 600 ns
+  credit round trip, posted writes reach about 78% of the x16 link
+  (`tb_credit_rate_scaled`), held reads slow posted writes to 87.5%
+  (`tb_header_banks`), and 128-byte writes between two x16 ports are carried
+  at 0.5 a cycle, 65.9% of the 0.758 offered (`tb_rate_128`). The booking
+  lists now hold twelve, eight and five bookings per ingress, and an ingress
+  can be booked every cycle, but the reader still reads one group row a cycle
+  (the group table is not yet banked by row parity), so a TLP that starts
+  inside a group row costs it an extra cycle (`ingress_reader_rate`), and an
+  x4 ingress holds only two transfers in its reader.
+- The drop path of a port that streams into a down port runs at about 82% of
+  the offered rate (`tb_port_down_drain`), below the link rate.
+- `tb_port_down_writes` stops on the tracker checker's `a_alloc_finds_entry`
+  with port 1's tracker under a stream of root reads. The cause has not been
+  traced, so a tracker allocation with every entry in use is possible.
+- While one port holds back its copy of a broadcast, every later posted TLP
+  of the upstream port waits behind it at every port, because the broadcast
+  list keeps one order for all ports (`tb_broadcast_data_x4`,
+  `tb_broadcast_data_x16`). The broadcast storage rule (freed once, after the
+  last copy) is therefore not yet shown under storage reuse.
+- Timing at 533 MHz is missed register to register by the ingress (-195 ps,
+  from the granule free lists through granule placement to the granule count
+  table) and by the link (-100 ps on a netlist taken before its last input
+  registers). Writing the count table a cycle later has been tried on a copy
+  and removes the store path, which leaves a failing path in the reader's
+  fetch stage. The port budgets of `syn/budget.txt` cover only the
+  configuration unit, the egress, the management unit and the link, so every
+  other port keeps half the cycle, and no whole-switch figure exists.
+- No block has passed `make pnr`. The egress at slot 5 stopped twice in its
+  second detailed-route pass, the second time killed for want of memory, the
+  scheduler module of egress 0 routes but leaves 69 rule violations and fails
+  setup on an input-to-output path, and the configuration bridge stops in the
+  clock tree step on hold repair (see Layout).
+- 103 of the 261 cover points of the test plan are not reached and are listed
+  in `dv/known_issues.txt` with the test they wait for.
 - A proof of `make equiv` is not repeated in CI, so a change to a proved
   module needs the proof run again by hand.
-- Mutant rows 33, 35, 36, 37, 39 and 41 of `dv/mutants.tsv` survive their
-  tests and are left out of `dv/mutants_ci.txt`. The ingress unit test holds
-  port-down on a live link only before the credit allocation starts (row 36),
-  keeps the upstream link down long enough for every old-session header to be
-  dropped before it returns (row 37), does not check when the reader fetches
-  the first group row (row 33) and offers transfers without regard to the
-  reader's lead (row 35). The egress unit test's link model takes beats outside
-  DL_Active (row 39), and the link testbench's partner never sends a nullified
-  TLP (row 41).
+- Mutant rows 19 and 33 of `dv/mutants.tsv` survive and are left out of
+  `dv/mutants_ci.txt`. Only `ingress_reader_rate`, which fails on its own, sees
+  the one-cycle delay that row 33 plants. Row 19 sets the Scaled Flow Control
+  flag at reset, and since the link registers the PHY's link state at its
+  input, the link is down for at least a cycle after reset and clears the flag
+  before it is read, so the row is likely equivalent, which has not been
+  proved.
 - Hierarchical Verilator builds fail with the testbench's `--timing`, so each
   whole-switch model compiles as one, with its C++ split over every core.
-- The Ack latency is measured with the switch sending no TLPs. An Ack never
-  interrupts a TLP being sent, so under transmit load it can also wait for the
-  end of that TLP, which is not tested.
-- The AckNak latency limits in the link layer are those of the 128-byte
-  Max_Payload_Size column, the tightest, because the link layer does not see
-  the programmed value.
-- A TLP that arrives while the switch's link is still in FC_INIT2 (the
-  partner's first TLP right after its InitFC2) is neither taken nor
-  acknowledged, so the partner replays it (`tb_resets`). Taking it in FC_INIT2
-  fixes the link layer, but the ingress then drops it, because port-down falls
-  some cycles after DL_Active, so that change is not in this release.
-- TLPs dropped for a down port pass through the ingress reader's job intake,
-  where releases from the check stage come last. The check stage stops routing
-  while a release waits, so a port that streams into a down port is slowed to
-  the drop rate, and its other TLPs wait behind the drops (`tb_port_down_writes`).
-  With a deeper booking bound per ingress the other ports' traffic in
-  `tb_containment` dips by 28% after the trigger for the same reason, so the
-  bound stays at three.
+- The transmit packer holds a TLP that would start at DW 0 while an Ack waits,
+  so an Ack is sent within the AckNak latency limit under transmit load, at
+  some cost in transmit beats.
