@@ -87,12 +87,17 @@ module pza_link_fc
   } pm_state_e;
 
   link_state_e state_q;
+  link_state_e state_d;
   pm_state_e pm_state_q;
+  pm_state_e pm_state_d;
   logic remote_feature_seen_q;
+  logic remote_feature_seen_d;
   logic scaled_q;
   logic [NUM_CLASSES-1:0] init_seen_q;
   logic [1:0] control_class_q;
+  logic [1:0] control_class_d;
   logic [6:0] control_timer_q;
+  logic [6:0] control_timer_d;
   logic enter_active;
 
   // AckNak latency limits in symbol times, by Max_Payload_Size (128, 256 and 512 bytes) and
@@ -430,8 +435,6 @@ module pza_link_fc
   end
 
   dllp_offer_t offer_q;
-  logic [8:0] control_key;
-  logic [8:0] offer_control_key_q;
   logic [SOURCES-1:0] source_sent;
 
   // Name the sources sent from the offer
@@ -443,15 +446,67 @@ module pza_link_fc
   end
   assign tx_acknak_sent = source_sent[SOURCE_ACKNAK];
 
-  // Link state machine
+  // Step the link state and pace control DLLPs
+  always_comb begin
+    state_d = state_q;
+    remote_feature_seen_d = remote_feature_seen_q;
+    control_class_d = control_class_q;
+    control_timer_d = control_timer_q;
+    if (!link_up) begin
+      state_d = LINK_INACTIVE;
+      remote_feature_seen_d = 1'b0;
+      control_class_d = '0;
+      control_timer_d = '0;
+    end else begin
+      if (source_sent[SOURCE_CONTROL]) begin
+        control_timer_d = (state_q == LINK_ACTIVE) ? 7'(PM_PERIOD - 1) : 7'(CONTROL_PERIOD - 1);
+        control_class_d = (control_class_q == 2'd2) ? 2'd0 : control_class_q + 1'b1;
+      end else if (control_timer_q != '0) begin
+        control_timer_d = control_timer_q - 1'b1;
+      end
+
+      case (state_q)
+        LINK_INACTIVE: begin
+          state_d = LINK_FEATURE;
+        end
+        LINK_FEATURE: begin
+          // Hold InitFC1 back for a control period, so the ingress has its credits for the
+          // negotiated scale before they are advertised.
+          if ((rx_dllp_feature_valid & rx_dllp_feature[23]) | (|fc_is_init1)) begin
+            control_timer_d = 7'(CONTROL_PERIOD - 1);
+          end
+          if (rx_dllp_feature_valid) begin
+            remote_feature_seen_d = 1'b1;
+            if (rx_dllp_feature[23]) state_d = LINK_INIT1;
+          end
+          if (|fc_is_init1) state_d = LINK_INIT1;
+        end
+        default: ;
+      endcase
+      if (state_q == LINK_INIT1 && (&init_seen_q)) state_d = LINK_INIT2;
+      if (enter_active) state_d = LINK_ACTIVE;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= LINK_INACTIVE;
       remote_feature_seen_q <= 1'b0;
-      scaled_q <= 1'b0;
-      init_seen_q <= '0;
       control_class_q <= '0;
       control_timer_q <= '0;
+    end else begin
+      state_q <= state_d;
+      remote_feature_seen_q <= remote_feature_seen_d;
+      control_class_q <= control_class_d;
+      control_timer_q <= control_timer_d;
+    end
+  end
+
+  // Take the partner's credits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scaled_q <= 1'b0;
+      init_seen_q <= '0;
       limit_q <= '0;
       partner_hdr_shift_q <= '0;
       partner_data_shift_q <= '0;
@@ -459,44 +514,15 @@ module pza_link_fc
       partner_data_raw_q <= '0;
       fc_protocol_error <= 1'b0;
     end else if (!link_up) begin
-      state_q <= LINK_INACTIVE;
-      remote_feature_seen_q <= 1'b0;
       scaled_q <= 1'b0;
       init_seen_q <= '0;
-      control_class_q <= '0;
-      control_timer_q <= '0;
       limit_q <= '0;
       fc_protocol_error <= 1'b0;
     end else begin
       fc_protocol_error <= 1'b0;
-
-      // Pace control DLLPs
-      if (source_sent[SOURCE_CONTROL]) begin
-        control_timer_q <= (state_q == LINK_ACTIVE) ? 7'(PM_PERIOD - 1) : 7'(CONTROL_PERIOD - 1);
-        control_class_q <= (control_class_q == 2'd2) ? 2'd0 : control_class_q + 1'b1;
-      end else if (control_timer_q != '0) begin
-        control_timer_q <= control_timer_q - 1'b1;
+      if (state_q == LINK_FEATURE && rx_dllp_feature_valid) begin
+        scaled_q <= rx_dllp_feature[0] & LOCAL_FEATURES[0];
       end
-
-      case (state_q)
-        LINK_INACTIVE: begin
-          state_q <= LINK_FEATURE;
-        end
-        LINK_FEATURE: begin
-          // Hold InitFC1 back for a control period, so the ingress has its credits for the
-          // negotiated scale before they are advertised.
-          if ((rx_dllp_feature_valid & rx_dllp_feature[23]) | (|fc_is_init1)) begin
-            control_timer_q <= 7'(CONTROL_PERIOD - 1);
-          end
-          if (rx_dllp_feature_valid) begin
-            remote_feature_seen_q <= 1'b1;
-            scaled_q <= rx_dllp_feature[0] & LOCAL_FEATURES[0];
-            if (rx_dllp_feature[23]) state_q <= LINK_INIT1;
-          end
-          if (|fc_is_init1) state_q <= LINK_INIT1;
-        end
-        default: ;
-      endcase
 
       // Partner's initial credits from InitFC1 or InitFC2 while in DL_Init
       if (state_q == LINK_FEATURE || state_q == LINK_INIT1) begin
@@ -518,9 +544,6 @@ module pza_link_fc
           end
         end
       end
-      if (state_q == LINK_INIT1 && (&init_seen_q)) state_q <= LINK_INIT2;
-      if (enter_active) state_q <= LINK_ACTIVE;
-
       // UpdateFC raises the limit by the field's modular increment
       if (state_q == LINK_ACTIVE) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -597,13 +620,10 @@ module pza_link_fc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_q <= '0;
-      offer_control_key_q <= '0;
     end else if (!link_up) begin
       offer_q <= '0;
-      offer_control_key_q <= '0;
     end else begin
       offer_q <= offer_d;
-      offer_control_key_q <= control_key;
     end
   end
 
@@ -612,17 +632,44 @@ module pza_link_fc
   // and a control DLLP is stale once the state it was built from moves on. An Ack or UpdateFC
   // may carry values one cycle old, because TLPs accepted and credits freed since then are
   // still owed and go in the next one. The scale is left out of the key, because it changes
-  // only in LINK_FEATURE, whose DLLP does not carry it, and its fan-out is wide.
+  // only in LINK_FEATURE, whose DLLP does not carry it.
+  logic [8:0] control_key;
+  logic [8:0] control_key_d;
+  logic control_request_d;
+  logic control_current_q;
   logic [1:0] offer_current;
-  assign control_key = {state_q, pm_state_q, control_class_q, remote_feature_seen_q};
+
+  assign control_key   = {state_q, pm_state_q, control_class_q, remote_feature_seen_q};
+  assign control_key_d = {state_d, pm_state_d, control_class_d, remote_feature_seen_d};
+
+  always_comb begin
+    case (state_d)
+      LINK_FEATURE, LINK_INIT1, LINK_INIT2: control_request_d = (control_timer_d == '0);
+      LINK_ACTIVE: begin
+        control_request_d = (pm_state_d == PM_SEND_ENTER || pm_state_d == PM_SEND_ACK)
+                          && control_timer_d == '0;
+      end
+      default: control_request_d = 1'b0;
+    endcase
+  end
+
+  // Judge the control offer a cycle ahead from the next state, so that dllp_valid leaves a
+  // register. The packer's dllp_sent comes back through the offer and the Ack timer in the
+  // same cycle, and the wide fan-out of state_q left no time for it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_current_q <= 1'b0;
+    end else begin
+      control_current_q <= control_request_d && control_key_d == control_key;
+    end
+  end
 
   always_comb begin
     for (int d = 0; d < 2; d++) begin
       case (offer_q.source[d])
         source_index_t'(SOURCE_ACKNAK):
         offer_current[d] = ((offer_q.body[d][31:24] == DLLP_NAK) == rx_acknak_is_nak);
-        source_index_t'(SOURCE_CONTROL):
-        offer_current[d] = control_request & (offer_control_key_q == control_key);
+        source_index_t'(SOURCE_CONTROL): offer_current[d] = control_current_q;
         default: offer_current[d] = 1'b1;
       endcase
     end
@@ -678,36 +725,43 @@ module pza_link_fc
   end
 
   // Power management: L1 entry for the upstream port in D3hot, answers on downstream ports
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pm_state_q <= PM_NONE;
-    end else if (state_q != LINK_ACTIVE) begin
-      pm_state_q <= PM_NONE;
+  always_comb begin
+    pm_state_d = pm_state_q;
+    if (state_q != LINK_ACTIVE) begin
+      pm_state_d = PM_NONE;
     end else begin
       case (pm_state_q)
         PM_NONE: begin
-          if (UPSTREAM & cfg_link_d3hot) pm_state_q <= PM_DRAIN_ENTER;
-          else if (!UPSTREAM & rx_dllp_pm_enter_l1) pm_state_q <= PM_DRAIN_ACK;
+          if (UPSTREAM & cfg_link_d3hot) pm_state_d = PM_DRAIN_ENTER;
+          else if (!UPSTREAM & rx_dllp_pm_enter_l1) pm_state_d = PM_DRAIN_ACK;
         end
         PM_DRAIN_ENTER: begin
-          if (!cfg_link_d3hot) pm_state_q <= PM_NONE;
-          else if (tx_all_acked) pm_state_q <= PM_SEND_ENTER;
+          if (!cfg_link_d3hot) pm_state_d = PM_NONE;
+          else if (tx_all_acked) pm_state_d = PM_SEND_ENTER;
         end
         PM_SEND_ENTER: begin
-          if (!cfg_link_d3hot) pm_state_q <= PM_NONE;
-          else if (rx_dllp_pm_request_ack) pm_state_q <= PM_L1;
+          if (!cfg_link_d3hot) pm_state_d = PM_NONE;
+          else if (rx_dllp_pm_request_ack) pm_state_d = PM_L1;
         end
         PM_DRAIN_ACK: begin
-          if (tx_all_acked) pm_state_q <= PM_SEND_ACK;
+          if (tx_all_acked) pm_state_d = PM_SEND_ACK;
         end
         PM_SEND_ACK, PM_L1: begin
           if (UPSTREAM ? !cfg_link_d3hot
                        : (rx_tlp_seen | (rx_dllp_valid & !rx_dllp_pm_enter_l1))) begin
-            pm_state_q <= PM_NONE;
+            pm_state_d = PM_NONE;
           end
         end
-        default: pm_state_q <= PM_NONE;
+        default: pm_state_d = PM_NONE;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pm_state_q <= PM_NONE;
+    end else begin
+      pm_state_q <= pm_state_d;
     end
   end
 

@@ -616,6 +616,7 @@ module pza_link_rx
   ack_state_t ack_kept_d5;
   ack_state_t ack_cleared_d5;
   ack_state_t ack_next_d5;
+  logic [9:0] ack_timer_kept_d5;
 
   // Apply the events of the beat to the requests owed
   function automatic ack_state_t apply_events(logic nak_scheduled, logic nak_request,
@@ -670,6 +671,9 @@ module pza_link_rx
     ack_kept_d5 = apply_events(nak_scheduled_q, nak_request_q, ack_request_q, ack_pending_q);
     ack_cleared_d5 = apply_events(nak_scheduled_q, 1'b0, 1'b0, 1'b0);
     ack_next_d5 = tx_acknak_sent ? ack_cleared_d5 : ack_kept_d5;
+    if (!ack_kept_d5.ack_pending) ack_timer_kept_d5 = '0;
+    else if (ack_timer_q != '1) ack_timer_kept_d5 = ack_timer_q + 1'b1;
+    else ack_timer_kept_d5 = ack_timer_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -693,11 +697,7 @@ module pza_link_rx
       ack_request_q   <= ack_next_d5.ack_request;
       ack_pending_q   <= ack_next_d5.ack_pending;
       ahead_seen_q5   <= ack_next_d5.ahead;
-      if (!ack_next_d5.ack_pending | tx_acknak_sent) begin
-        ack_timer_q <= '0;
-      end else if (ack_timer_q != '1) begin
-        ack_timer_q <= ack_timer_q + 1'b1;
-      end
+      ack_timer_q     <= tx_acknak_sent ? '0 : ack_timer_kept_d5;
     end
   end
 
