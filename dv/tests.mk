@@ -39,6 +39,12 @@ tb_contain_link_up_ARGS := +test=tb_contain_link_up +lane_mode=0
 TESTS += tb_resets:pza_tb:dv/pza_tb.f
 tb_resets_ARGS := +test=tb_resets +lane_mode=0
 
+TESTS += tb_resets_x8:pza_tb:dv/pza_tb.f
+tb_resets_x8_ARGS := +test=tb_resets +lane_mode=1
+
+TESTS += tb_resets_x4:pza_tb:dv/pza_tb.f
+tb_resets_x4_ARGS := +test=tb_resets +lane_mode=2
+
 TESTS += tb_pme_gather:pza_tb:dv/pza_tb.f
 tb_pme_gather_ARGS := +test=tb_pme_gather +lane_mode=2
 
