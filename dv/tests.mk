@@ -117,6 +117,12 @@ tb_cover_replay_ARGS := +test=tb_cover_replay +lane_mode=0 +max_cycles=1000000
 TESTS += tb_cover_tracker:pza_tb:dv/pza_tb.f
 tb_cover_tracker_ARGS := +test=tb_cover_tracker +lane_mode=0
 
+TESTS += tb_cover_port_down:pza_tb:dv/pza_tb.f
+tb_cover_port_down_ARGS := +test=tb_cover_port_down +lane_mode=2
+
+TESTS += tb_cover_forwarding:pza_tb:dv/pza_tb.f
+tb_cover_forwarding_ARGS := +test=tb_cover_forwarding +lane_mode=1
+
 TESTS += tb_broadcast_data_x4:pza_tb:dv/pza_tb.f
 tb_broadcast_data_x4_ARGS := +test=tb_broadcast_data +lane_mode=2
 

@@ -199,6 +199,8 @@ class pza_env;
   cover_reset_e reset_ending;
   bit reset_pending[9];
   cover_reset_e port_reset_kind[9];
+  int down_mid_tlp[9];  // port-down samples of each port with a TLP on its wire
+  int down_tracked[9];  // and with requests to it tracked
 
   // Hot-plug sideband, driven and sampled by the testbench top (index p - 1)
   bit [7:0] hp_presence;
@@ -409,22 +411,10 @@ class pza_env;
       seen_credit_limit[p][c] = partner.rx_sent_data[c];
     end
 
-    // Port-down causes of a downstream port, with what was in flight
+    // Sample port-down requests of the switch here and link loss where the PHY drops the link
     down_now = seen_link_up[p] && !partner.link_up && !link_disable_requested[p] &&
         !hot_reset_requested[p] && !core_reset_request;
-    if (p != 0 && (down_now || disable_now || hot_reset_now)) begin
-      bit cut_through = partner.tlp_open || partner.in_tlp;
-      bit tracked = 0;
-      cover_down_e cause = DOWN_LINK_LOST;
-      foreach (scoreboard.delivered_np[key])
-      if (scoreboard.delivered_np[key].egress == p) tracked = 1;
-      if (hot_reset_now) cause = DOWN_SECONDARY_BUS_RESET;
-      else if (disable_now)
-        cause = model.bridge[p].link_disable() ? DOWN_LINK_DISABLE : DOWN_CONTAINMENT;
-      points.sample_port_down(cause, cut_through, tracked);
-      if (cause == DOWN_LINK_LOST && !hold_link_down[p])
-        points.sample_error(ERROR_KIND_SURPRISE_DOWN);
-    end
+    if (p != 0 && (disable_now || hot_reset_now)) cover_port_down(p);
 
     // Link resets, ended when the partner is DL_Active again
     if ((down_now || disable_now || hot_reset_now) && !reset_pending[p]) begin
@@ -469,10 +459,31 @@ class pza_env;
       scoreboard.answers.delete(key);
   endfunction
 
+  // Cause of a downstream port going down, with the TLP on its wire and the requests it holds
+  function void cover_port_down(int p);
+    bit cut_through = partners[p].tlp_open || partners[p].in_tlp;
+    bit tracked = 0;
+    cover_down_e cause = DOWN_LINK_LOST;
+    foreach (scoreboard.delivered_np[key])
+    if (scoreboard.delivered_np[key].egress == p) tracked = 1;
+    if (hot_reset_requested[p]) cause = DOWN_SECONDARY_BUS_RESET;
+    else if (link_disable_requested[p])
+      cause = model.bridge[p].link_disable() ? DOWN_LINK_DISABLE : DOWN_CONTAINMENT;
+    points.sample_port_down(cause, cut_through, tracked);
+    down_mid_tlp[p] += int'(cut_through);
+    down_tracked[p] += int'(tracked);
+    if (cause == DOWN_LINK_LOST && !hold_link_down[p])
+      points.sample_error(ERROR_KIND_SURPRISE_DOWN);
+  endfunction
+
   // The PHY drops the link of port p: the scoreboard learns what may be lost and the device resets
   function void link_dropped(int p);
     pza_tlp unacked[$];
     if (!partners[p].link_up) return;
+
+    // Sample the port-down case first, because the drop clears the wire state and the tracker
+    // expectations
+    if (p != 0 && !core_reset_request) cover_port_down(p);
 
     // Check what the partner took before the drop against the expectations as they stood
     take_received(p);

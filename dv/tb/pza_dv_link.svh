@@ -62,6 +62,7 @@ class pza_link_partner;
   bit hold_acks = 0;  // withhold Acks, so the peer's replay timer runs out
   bit hold_release[3] = '{0, 0, 0};  // withhold credit returns of a class
   int corrupt_seq = -1;  // corrupt the first transmission of this sequence number
+  longint lose_acks_until = -1;  // Acks received before this cycle are lost on the wire
   bit pass_blocked = 0;
   int switch_link_low_cycles;
   bit trace;  // print every packet in both directions
@@ -843,6 +844,10 @@ class pza_link_partner;
       return;
     end
     if (dl_state == 4 && dllp_type[7:4] == 4'h4) leave_feature_state();
+    if (dllp_type == 8'h00 && cycle < lose_acks_until) begin
+      note($sformatf("loses Ack %03x", body[11:0]));
+      return;
+    end
     case (dllp_type[7:4])
       4'h0, 4'h1:
       if (dllp_type == 8'h00 || dllp_type == 8'h10) handle_acknak(dllp_type == 8'h10, body[11:0]);

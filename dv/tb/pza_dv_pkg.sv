@@ -40,5 +40,7 @@ package pza_dv_pkg;
   `include "tb_rate_128.svh"
   `include "tb_cover_replay.svh"
   `include "tb_cover_tracker.svh"
+  `include "tb_cover_port_down.svh"
+  `include "tb_cover_forwarding.svh"
 
 endpackage

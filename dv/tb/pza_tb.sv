@@ -414,6 +414,16 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_cover_port_down": begin
+        tb_cover_port_down test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_cover_forwarding": begin
+        tb_cover_forwarding test;
+        test = new(env, apb);
+        test.run();
+      end
       default: env.fail($sformatf("unknown test %s", test_name));
     endcase
     env.errors += apb.errors;
