@@ -371,7 +371,7 @@ COVERAGE_SWITCH_TESTS ?= tb_main_x16 tb_main_x4 tb_config tb_surprise_down tb_li
                          tb_window_move tb_intx tb_routing tb_ordering tb_main_x16_scaled \
                          tb_fabric_x4 tb_fabric_trained_x4 tb_fabric_rate_x16 tb_containment \
                          tb_contain_cut_through tb_broadcast tb_cover_tracker tb_resets \
-                         tb_resets_x8 tb_resets_x4
+                         tb_resets_x8 tb_resets_x4 tb_cover_port_down tb_cover_forwarding
 COVERAGE_TESTS := $(foreach name,$(TEST_NAMES),$(if $(filter dv/pza_tb.f,$(call test_field,$(name),3)),,\
                     $(name))) $(filter $(TEST_NAMES),$(COVERAGE_SWITCH_TESTS))
 COVERAGE_MODEL_KEYS := $(sort $(foreach name,$(COVERAGE_TESTS),$(call model_key,$(name))))
