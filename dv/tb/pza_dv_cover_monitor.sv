@@ -19,6 +19,8 @@ module pza_dv_cover_monitor
 );
   localparam logic [11:0] IRQ_STATUS = 12'h014;
   localparam int ACCESS_WINDOW = 2;
+  // Two pclk periods in clk cycles, because an access after the core reset starts on pclk
+  localparam int CORE_ACCESS_WINDOW = 11;
   localparam int REPLAY_WINDOW = 5000;
 
   int core_resets;
@@ -50,7 +52,7 @@ module pza_dv_cover_monitor
   always @(posedge clk) begin
     // Count only resets after the first, which starts the test
     if (rst_n === 1'b1 && rst_n_q === 1'b0) begin
-      if (core_resets > 0) core_access_window = ACCESS_WINDOW;
+      if (core_resets > 0) core_access_window = CORE_ACCESS_WINDOW;
       core_resets++;
     end
     if (core_access_window > 0) begin

@@ -192,7 +192,6 @@ class pza_env;
   bit seen_drop_now[9];
   bit seen_disable_request[9];
   bit seen_hot_reset_request[9];
-  bit seen_core_reset;
   bit seen_apb_reset;
   bit reset_mid_traffic;
   longint reset_end_cycle = -1;
@@ -427,7 +426,7 @@ class pza_env;
     end
     if (reset_pending[p] && partner.active() && !core_reset_request) begin
       reset_pending[p] = 0;
-      if (partner.tx_queue.size() > 0)
+      if (partner.queued_at_active > 0)
         points.sample_reset(port_reset_kind[p], AFTER_FIRST_CYCLE_ACCESS, lane_mode);
     end
 
@@ -443,14 +442,11 @@ class pza_env;
     seen_hot_reset_request[p] = hot_reset_requested[p];
   endfunction
 
-  // Core and APB resets in mid-traffic; the monitor reports the first access after them
+  // APB resets in mid-traffic. The monitor reports the first access after core and APB resets.
   function void watch_resets();
-    if (core_reset_request && !seen_core_reset && scoreboard.outstanding() > 0)
-      points.sample_reset(RESET_CORE, AFTER_MID_TRAFFIC, lane_mode);
     if (apb_reset_request && !seen_apb_reset && scoreboard.outstanding() > 0)
       points.sample_reset(RESET_APB, AFTER_MID_TRAFFIC, lane_mode);
-    seen_core_reset = core_reset_request;
-    seen_apb_reset  = apb_reset_request;
+    seen_apb_reset = apb_reset_request;
   endfunction
 
   function void drop_optional_answer(int p, bit [15:0] requester, bit [9:0] tag);
@@ -481,9 +477,12 @@ class pza_env;
     pza_tlp unacked[$];
     if (!partners[p].link_up) return;
 
-    // Sample the port-down case first, because the drop clears the wire state and the tracker
-    // expectations
+    // Sample the port-down case and an upstream reset first, because the drop clears the wire
+    // state and the expectations
     if (p != 0 && !core_reset_request) cover_port_down(p);
+    if (p == 0 && scoreboard.outstanding() > 0)
+      points.sample_reset(hot_reset[0] ? RESET_UPSTREAM_HOT : RESET_UPSTREAM_LINK,
+                          AFTER_MID_TRAFFIC, lane_mode);
 
     // Check what the partner took before the drop against the expectations as they stood
     take_received(p);
@@ -544,6 +543,7 @@ class pza_env;
       take_sent(p);
       take_received(p);
     end
+    if (scoreboard.outstanding() > 0) points.sample_reset(RESET_CORE, AFTER_MID_TRAFFIC, lane_mode);
     for (int p = 0; p < 9; p++) begin
       partners[p].set_link(0);
       partners[p].tx_queue.delete();

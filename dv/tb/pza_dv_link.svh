@@ -63,6 +63,7 @@ class pza_link_partner;
   bit hold_release[3] = '{0, 0, 0};  // withhold credit returns of a class
   int corrupt_seq = -1;  // corrupt the first transmission of this sequence number
   longint lose_acks_until = -1;  // Acks received before this cycle are lost on the wire
+  int queued_at_active;  // TLPs waiting when the link last reached DL_Active
   bit pass_blocked = 0;
   int switch_link_low_cycles;
   bit trace;  // print every packet in both directions
@@ -516,6 +517,7 @@ class pza_link_partner;
       end
       if (dl_state == 2 && init2_sent && fi2) begin
         dl_state = 3;
+        queued_at_active = tx_queue.size();
         note("DL_Active");
       end
       if (dl_state != 3) return;

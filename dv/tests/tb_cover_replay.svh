@@ -19,14 +19,16 @@ class tb_cover_replay extends pza_test_base;
     end
   endtask
 
-  // Send 1-DW reads, or 1-DW writes, from the root to port 2 until its next sequence number is
-  // the target
+  // Send 1-DW reads, or 1-DW writes, from the root to port 2 until its next sequence number has
+  // reached the target. An x16 beat can carry several TLPs, so it may pass the target by a few.
   task advance_root_sequence(bit [11:0] target, bit use_writes = 0);
     pza_link_partner root = env.partners[0];
-    int needed = int'(12'(target - root.next_tx_seq));
+    bit [11:0] start = root.next_tx_seq;
+    int needed = int'(12'(target - start));
     int sent_before = root.tlps_sent;
     int queued = 0;
     int waited = 0;
+    int advanced;
     while (root.tlps_sent - sent_before < needed && waited < 200000) begin
       if (queued < needed && queued - (root.tlps_sent - sent_before) < 8) begin
         bit [63:0] address = port_memory_base(2) + 64'(64 * (queued % 4096));
@@ -37,7 +39,8 @@ class tb_cover_replay extends pza_test_base;
       env.wait_cycles(1);
       waited++;
     end
-    if (root.next_tx_seq != target)
+    advanced = int'(12'(root.next_tx_seq - start));
+    if (advanced < needed || advanced > needed + 8)
       env.fail($sformatf(
                "the root's sequence number reached %03x, not %03x", root.next_tx_seq, target));
   endtask
