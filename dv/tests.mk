@@ -39,6 +39,12 @@ tb_contain_link_up_ARGS := +test=tb_contain_link_up +lane_mode=0
 TESTS += tb_resets:pza_tb:dv/pza_tb.f
 tb_resets_ARGS := +test=tb_resets +lane_mode=0
 
+TESTS += tb_resets_x8:pza_tb:dv/pza_tb.f
+tb_resets_x8_ARGS := +test=tb_resets +lane_mode=1
+
+TESTS += tb_resets_x4:pza_tb:dv/pza_tb.f
+tb_resets_x4_ARGS := +test=tb_resets +lane_mode=2
+
 TESTS += tb_pme_gather:pza_tb:dv/pza_tb.f
 tb_pme_gather_ARGS := +test=tb_pme_gather +lane_mode=2
 
@@ -110,6 +116,12 @@ tb_cover_replay_ARGS := +test=tb_cover_replay +lane_mode=0 +max_cycles=1000000
 
 TESTS += tb_cover_tracker:pza_tb:dv/pza_tb.f
 tb_cover_tracker_ARGS := +test=tb_cover_tracker +lane_mode=0
+
+TESTS += tb_cover_port_down:pza_tb:dv/pza_tb.f
+tb_cover_port_down_ARGS := +test=tb_cover_port_down +lane_mode=2
+
+TESTS += tb_cover_forwarding:pza_tb:dv/pza_tb.f
+tb_cover_forwarding_ARGS := +test=tb_cover_forwarding +lane_mode=1
 
 TESTS += tb_broadcast_data_x4:pza_tb:dv/pza_tb.f
 tb_broadcast_data_x4_ARGS := +test=tb_broadcast_data +lane_mode=2

@@ -192,13 +192,14 @@ class pza_env;
   bit seen_drop_now[9];
   bit seen_disable_request[9];
   bit seen_hot_reset_request[9];
-  bit seen_core_reset;
   bit seen_apb_reset;
   bit reset_mid_traffic;
   longint reset_end_cycle = -1;
   cover_reset_e reset_ending;
   bit reset_pending[9];
   cover_reset_e port_reset_kind[9];
+  int down_mid_tlp[9];  // port-down samples of each port with a TLP on its wire
+  int down_tracked[9];  // and with requests to it tracked
 
   // Hot-plug sideband, driven and sampled by the testbench top (index p - 1)
   bit [7:0] hp_presence;
@@ -409,22 +410,10 @@ class pza_env;
       seen_credit_limit[p][c] = partner.rx_sent_data[c];
     end
 
-    // Port-down causes of a downstream port, with what was in flight
+    // Sample port-down requests of the switch here and link loss where the PHY drops the link
     down_now = seen_link_up[p] && !partner.link_up && !link_disable_requested[p] &&
         !hot_reset_requested[p] && !core_reset_request;
-    if (p != 0 && (down_now || disable_now || hot_reset_now)) begin
-      bit cut_through = partner.tlp_open || partner.in_tlp;
-      bit tracked = 0;
-      cover_down_e cause = DOWN_LINK_LOST;
-      foreach (scoreboard.delivered_np[key])
-      if (scoreboard.delivered_np[key].egress == p) tracked = 1;
-      if (hot_reset_now) cause = DOWN_SECONDARY_BUS_RESET;
-      else if (disable_now)
-        cause = model.bridge[p].link_disable() ? DOWN_LINK_DISABLE : DOWN_CONTAINMENT;
-      points.sample_port_down(cause, cut_through, tracked);
-      if (cause == DOWN_LINK_LOST && !hold_link_down[p])
-        points.sample_error(ERROR_KIND_SURPRISE_DOWN);
-    end
+    if (p != 0 && (disable_now || hot_reset_now)) cover_port_down(p);
 
     // Link resets, ended when the partner is DL_Active again
     if ((down_now || disable_now || hot_reset_now) && !reset_pending[p]) begin
@@ -437,7 +426,7 @@ class pza_env;
     end
     if (reset_pending[p] && partner.active() && !core_reset_request) begin
       reset_pending[p] = 0;
-      if (partner.tx_queue.size() > 0)
+      if (partner.queued_at_active > 0)
         points.sample_reset(port_reset_kind[p], AFTER_FIRST_CYCLE_ACCESS, lane_mode);
     end
 
@@ -453,14 +442,11 @@ class pza_env;
     seen_hot_reset_request[p] = hot_reset_requested[p];
   endfunction
 
-  // Core and APB resets in mid-traffic; the monitor reports the first access after them
+  // APB resets in mid-traffic. The monitor reports the first access after core and APB resets.
   function void watch_resets();
-    if (core_reset_request && !seen_core_reset && scoreboard.outstanding() > 0)
-      points.sample_reset(RESET_CORE, AFTER_MID_TRAFFIC, lane_mode);
     if (apb_reset_request && !seen_apb_reset && scoreboard.outstanding() > 0)
       points.sample_reset(RESET_APB, AFTER_MID_TRAFFIC, lane_mode);
-    seen_core_reset = core_reset_request;
-    seen_apb_reset  = apb_reset_request;
+    seen_apb_reset = apb_reset_request;
   endfunction
 
   function void drop_optional_answer(int p, bit [15:0] requester, bit [9:0] tag);
@@ -469,10 +455,34 @@ class pza_env;
       scoreboard.answers.delete(key);
   endfunction
 
+  // Cause of a downstream port going down, with the TLP on its wire and the requests it holds
+  function void cover_port_down(int p);
+    bit cut_through = partners[p].tlp_open || partners[p].in_tlp;
+    bit tracked = 0;
+    cover_down_e cause = DOWN_LINK_LOST;
+    foreach (scoreboard.delivered_np[key])
+    if (scoreboard.delivered_np[key].egress == p) tracked = 1;
+    if (hot_reset_requested[p]) cause = DOWN_SECONDARY_BUS_RESET;
+    else if (link_disable_requested[p])
+      cause = model.bridge[p].link_disable() ? DOWN_LINK_DISABLE : DOWN_CONTAINMENT;
+    points.sample_port_down(cause, cut_through, tracked);
+    down_mid_tlp[p] += int'(cut_through);
+    down_tracked[p] += int'(tracked);
+    if (cause == DOWN_LINK_LOST && !hold_link_down[p])
+      points.sample_error(ERROR_KIND_SURPRISE_DOWN);
+  endfunction
+
   // The PHY drops the link of port p: the scoreboard learns what may be lost and the device resets
   function void link_dropped(int p);
     pza_tlp unacked[$];
     if (!partners[p].link_up) return;
+
+    // Sample the port-down case and an upstream reset first, because the drop clears the wire
+    // state and the expectations
+    if (p != 0 && !core_reset_request) cover_port_down(p);
+    if (p == 0 && scoreboard.outstanding() > 0)
+      points.sample_reset(hot_reset[0] ? RESET_UPSTREAM_HOT : RESET_UPSTREAM_LINK,
+                          AFTER_MID_TRAFFIC, lane_mode);
 
     // Check what the partner took before the drop against the expectations as they stood
     take_received(p);
@@ -533,6 +543,7 @@ class pza_env;
       take_sent(p);
       take_received(p);
     end
+    if (scoreboard.outstanding() > 0) points.sample_reset(RESET_CORE, AFTER_MID_TRAFFIC, lane_mode);
     for (int p = 0; p < 9; p++) begin
       partners[p].set_link(0);
       partners[p].tx_queue.delete();
