@@ -498,7 +498,9 @@ module pza_egress_bench
         to_book.push_back(packet);
       end
     end
-    // Back to back, a run of 256-byte writes that the egress can pack
+    // Back to back, a run of 256-byte writes and one of 128-byte writes that the
+    // egress can pack. The 128-byte writes take no random values, which keeps
+    // the traffic of the other benches as it was.
     if (BACK_TO_BACK) begin
       for (int index = 0; index < PACKETS / 2; index++) begin
         packet = new();
@@ -508,6 +510,18 @@ module pza_egress_bench
         packet.payload = new[64];
         foreach (packet.payload[dw]) packet.payload[dw] = $urandom;
         packet.data_credits = 16;
+        packet.intx_op = INTX_NONE;
+        to_book.push_back(packet);
+      end
+      for (int index = 0; index < PACKETS / 4; index++) begin
+        packet = new();
+        packet.tlp_class = CLASS_P;
+        packet.hdr =
+            make_header((index % 2 == 0) ? 3'b011 : 3'b010, 5'b00000, 32, 16'(index), 10'd0);
+        packet.payload_dw = 32;
+        packet.payload = new[32];
+        foreach (packet.payload[dw]) packet.payload[dw] = {16'(index), 16'(dw)};
+        packet.data_credits = 8;
         packet.intx_op = INTX_NONE;
         to_book.push_back(packet);
       end
@@ -960,6 +974,54 @@ module pza_egress_bench
     end
   end
 
+  // Next TLP on offer when the output register last loaded. It can join the
+  // tail of the beat loaded then if its header fits behind two free DWs and it
+  // runs past that beat.
+  logic next_waiting_q;
+  int   next_header_dw_q;
+  int   next_total_dw_q;
+  bit   next_one_beat_q;
+  int   tail_checks;
+  int   tails_packed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_waiting_q   <= 1'b0;
+      next_header_dw_q <= 0;
+      next_total_dw_q  <= 0;
+      next_one_beat_q  <= 1'b0;
+    end else if (!egress_link_valid || link_egress_ready) begin
+      next_waiting_q <= xbar_egress_valid && xbar_egress_first && !xbar_egress_bad_end &&
+          link_egress_pack;
+      next_header_dw_q <= xbar_egress_side.hdr[0][29] ? 4 : 3;
+      next_total_dw_q <= (xbar_egress_side.hdr[0][29] ? 4 : 3) + int'(xbar_egress_side.payload_dw);
+      next_one_beat_q <= xbar_egress_last;
+    end
+  end
+
+  // Check that a TLP ending in a beat after its start leaves no room the next one could use
+  always @(posedge clk or negedge rst_n) begin
+    int start_at;
+    if (!rst_n) begin
+      tail_checks = 0;
+      tails_packed = 0;
+    end else if (BACK_TO_BACK && egress_link_valid && link_egress_ready && egress_link_end &&
+                 !(egress_link_start && egress_link_start_dw <= egress_link_end_dw)) begin
+      tail_checks++;
+      start_at = int'(egress_link_end_dw) + 3;
+      if (next_waiting_q && !egress_link_start && start_at + next_header_dw_q <= int'(W) &&
+          (!next_one_beat_q || start_at + next_total_dw_q > int'(W))) begin
+        fail($sformatf(
+             "TLP ends at DW %0d and the next one, waiting with a %0d-DW header, starts in a later beat",
+             egress_link_end_dw,
+             next_header_dw_q
+             ));
+      end else if (egress_link_start) begin
+        tails_packed++;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offered_start_q <= 1'b0;
@@ -983,7 +1045,9 @@ module pza_egress_bench
     end else begin
       // Take beats only in DL_Active, as the link layer does
       link_egress_ready <= ($urandom % 13) != 0 &&
-          (BACK_TO_BACK || $urandom % 4 != 0 || SEED % 2 == 0) && link_at(cycle + 1);
+          (BACK_TO_BACK || $urandom % 4 != 0 || SEED % 2 == 0) && link_at(
+          cycle + 1
+      );
       if (BACK_TO_BACK) link_egress_pack <= 1'b1;
       else if ($urandom % 16 == 0) link_egress_pack <= !link_egress_pack;
 
@@ -1077,11 +1141,14 @@ module pza_egress_bench
       end
     end
     // Expect no report for a TLP that ends just before a reset, which clears the report register
-    if (!receiving.bad && !in_reset(cycle + 1) && receiving.dws[0][28:24] == 5'b10011 &&
-        receiving.dws[1][7:0] == MSG_PME_TURN_OFF) begin
+    if (!receiving.bad && !in_reset(
+            cycle + 1
+        ) && receiving.dws[0][28:24] == 5'b10011 && receiving.dws[1][7:0] == MSG_PME_TURN_OFF) begin
       pme_expected++;
     end
-    if (!receiving.bad && !in_reset(cycle + 1) && receiving.dws[0][14] && header_class_of(
+    if (!receiving.bad && !in_reset(
+            cycle + 1
+        ) && receiving.dws[0][14] && header_class_of(
             receiving.dws[0]
         ) != CLASS_CPL) begin
       poisoned_expected++;
@@ -1245,6 +1312,12 @@ module pza_egress_bench
     if (SLOT != 0 && W < 32 && releases == 0) fail("no tracker entry was released");
     if (BACK_TO_BACK && packed_starts < 20) begin
       fail($sformatf("only %0d of %0d TLPs were packed behind another", packed_starts, received));
+    end
+    if (BACK_TO_BACK) begin
+      $display(
+          "[egress slot %0d] %0d TLP ends checked for room, %0d with the next TLP packed behind",
+          SLOT, tail_checks, tails_packed);
+      if (tails_packed == 0) fail("no TLP was packed into the beat where another ends");
     end
     repeat (100) @(posedge clk);
     if (count_tlps != tlps_sent) begin
