@@ -559,7 +559,8 @@ synth-all:
 	@failed=(); \
 	for entry in $(SYNTH_UNITS); do \
 	  unit=$${entry%%:*}; slot=0; [[ $$entry == *:* ]] && slot=$${entry##*:}; \
-	  log=$(BUILD)/syn/$$unit$$( ((slot)) && echo _slot$$slot).log; \
+	  suffix=; ((slot == 0)) || suffix=_slot$$slot; \
+	  log=$(BUILD)/syn/$$unit$$suffix.log; \
 	  echo "synth-all: $(SYNTH_STEP) $$unit slot $$slot, log in $$log"; \
 	  start=$$(date +%s); \
 	  if $(MAKE) --no-print-directory $(SYNTH_STEP) DESIGN=$$unit SLOT=$$slot >$$log 2>&1; then \
