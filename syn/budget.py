@@ -13,7 +13,8 @@ UNITS = ("pza_link", "pza_rx_align", "pza_ingress", "pza_queue", "pza_egress", "
          "pza_xbar", "pza_cfg", "pza_hotplug", "pza_mgmt", "pza_bank_pool")
 SLOTTED = ("pza_link", "pza_ingress", "pza_queue", "pza_egress")
 SAME_WIDTH = (0, 1, 1, 3, 3, 5, 5, 5, 5)
-OTHER_CLOCK_PORTS = ("clk", "pclk", "presetn", "rst_n")
+OTHER_CLOCK_PORTS = ("clk", "pclk", "presetn")
+SYNCHRONIZERS = ("pza_reset_sync",)
 UNKNOWN = "unknown"
 COMBINATIONAL_GLUE = ("$and", "$or", "$xor", "$xnor", "$not", "$mux", "$pmux", "$bmux", "$eq",
                       "$ne", "$logic_not", "$logic_or", "$logic_and", "$reduce_or",
@@ -154,7 +155,7 @@ def main():
             cell = top["cells"][name]
             if name in instances:
                 found.add(("unit", name, port))
-            elif cell["type"] in REGISTER_GLUE:
+            elif cell["type"] in REGISTER_GLUE or cell["type"] in SYNCHRONIZERS:
                 found.add(("top_register", name))
             elif cell["type"] in COMBINATIONAL_GLUE:
                 directions = cell["port_directions"]
@@ -205,7 +206,9 @@ def main():
         return instances[name][2] is not None
 
     # A register of the top level launches and captures like the fastest
-    # register-to-port and port-to-register path measured in any unit
+    # register-to-port and port-to-register path measured in any unit. The
+    # earliest of those launches also stands for the registered outputs of the
+    # PHY, so that no input is given a minimum delay of 0 ps.
     top_launch = {}
     top_capture = {}
     for corner in CORNERS:
@@ -235,7 +238,7 @@ def main():
 
     def source_arrival(source, corner):
         if source[0] == "top_input":
-            return (half, 0.0)
+            return (half, top_launch[corner][1])
         if source[0] == "top_register":
             return top_launch[corner]
         if not timed(source[1]):
@@ -386,6 +389,9 @@ def main():
         *([f"# Not timed, so its neighbors keep the half-cycle split: {' '.join(missing)}."]
           if missing else []),
         "# Input rows give set_input_delay and output rows set_output_delay, in ps.",
+        "# The launch row gives the fastest register launch, for ports without a row.",
+        "launch " + " ".join(f"{top_launch[corner][0]:.1f} {top_launch[corner][1]:.1f}"
+                             for corner in CORNERS),
         "# design slot port direction max_WC min_WC max_BC min_BC",
     ]
     for (unit, slot, port, direction), merged in sorted(rows.items(),

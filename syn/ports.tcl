@@ -6,9 +6,11 @@
 #   output <bus> <corner> <latest arrival> <earliest arrival>
 #   through <input bus> <output bus> <corner> <longest delay> <shortest delay>
 # Every port is timed with no delay outside the unit, so an input's slack and
-# an output's arrival also cover any path straight from input to output, which
-# the through lines give again pair by pair. A bus with no timed path of a
-# kind gets "none".
+# an output's latest arrival also cover any path straight from input to
+# output, which the through lines give again pair by pair. The earliest
+# arrival is taken from registers only, because a path straight from an input
+# would start at 0 ps and hide the clock-to-output time that protects hold.
+# A bus with no timed path of a kind gets "none".
 
 set reports $::env(REPORTS_DIR)
 file delete $reports/sta_ports.rpt
@@ -27,7 +29,9 @@ proc group_buses {ports} {
   return $buses
 }
 
-# Measure every core port from the clock edge, with no delay outside
+# Measure every core port from the ideal clock edge, with no delay outside and
+# without the insertion delay that the constraints add to both sides
+set_clock_latency 0 [get_clocks clk]
 set core_inputs {}
 foreach port [all_inputs -no_clocks] {
   if {![string match apb_* [get_full_name $port]] && [get_full_name $port] != "presetn"} {
@@ -43,6 +47,7 @@ foreach port [all_outputs] {
 set_input_delay -clock clk 0 $core_inputs
 set_output_delay -clock clk 0 $core_outputs
 set input_buses [group_buses $core_inputs]
+set launch_pins [all_registers -edge_triggered -clock_pins]
 set output_buses [group_buses $core_outputs]
 
 # Pick the worst slack, or the latest or earliest arrival, of a path list
@@ -91,8 +96,8 @@ foreach corner $::env(CORNERS) {
   dict for {bus ports} $output_buses {
     set latest [extreme_arrival [find_timing_paths -to $ports -path_delay max -corner $corner \
       -group_path_count 1 -endpoint_path_count 1] max]
-    set earliest [extreme_arrival [find_timing_paths -to $ports -path_delay min -corner $corner \
-      -group_path_count 1 -endpoint_path_count 1] min]
+    set earliest [extreme_arrival [find_timing_paths -from $launch_pins -to $ports \
+      -path_delay min -corner $corner -group_path_count 1 -endpoint_path_count 1] min]
     puts $report "output $bus $corner [ps $latest] [ps $earliest]"
   }
 

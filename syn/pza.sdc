@@ -4,13 +4,21 @@
 set clk_period 1876
 set pclk_period 1876
 
-# Give a port with no budget half the cycle on each side. This holds for the
-# ports of the whole switch, whose neighbors (the PHY and the APB master) are
-# outside it, and for modules taken out of a unit for layout.
+# Give a port with no budget half the cycle for setup and the fastest register
+# launch of the budget table for hold. This holds for the APB ports, whose
+# master is outside the switch, and for modules taken out of a unit for layout.
 set port_share 0.5
 set port_hold 0
 set port_driver BUFx2_ASAP7_75t_R
 set port_load 3.9
+
+# Insertion delay of a unit's clock tree, as the unit layouts build it. Every
+# neighbor of a port sits on a tree of the same depth, so the port delays carry
+# it and are marked as including it. Before the clock tree the same latency is
+# given to the ideal clocks, so the two cancel. Once the clocks are propagated
+# the flow adds no latency at a port, and an input would otherwise reach the
+# registers 150 ps before their clock, which hold repair cannot buffer away.
+set clock_insertion 150
 
 # Read the budgets of this unit and slot. Setup is checked against the latest
 # arrival at WC and hold against the earliest at BC, because one constraint
@@ -29,6 +37,10 @@ array set budget_min {}
 if {[file exists $budget_file]} {
   set budget_channel [open $budget_file r]
   while {[gets $budget_channel line] >= 0} {
+    if {[lindex $line 0] == "launch" && [llength $line] == 5} {
+      set port_hold [lindex $line 4]
+      continue
+    }
     if {[string match "#*" $line] || [llength $line] != 8} {
       continue
     }
@@ -41,13 +53,16 @@ if {[file exists $budget_file]} {
   close $budget_channel
 }
 set budget_ports [array size budget_max]
-puts "pza.sdc: $budget_ports port budgets for $::env(DESIGN_NAME) slot $budget_slot"
+puts "pza.sdc: $budget_ports port budgets for $::env(DESIGN_NAME) slot $budget_slot,\
+  $port_hold ps register launch"
 
 # Create the clocks present on this block
 create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_latency $clock_insertion [get_clocks clk]
 set apb_present [expr {[llength [get_ports -quiet pclk]] > 0}]
 if {$apb_present} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
+  set_clock_latency $clock_insertion [get_clocks pclk]
 }
 
 # Sort the ports by clock, APB on pclk and everything else on clk
@@ -87,23 +102,37 @@ proc budget_of {table key fallback} {
   }
   return $fallback
 }
+
+# Shift a delay by the insertion delay, later for an input and earlier for an
+# output, because both neighbors launch and capture that much after the edge
+proc input_delay {clock kind value ports} {
+  set_input_delay -clock $clock -$kind -network_latency_included \
+    [expr {$value + $::clock_insertion}] $ports
+}
+proc output_delay {clock kind value ports} {
+  set_output_delay -clock $clock -$kind -network_latency_included \
+    [expr {$value - $::clock_insertion}] $ports
+}
 set port_max [expr {$port_share * $clk_period}]
 dict for {bus ports} [ports_by_bus $core_inputs] {
-  set_input_delay -clock clk -max [budget_of budget_max input,$bus $port_max] $ports
-  set_input_delay -clock clk -min [budget_of budget_min input,$bus $port_hold] $ports
+  input_delay clk max [budget_of budget_max input,$bus $port_max] $ports
+  input_delay clk min [budget_of budget_min input,$bus $port_hold] $ports
 }
+
+# An output without a budget keeps a hold need of 0 ps at the neighbor
 dict for {bus ports} [ports_by_bus $core_outputs] {
-  set_output_delay -clock clk -max [budget_of budget_max output,$bus $port_max] $ports
-  set_output_delay -clock clk -min [budget_of budget_min output,$bus $port_hold] $ports
+  output_delay clk max [budget_of budget_max output,$bus $port_max] $ports
+  output_delay clk min [budget_of budget_min output,$bus 0] $ports
 }
 
 # Constrain the APB ports
 if {$apb_present} {
-  set_input_delay -clock pclk -max [expr {$port_share * $pclk_period}] $apb_inputs
-  set_input_delay -clock pclk -min $port_hold $apb_inputs
+  set apb_max [expr {$port_share * $pclk_period}]
+  input_delay pclk max $apb_max $apb_inputs
+  input_delay pclk min $port_hold $apb_inputs
   if {[llength $apb_outputs] > 0} {
-    set_output_delay -clock pclk -max [expr {$port_share * $pclk_period}] $apb_outputs
-    set_output_delay -clock pclk -min $port_hold $apb_outputs
+    output_delay pclk max $apb_max $apb_outputs
+    output_delay pclk min 0 $apb_outputs
   }
 }
 
@@ -122,8 +151,10 @@ if {$apb_present} {
 # core reset is released. Every path from the strap port and from the
 # strap register is false, and so is every path from the active port mask,
 # which the top level writes from the strap once and the configuration unit
-# takes as an input.
+# takes as an input, and from the lane width of the receive alignment, which
+# the slice decodes from the strap register alone.
 set strap_sources [concat [get_ports -quiet strap_lane_mode*] \
+  [get_ports -quiet strap_lane_dw*] \
   [get_cells -quiet -hierarchical strap_lane_mode_q*] \
   [get_ports -quiet strap_active*] [get_cells -quiet -hierarchical slot_enable_q*]]
 if {[llength $strap_sources] > 0} {
