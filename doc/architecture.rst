@@ -629,8 +629,10 @@ paths between units are timed through port budgets that every unit run shares.
 
 A unit run also times its own ports with no delay outside the unit. It reports
 the setup and hold slack of each input bus into its registers, the latest and
-earliest arrival of each output bus from its registers, and the delay of every
-path that runs straight from an input to an output. ``make budget`` reads the
+earliest arrival of each output bus, and the delay of every path that runs
+straight from an input to an output. The earliest arrival is taken from
+registers only, so it always contains a clock-to-output time. A path straight
+from an input reaches the neighbor through the straight-path delays instead. ``make budget`` reads the
 connections of ``pza_top`` with the units as blackboxes and traces each unit
 input back through the logic of the top level to the unit outputs that drive
 it. Arrivals are carried forward and needs backward through the straight
@@ -645,7 +647,7 @@ paths until they settle, and the result is written to ``syn/budget.txt``.
    * - Input, maximum
      - Latest arrival of the driving unit outputs
    * - Input, minimum
-     - Earliest arrival of the driving unit outputs
+     - Earliest register launch of the driving unit outputs
    * - Output, maximum
      - Largest setup need (period minus setup slack) of the receiving inputs
    * - Output, minimum
@@ -656,9 +658,24 @@ serves both corners, ``syn/pza.sdc`` applies the WC maximum and the BC
 minimum. With these delays, a path between two units shows the same slack in
 the run of either unit, and ``make budget`` prints the worst of them.
 
-A port with no budget keeps half the cycle on each side. These are the ports
-of the whole switch, whose neighbors (the PHY and the APB master) are outside
-it, and the ports of a module taken out of a unit for layout.
+The inputs from the PHY are given half the cycle as their maximum delay. Their
+minimum, like that of every port without a row of its own, is the fastest
+register launch measured in any unit, which ``syn/budget.txt`` gives on its
+``launch`` line. The core reset ``rst_n`` of every unit comes from a
+``pza_reset_sync`` register of the top level, so it is budgeted like any other
+port driven by a top-level register and is timed for recovery and removal
+from placement on. The APB ports keep half the cycle for setup, and a port of a
+module taken out of a unit for layout keeps half the cycle as well.
+
+Every delay in the table is measured from the ideal clock edge. The layouts
+build a clock tree of about 150 ps in every unit, and the flow adds no latency
+at a port once clocks are propagated, so ``syn/pza.sdc`` adds this insertion
+delay to every input delay and takes it from every output delay, marking them
+as including network latency. Before the clock tree the same 150 ps is set as
+ideal latency on ``clk`` and ``pclk``, so the figures before placement do not
+change. Without the shift, an input with the minimum delay of a register
+launch would still reach the registers of a laid-out unit ahead of their clock,
+and hold repair would have to buffer the whole insertion delay.
 
 Note the limits of the method:
 
@@ -666,7 +683,10 @@ Note the limits of the method:
   route state register) is counted as zero delay. Its registers launch and
   capture like the fastest register-to-port and port-to-register paths
   measured in any unit.
-- Wires between units are not modeled before placement.
+- Wires between units are not modeled before placement, and neither is the
+  reset distribution of the top level.
+- Every unit is assumed to have the same clock insertion delay, so skew
+  between the trees of two units is not covered.
 - Slots 2, 4 and 6 to 8 take the runs of slots 1, 3 and 5, which have the
   same widths. A slot without a run of its own takes the run of slot 0, and
   the first lines of ``syn/budget.txt`` name the runs it was built from.

@@ -323,7 +323,10 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
      - Every unit port gets a minimum and a maximum delay at WC and BC from
        the port timing of the unit runs, joined through the connections of
        the whole switch, because the linked switch does not fit the build
-       machine's memory in one timing run. Layout takes blocks up to 40,000
-       cells whole.
+       machine's memory in one timing run. A minimum delay is never below the
+       fastest register launch of any unit, the core reset is budgeted from
+       its synchronizer register, and every port delay carries the 150 ps
+       clock insertion delay of a laid-out unit. Layout takes blocks up to
+       40,000 cells whole.
      - ``make budget`` (``syn/budget.txt``), ``make synth``; ``make pnr``
        for the layout limit

@@ -15,6 +15,7 @@ SLOTTED = ("pza_link", "pza_ingress", "pza_queue", "pza_egress")
 SAME_WIDTH = (0, 1, 1, 3, 3, 5, 5, 5, 5)
 OTHER_CLOCK_PORTS = ("clk", "pclk", "presetn")
 SYNCHRONIZERS = ("pza_reset_sync",)
+STATIC_PREFIX = "strap_"
 UNKNOWN = "unknown"
 COMBINATIONAL_GLUE = ("$and", "$or", "$xor", "$xnor", "$not", "$mux", "$pmux", "$bmux", "$eq",
                       "$ne", "$logic_not", "$logic_or", "$logic_and", "$reduce_or",
@@ -324,25 +325,31 @@ def main():
     else:
         fail("the budgets do not settle, there is a loop through the units")
 
-    # Report the worst slack of every path between units
+    # Report the worst setup and hold slack of every path between units. The
+    # strap ports are static after reset and their paths are false.
     worst = {}
-    for corner in CORNERS:
-        for (name, port, at), (latest, earliest) in input_budget.items():
-            setup_need, hold_margin = known(need.get((name, port, at), (None, None)))
-            latest, earliest = known((latest, earliest))
-            if at != corner:
-                continue
-            if latest is not None and setup_need is not None:
-                slack = period - latest - setup_need
-                if corner not in worst or slack < worst[corner][0]:
-                    worst[corner] = (slack, name, port)
-    for corner, (slack, name, port) in sorted(worst.items()):
-        print(f"budget: worst setup slack into a unit input at {corner} {slack:.1f} ps, "
-              f"{name}.{port}")
+    for (name, port, corner), pair in input_budget.items():
+        if port.startswith(STATIC_PREFIX):
+            continue
+        latest, earliest = known(pair)
+        setup_need, hold_margin = known(need.get((name, port, corner), (None, None)))
+        checks = []
+        if latest is not None and setup_need is not None:
+            checks.append(("setup", period - latest - setup_need))
+        if earliest is not None and hold_margin is not None:
+            checks.append(("hold", earliest + hold_margin))
+        for kind, slack in checks:
+            if (kind, corner) not in worst or slack < worst[(kind, corner)][0]:
+                worst[(kind, corner)] = (slack, name, port)
+    for (kind, corner), (slack, name, port) in sorted(worst.items()):
+        print(f"budget: worst {kind} slack between units at {corner} {slack:.1f} ps, "
+              f"into {name}.{port}")
 
     # Report the worst setup and hold slack into the inputs of each unit
     by_unit = {}
     for (name, port, corner), pair in input_budget.items():
+        if port.startswith(STATIC_PREFIX):
+            continue
         latest, earliest = known(pair)
         setup_need, hold_margin = known(need.get((name, port, corner), (None, None)))
         unit = instances[name][0]
