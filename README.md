@@ -174,52 +174,57 @@ under Timing. `make synth DESIGN=<unit>` also writes the port timing that
 `make budget` joins into that table, and `syn/pza.sdc` gives every port with a
 budget its delays from it.
 
-The figures below come from unit runs made before the budget table was
-filled, so every port had half the cycle on each side (the hold figures are
-the worst of any path). Paths from an input to
-an output fail by construction under that split, and the register-to-register
-figure is the one that counts. `pza_hotplug`, `pza_link`, `pza_queue`,
-`pza_sched` and `pza_xbar` have not been run again on this tree, and their
-RTL is unchanged since their figures were taken.
+The whole-switch figure therefore has two parts. The worst slack of any path
+between units comes from `make budget`, which adds the arrival, the straight
+paths and the need of each path across the table. Each unit's own figures
+below come from its own run. A minimum delay is never below the fastest
+register launch of any unit (the `launch` line of the table), every port
+delay carries the 150 ps insertion delay of a unit's clock tree, and the core
+reset of each unit is budgeted from its synchronizer register.
 
-| Unit | Cells | Register to register, WC | All paths, half-cycle split, WC | Hold, BC | Run |
+The table has been built from the runs of `pza_cfg`, `pza_egress` (slot 0),
+`pza_link` (slot 0) and `pza_rx_align` only (`BUDGET_PARTIAL=1 make budget`),
+so the ports that face any other unit keep the half-cycle split. Between these
+units the worst setup slack is +225 ps at WC, from the PHY into
+`phy_link_tx_ready` of the link, and the worst hold slack is +11 ps at BC,
+from the PHY into `phy_link_rate`. This is not yet a figure for the whole
+switch, because the paths that run through the ingress, the ordering queues,
+the scheduler, the crossbar, the hot-plug unit, the management unit and the
+bank pool are not in it.
+
+| Unit | Cells | Register to register, WC | All paths, WC | Hold, BC | Run |
 |---|---|---|---|---|---|
-| `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress` |
-| `pza_hotplug` | 438,969 | +372 ps | +277 ps | | `make synth DESIGN=pza_hotplug` |
-| `pza_link` (slot 0) | 243,013 | +24 ps | -666 ps | | `make synth DESIGN=pza_link` |
-| `pza_xbar` | 146,790 | +385 ps | +26 ps | | `make synth DESIGN=pza_xbar` |
-| `pza_queue` (slot 0) | 50,433 | +32 ps | -602 ps | | `make synth DESIGN=pza_queue` |
-| `pza_sched` | 50,871 | +298 ps | -542 ps | | `make synth DESIGN=pza_sched` |
-| `pza_mgmt` | 50,011 | +1,068 ps | +663 ps | +2 ps | `make synth DESIGN=pza_mgmt` |
-| `pza_egress` (slot 0) | 38,728 | +587 ps | -717 ps | -8 ps | `make synth DESIGN=pza_egress` |
+| `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress`, half-cycle split |
+| `pza_hotplug` | 438,969 | +372 ps | +277 ps | | `make synth DESIGN=pza_hotplug`, half-cycle split |
+| `pza_link` (slot 0) | 239,319 | -107 ps | -107 ps | -9 ps | `make synth DESIGN=pza_link` |
+| `pza_bank_pool` | 174,129 | | | | `make synth DESIGN=pza_bank_pool`, timing stopped |
+| `pza_xbar` | 148,124 | +408 ps | +27 ps | +3 ps | `make synth DESIGN=pza_xbar`, half-cycle split |
+| `pza_queue` (slot 0) | 50,433 | +32 ps | -602 ps | | `make synth DESIGN=pza_queue`, half-cycle split |
+| `pza_sched` | 50,871 | +298 ps | -542 ps | | `make synth DESIGN=pza_sched`, half-cycle split |
+| `pza_mgmt` | 50,011 | +1,068 ps | +663 ps | +2 ps | `make synth DESIGN=pza_mgmt`, half-cycle split |
+| `pza_egress` (slot 0) | 38,728 | +587 ps | -717 ps | +6 ps | `make synth DESIGN=pza_egress` |
 | `pza_cfg` | 37,726 | +1,010 ps | -180 ps | -9 ps | `make synth DESIGN=pza_cfg` |
+| `pza_rx_align` | 4,297 | +1,381 ps | -427 ps | +15 ps | `make synth DESIGN=pza_rx_align` |
 
-The negative hold figures are inputs that reach a register directly with no
-minimum input delay, which the budgets replace. The worst ingress paths run
-from the queue's transfer descriptor (`queue_ingress_xfer_desc`) into the
-reader's fetch stage. The worst configuration path runs from
-`hotplug_cfg_upstream_reset` straight to `cfg_ingress_ready`, and the worst
-egress path from `xbar_egress_side` straight to `egress_xbar_ready`. The egress
-credit registers take the crossbar sideband a cycle late, so the worst path
-from `xbar_egress_side` into a register now needs 1,069 ps from the clock edge
-(it missed the half cycle by 636 ps before), and the worst from `sched_book`
-needs 1,350 ps.
+The rows marked with the half-cycle split were taken before the table held
+any of their neighbors, and the RTL of the hot-plug unit, the queues, the
+scheduler and the crossbar is unchanged since. The other rows were timed
+against the previous table, which had rows for the configuration unit, the
+egress, the link and the management unit, and none has been timed again
+against the table above with `make synth-sta`. The link figures come from a
+netlist of a later link layer than this tree's. The timing run of the bank
+pool was stopped after 10 minutes at 7.6 GB, before its first report.
 
-The budget table has been filled from the runs of `pza_cfg`, `pza_egress`
-(slot 0), `pza_link` (slot 0) and `pza_mgmt` only (`BUDGET_PARTIAL=1 make
-budget`), so the ports that face any other unit still keep the half-cycle
-split, and no whole-switch figure has been measured yet. The link run was
-timed with `make synth-sta` on a netlist of a later link layer than this
-tree's (242,793 cells, -100 ps register to register at WC, 1.6 GB in OpenSTA).
-Within these runs the worst path into a unit input has +84 ps of setup slack
-at WC, from the `phy_link_tx_ready` port of the switch into the link. The
-worst into the egress is +451 ps, into the configuration unit +564 ps and into
-the management unit +914 ps. Hold at BC is met into these three (+32 ps at
-worst), and the link's inputs from the PHY, with no minimum delay, miss it by
-up to 9 ps. The egress has been timed once against the table
-(`make synth-sta DESIGN=pza_egress`, 43 budgeted port buses); its worst paths
-face the crossbar and the scheduler, which have no budget yet, so its figures
-above are unchanged.
+The worst configuration path runs from `hotplug_cfg_upstream_reset` straight
+to `cfg_ingress_ready`, and both ends still face untimed units. The worst
+egress path runs from `xbar_egress_side` straight to `egress_xbar_ready`, and
+the worst from `sched_book` into the credit registers needs 1,350 ps. The
+receive alignment figure is a path from the decoded lane width
+`strap_lane_dw` to `align_ingress_end_good`. The constraints now leave that
+port out, because it is static after reset, and the unit has not been timed
+since. The ingress
+fails register to register from the granule free lists through granule
+placement to the granule count table.
 
 ### Layout
 
@@ -412,8 +417,9 @@ in CI and their failures do not fail it. Beyond those:
   registers). Writing the count table a cycle later has been tried on a copy
   and removes the store path, which leaves a failing path in the reader's
   fetch stage. The port budgets of `syn/budget.txt` cover only the
-  configuration unit, the egress, the management unit and the link, so every
-  other port keeps half the cycle, and no whole-switch figure exists.
+  configuration unit, the egress, the link and the receive alignment, so
+  every other port keeps half the cycle, and the worst slack between units
+  (+225 ps setup at WC, +11 ps hold at BC) covers only paths among those.
 - No block has passed `make pnr`. The egress at slot 5 stopped twice in its
   second detailed-route pass, the second time killed for want of memory, the
   scheduler module of egress 0 routes but leaves 69 rule violations and fails
