@@ -18,6 +18,11 @@ module pza_bank_pool
   localparam int unsigned NUM_MODES = 4;  // strap value 3 maps like x4
   localparam int unsigned SLOT_MAX_QUADS = MAX_DW / QUAD_DW;
 
+  // Place the header tables in register-file macros although each is under the
+  // flop limit. In flops the 96 tables came to 1.9 million cells, 87% of the
+  // pool, and its timing run ran out of memory.
+  localparam int unsigned HEADER_FLOP_BITS = 512;
+
   replay_mem_req_t [NUM_MODES-1:0][NUM_QUADS-1:0] mode_replay_req;
   rx_mem_req_t [NUM_MODES-1:0][NUM_QUADS-1:0] mode_rx_req;
   logic [NUM_MODES-1:0][NUM_PORTS-1:0][SLOT_MAX_QUADS-1:0][REPLAY_ROW_BITS-1:0] mode_replay_rdata;
@@ -116,7 +121,8 @@ module pza_bank_pool
 
       pza_ram_2p #(
         .WIDTH(RX_HDR_BITS),
-        .DEPTH(RX_HDR_ROWS)
+        .DEPTH(RX_HDR_ROWS),
+        .FLOP_BITS(HEADER_FLOP_BITS)
       ) u_hdr (
         .clk(clk),
         .read_enable(request.read),
