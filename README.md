@@ -370,9 +370,24 @@ marked 8x sums eight copies of one generate loop.
 | | `u_header` of the bridges (9x) | 11,684 | 1,917 |
 | | `u_aer` of the bridges (9x) | 10,534 | 2,903 |
 | | `u_capability` of the bridges (9x) | 8,369 | 1,137 |
+| `pza_xbar` | whole unit | 148,124 | 13,858 |
+| | `g_output[*].u_output` (9x) | 110,094 | 2,800 |
+| | `g_output[*].u_output.u_order` (3x) | 5,661 | 1,008 |
+| | `g_output[*].u_output.u_stage`, staging macros (9x) | 252 | 0 |
+| | logic of the unit itself | 38,030 | 11,058 |
+| `pza_bank_pool` | whole unit | 2,183,699 | 356,676 |
+| | `g_bank[*].g_hdr[*].u_hdr`, header tables in flops (96x) | 1,905,830 | 356,352 |
+| | logic of the unit itself, bank routing | 174,129 | 0 |
+| | `g_bank[*].g_payload[*].u_payload`, payload macros (96x) | 91,200 | 288 |
+| | `g_bank[*].u_group`, group table macros (12x) | 12,516 | 36 |
+| `pza_rx_align` | whole unit | 4,297 | 1,150 |
 
-The scheduler, crossbar, hot-plug unit, receive alignment and bank pool have
-not been measured this way yet.
+The bank pool figures were taken with the 96 header tables in flops. Each is
+3,584 bits, under the flow's limit, so the RAM wrapper kept it there. The
+tables are now placed in register-file macros through `FLOP_BITS`, three
+`fakeregfile_32x46` macros each, and the bank pool has not been synthesized
+again since the change. The scheduler and the hot-plug unit have not been
+measured this way yet.
 
 The ingress figures were taken with every table of the header banks in flops.
 Each bank's slice of a table is under the 4,096 bits that the flow allows in
