@@ -197,7 +197,7 @@ bank pool are not in it.
 | `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress`, half-cycle split |
 | `pza_hotplug` | 438,969 | +372 ps | +277 ps | | `make synth DESIGN=pza_hotplug`, half-cycle split |
 | `pza_link` (slot 0) | 239,319 | -107 ps | -107 ps | -9 ps | `make synth DESIGN=pza_link` |
-| `pza_bank_pool` | 174,129 | | | | `make synth DESIGN=pza_bank_pool`, timing stopped |
+| `pza_bank_pool` | 2,183,699 | | | | `make synth DESIGN=pza_bank_pool`, timing stopped |
 | `pza_xbar` | 148,124 | +408 ps | +27 ps | +3 ps | `make synth DESIGN=pza_xbar`, half-cycle split |
 | `pza_queue` (slot 0) | 50,433 | +32 ps | -602 ps | | `make synth DESIGN=pza_queue`, half-cycle split |
 | `pza_sched` | 50,871 | +298 ps | -542 ps | | `make synth DESIGN=pza_sched`, half-cycle split |
@@ -213,7 +213,8 @@ against the previous table, which had rows for the configuration unit, the
 egress, the link and the management unit, and none has been timed again
 against the table above with `make synth-sta`. The link figures come from a
 netlist of a later link layer than this tree's. The timing run of the bank
-pool was stopped after 10 minutes at 7.6 GB, before its first report.
+pool was stopped after 10 minutes at 7.6 GB, before its first report, because
+its header tables were still in flops (see Size).
 
 The worst configuration path runs from `hotplug_cfg_upstream_reset` straight
 to `cfg_ingress_ready`, and both ends still face untimed units. The worst
