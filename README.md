@@ -195,7 +195,7 @@ bank pool are not in it.
 | Unit | Cells | Register to register, WC | All paths, WC | Hold, BC | Run |
 |---|---|---|---|---|---|
 | `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress`, half-cycle split |
-| `pza_hotplug` | 438,969 | +372 ps | +277 ps | | `make synth DESIGN=pza_hotplug`, half-cycle split, on an earlier tree (443,934 cells now) |
+| `pza_hotplug` | 438,969 | +372 ps | +277 ps | | `make synth DESIGN=pza_hotplug`, half-cycle split |
 | `pza_link` (slot 0) | 239,319 | -107 ps | -107 ps | -9 ps | `make synth DESIGN=pza_link` |
 | `pza_bank_pool` | 2,183,699 | | | | `make synth DESIGN=pza_bank_pool`, timing stopped |
 | `pza_xbar` | 148,124 | +408 ps | +27 ps | +3 ps | `make synth DESIGN=pza_xbar`, half-cycle split |
@@ -207,8 +207,9 @@ bank pool are not in it.
 | `pza_rx_align` | 4,297 | +1,381 ps | -427 ps | +15 ps | `make synth DESIGN=pza_rx_align` |
 
 The rows marked with the half-cycle split were taken before the table held
-any of their neighbors, and the RTL of the hot-plug unit, the queues, the
-scheduler and the crossbar is unchanged since. The other rows were timed
+any of their neighbors. The hot-plug, queue, scheduler, management and
+ingress rows come from an earlier tree, and the hot-plug unit now has 443,934
+cells. The other rows were timed
 against the previous table, which had rows for the configuration unit, the
 egress, the link and the management unit, and none has been timed again
 against the table above with `make synth-sta`. The link figures come from a
