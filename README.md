@@ -195,7 +195,7 @@ bank pool are not in it.
 | Unit | Cells | Register to register, WC | All paths, WC | Hold, BC | Run |
 |---|---|---|---|---|---|
 | `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress`, half-cycle split |
-| `pza_hotplug` | 438,969 | +372 ps | +277 ps | | `make synth DESIGN=pza_hotplug`, half-cycle split |
+| `pza_hotplug` | 443,934 | +355 ps | +355 ps | +11 ps | `make synth DESIGN=pza_hotplug`, half-cycle split |
 | `pza_link` (slot 0) | 239,319 | -107 ps | -107 ps | -9 ps | `make synth DESIGN=pza_link` |
 | `pza_bank_pool` | 2,183,699 | | | | `make synth DESIGN=pza_bank_pool`, timing stopped |
 | `pza_xbar` | 148,124 | +408 ps | +27 ps | +3 ps | `make synth DESIGN=pza_xbar`, half-cycle split |
@@ -207,9 +207,8 @@ bank pool are not in it.
 | `pza_rx_align` | 4,297 | +1,381 ps | -427 ps | +15 ps | `make synth DESIGN=pza_rx_align` |
 
 The rows marked with the half-cycle split were taken before the table held
-any of their neighbors. The hot-plug, queue, scheduler, management and
-ingress rows come from an earlier tree, and the hot-plug unit now has 443,934
-cells. The other rows were timed
+any of their neighbors. The queue, scheduler, management and ingress rows
+come from an earlier tree. The other rows were timed
 against the previous table, which had rows for the configuration unit, the
 egress, the link and the management unit, and none has been timed again
 against the table above with `make synth-sta`. The link figures come from a
@@ -382,6 +381,11 @@ marked 8x sums eight copies of one generate loop.
 | | logic of the unit itself, bank routing | 174,129 | 0 |
 | | `g_bank[*].g_payload[*].u_payload`, payload macros (96x) | 91,200 | 288 |
 | | `g_bank[*].u_group`, group table macros (12x) | 12,516 | 36 |
+| `pza_sched` | whole unit | 52,035 | 2,993 |
+| | `g_egress[*].u_egress` (9x) | 45,902 | 2,831 |
+| | `u_egress`, its own trees and staging (9x) | 24,010 | 608 |
+| | `u_egress.u_credit` (9x) | 21,892 | 2,223 |
+| | logic of the unit itself | 6,133 | 162 |
 | `pza_hotplug` | whole unit | 443,934 | 69,215 |
 | | `g_port[*].g_downstream.u_tracker` (8x) | 441,812 | 68,600 |
 | | `u_tracker`, its own entry table and logic (8x) | 316,441 | 64,448 |
@@ -395,7 +399,7 @@ The bank pool figures were taken with the 96 header tables in flops. Each is
 3,584 bits, under the flow's limit, so the RAM wrapper kept it there. The
 tables are now placed in register-file macros through `FLOP_BITS`, three
 `fakeregfile_32x46` macros each, and the bank pool has not been synthesized
-again since the change. The scheduler has not been measured this way yet.
+again since the change.
 
 The ingress figures were taken with every table of the header banks in flops.
 Each bank's slice of a table is under the 4,096 bits that the flow allows in
