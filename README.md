@@ -204,14 +204,14 @@ bank pool are not in it.
 | `pza_mgmt` | 50,011 | +1,068 ps | +663 ps | +2 ps | `make synth DESIGN=pza_mgmt`, half-cycle split |
 | `pza_egress` (slot 0) | 38,728 | +587 ps | -717 ps | +6 ps | `make synth DESIGN=pza_egress` |
 | `pza_cfg` | 37,726 | +1,010 ps | -180 ps | -9 ps | `make synth DESIGN=pza_cfg` |
-| `pza_rx_align` | 4,297 | +1,381 ps | -427 ps | +15 ps | `make synth DESIGN=pza_rx_align`, half-cycle split |
+| `pza_rx_align` | 4,297 | +1,381 ps | +210 ps | +47 ps | `make synth-sta DESIGN=pza_rx_align`, against the table above |
 
 The rows marked with the half-cycle split were timed while the table held
 none of their neighbors, and the queue, scheduler, management and ingress
 rows come from an earlier tree. The configuration, egress and link rows were
 timed against the previous table, which had rows for those three units and
-the management unit. No unit has been timed again against the table above
-with `make synth-sta`. The link figures come from a netlist of a later link
+the management unit. Only the receive alignment has been timed again against the table
+above with `make synth-sta`. The link figures come from a netlist of a later link
 layer than this tree's. The timing run of the bank pool was stopped after 10
 minutes at 7.6 GB, before its first report, because its header tables were
 still in flops (see Size).
@@ -220,10 +220,11 @@ The worst configuration path runs from `hotplug_cfg_upstream_reset` straight
 to `cfg_ingress_ready`, and both ends still face untimed units. The worst
 egress path runs from `xbar_egress_side` straight to `egress_xbar_ready`, and
 the worst from `sched_book` into the credit registers needs 1,350 ps. The
-receive alignment figure is a path from the decoded lane width
-`strap_lane_dw` to `align_ingress_end_good`. The constraints now leave that
-port out, because it is static after reset, and the unit has not been timed
-since. The ingress fails register to register from the granule free lists through granule
+receive alignment failed by 427 ps on a path from the decoded lane width
+`strap_lane_dw`, which the constraints now leave out because it is static
+after reset. Its worst path is now the straight path from `link_align_flush`
+to `align_ingress_valid`, with the ingress side still on the half-cycle
+split. The ingress fails register to register from the granule free lists through granule
 placement to the granule count table.
 
 ### Layout
