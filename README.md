@@ -183,10 +183,11 @@ delay carries the 150 ps insertion delay of a unit's clock tree, and the core
 reset of each unit is budgeted from its synchronizer register.
 
 The table has been built from the runs of `pza_cfg`, `pza_egress` (slot 0),
-`pza_link` (slot 0) and `pza_rx_align` only (`BUDGET_PARTIAL=1 make budget`),
+`pza_link` (slot 0) and `pza_rx_align` only (`BUDGET_PARTIAL=1 make budget`,
+with a register launch of 47.1 ps at BC),
 so the ports that face any other unit keep the half-cycle split. Between these
 units the worst setup slack is +225 ps at WC, from the PHY into
-`phy_link_tx_ready` of the link, and the worst hold slack is +11 ps at BC,
+`phy_link_tx_ready` of the link, and the worst hold slack is +39 ps at BC,
 from the PHY into `phy_link_rate`. This is not yet a figure for the whole
 switch, because the paths that run through the ingress, the ordering queues,
 the scheduler, the crossbar, the hot-plug unit, the management unit and the
@@ -446,7 +447,7 @@ in CI and their failures do not fail it. Beyond those:
   fetch stage. The port budgets of `syn/budget.txt` cover only the
   configuration unit, the egress, the link and the receive alignment, so
   every other port keeps half the cycle, and the worst slack between units
-  (+225 ps setup at WC, +11 ps hold at BC) covers only paths among those.
+  (+225 ps setup at WC, +39 ps hold at BC) covers only paths among those.
 - No block has passed `make pnr`. The egress at slot 5 stopped twice in its
   second detailed-route pass, the second time killed for want of memory, the
   scheduler module of egress 0 routes but leaves 69 rule violations and fails
