@@ -203,16 +203,17 @@ bank pool are not in it.
 | `pza_queue` (slot 0) | 50,433 | +32 ps | -602 ps | | `make synth DESIGN=pza_queue`, half-cycle split |
 | `pza_sched` | 50,871 | +298 ps | -542 ps | | `make synth DESIGN=pza_sched`, half-cycle split |
 | `pza_mgmt` | 50,011 | +1,068 ps | +663 ps | +2 ps | `make synth DESIGN=pza_mgmt`, half-cycle split |
-| `pza_egress` (slot 0) | 38,728 | +587 ps | -717 ps | +6 ps | `make synth DESIGN=pza_egress` |
+| `pza_egress` (slot 0) | 38,728 | +587 ps | -717 ps | +26 ps | `make synth-sta DESIGN=pza_egress`, against the table above |
 | `pza_cfg` | 37,726 | +1,010 ps | -180 ps | -9 ps | `make synth DESIGN=pza_cfg` |
 | `pza_rx_align` | 4,297 | +1,381 ps | +210 ps | +47 ps | `make synth-sta DESIGN=pza_rx_align`, against the table above |
 
 The rows marked with the half-cycle split were timed while the table held
 none of their neighbors, and the queue, scheduler, management and ingress
-rows come from an earlier tree. The configuration, egress and link rows were
-timed against the previous table, which had rows for those three units and
-the management unit. Only the receive alignment has been timed again against the table
-above with `make synth-sta`. The link figures come from a netlist of a later link
+rows come from an earlier tree. The configuration and link rows were timed
+against the previous table, which had rows for those three units and
+the management unit. Only the receive alignment and the egress have been timed again against
+the table above with `make synth-sta`, the egress while the table still
+gave a register launch of 20.0 ps at BC. The link figures come from a netlist of a later link
 layer than this tree's. The timing run of the bank pool was stopped after 10
 minutes at 7.6 GB, before its first report, because its header tables were
 still in flops (see Size).
