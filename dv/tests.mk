@@ -122,3 +122,18 @@ tb_port_down_drain_ARGS := +test=tb_port_down_drain +lane_mode=0
 
 TESTS += tb_rate_128:pza_tb:dv/pza_tb.f
 tb_rate_128_ARGS := +test=tb_rate_128 +lane_mode=0
+
+TESTS += tb_corner_errors:pza_tb:dv/pza_tb.f
+tb_corner_errors_ARGS := +test=tb_corner_errors +lane_mode=0
+
+TESTS += tb_corner_intx:pza_tb:dv/pza_tb.f
+tb_corner_intx_ARGS := +test=tb_corner_intx +lane_mode=0
+
+TESTS += tb_corner_routing:pza_tb:dv/pza_tb.f
+tb_corner_routing_ARGS := +test=tb_corner_routing +lane_mode=0
+
+TESTS += tb_corner_ordering:pza_tb:dv/pza_tb.f
+tb_corner_ordering_ARGS := +test=tb_corner_ordering +lane_mode=0
+
+TESTS += tb_corner_bus_reset:pza_tb:dv/pza_tb.f
+tb_corner_bus_reset_ARGS := +test=tb_corner_bus_reset +lane_mode=0

@@ -347,6 +347,15 @@ class pza_bridge_cfg;
     return value['h58/4][4];
   endfunction
 
+  // Received System Error of Secondary Status
+  function bit received_system_error();
+    return value['h1C/4][30];
+  endfunction
+
+  function void receive_system_error();
+    value['h1C/4][30] = 1;
+  endfunction
+
   function int max_payload_bytes();
     int code = value['h50/4][7:5];
     if (code > 2) code = 2;

@@ -383,6 +383,7 @@ class pza_ref_model;
       3'b000: begin
         if (ingress == 0) return unsupported(ingress, tlp, "message to the root from the root");
         if (code == 8'h30 || code == 8'h31 || code == 8'h33) begin
+          if (code != 8'h30) bridge[ingress].receive_system_error();
           if (!(bridge[ingress].value[15][17] && bridge[0].value[15][17]))
             return dropped("ERR message, SERR# Enable clear");
         end

@@ -40,5 +40,10 @@ package pza_dv_pkg;
   `include "tb_rate_128.svh"
   `include "tb_cover_replay.svh"
   `include "tb_cover_tracker.svh"
+  `include "tb_corner_errors.svh"
+  `include "tb_corner_intx.svh"
+  `include "tb_corner_routing.svh"
+  `include "tb_corner_ordering.svh"
+  `include "tb_corner_bus_reset.svh"
 
 endpackage

@@ -414,6 +414,31 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_corner_errors": begin
+        tb_corner_errors test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_corner_intx": begin
+        tb_corner_intx test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_corner_routing": begin
+        tb_corner_routing test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_corner_ordering": begin
+        tb_corner_ordering test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_corner_bus_reset": begin
+        tb_corner_bus_reset test;
+        test = new(env, apb);
+        test.run();
+      end
       default: env.fail($sformatf("unknown test %s", test_name));
     endcase
     env.errors += apb.errors;
