@@ -4,10 +4,36 @@ class tb_corner_errors extends pza_test_base;
   localparam bit [11:0] SECONDARY_STATUS = 12'h01C;
   localparam bit [11:0] BRIDGE_CONTROL = 12'h03C;
   localparam bit [7:0] ERR_CODES[3] = '{8'h30, 8'h31, 8'h33};
+  localparam bit [11:0] COUNT_BASE = 12'h400;
+
+  pza_counter_model counters = new();
 
   function new(pza_env test_env, pza_apb test_apb);
     super.new("tb_corner_errors", test_env, test_apb);
   endfunction
+
+  // Clear the error counters of the active ports and the model's counts
+  task clear_error_counters();
+    bit slave_error;
+    for (int p = 0; p < env.model.num_active(); p++)
+      for (int k = 0; k < 15; k++)
+        apb.write(COUNT_BASE + 12'(128 * p) + 12'h20 + 12'(4 * k), 32'h0, slave_error);
+    counters.clear();
+  endtask
+
+  // Compare every error counter of the active ports with the model
+  task check_error_counters();
+    bit slave_error;
+    bit [31:0] value;
+    for (int p = 0; p < env.model.num_active(); p++)
+      for (int k = 0; k < 15; k++) begin
+        apb.read(COUNT_BASE + 12'(128 * p) + 12'h20 + 12'(4 * k), value, slave_error);
+        if (slave_error || value != 32'(counters.errors[p][k]))
+          env.fail($sformatf("port %0d ERROR[%0d] counter %0d, the model counts %0d", p, k, value,
+                             counters.errors[p][k]));
+      end
+    progress("error counters checked against the model");
+  endtask
 
   // Set or clear Bridge Control SERR# Enable, leaving Secondary Bus Reset clear
   task serr_enable(int p, bit enable);
@@ -28,6 +54,7 @@ class tb_corner_errors extends pza_test_base;
         env.fail($sformatf("the model routes %s from port %0d as '%s', the case needs it %s",
                            message.describe(), p, route.reason,
                            expect_forwarded ? "forwarded" : "dropped"));
+      counters.count(env.model, p, message, route);
       env.partners[p].send(message);
       env.wait_cycles(20);
     end
@@ -71,6 +98,7 @@ class tb_corner_errors extends pza_test_base;
     enumerate();
     if (!enumerated) return;
     env.drain(20000);
+    clear_error_counters();
 
     run_case("SERR# Enable clear in both bridges: port 1 ERR messages are dropped", 0, 0, 1);
     run_case("SERR# Enable set upstream only: port 2 ERR messages are dropped", 1, 0, 2);
@@ -83,5 +111,6 @@ class tb_corner_errors extends pza_test_base;
     env.drain(5000);
     check_received_error(1);
     env.drain(5000);
+    check_error_counters();
   endtask
 endclass

@@ -1,9 +1,36 @@
 // Stray and poisoned completions, Malformed I/O reads and messages by ID
 
 class tb_corner_routing extends pza_test_base;
+  localparam bit [11:0] COUNT_BASE = 12'h400;
+
+  pza_counter_model counters = new();
+
   function new(pza_env test_env, pza_apb test_apb);
     super.new("tb_corner_routing", test_env, test_apb);
   endfunction
+
+  // Clear the error counters of the active ports and the model's counts
+  task clear_error_counters();
+    bit slave_error;
+    for (int p = 0; p < env.model.num_active(); p++)
+      for (int k = 0; k < 15; k++)
+        apb.write(COUNT_BASE + 12'(128 * p) + 12'h20 + 12'(4 * k), 32'h0, slave_error);
+    counters.clear();
+  endtask
+
+  // Compare every error counter of the active ports with the model
+  task check_error_counters();
+    bit slave_error;
+    bit [31:0] value;
+    for (int p = 0; p < env.model.num_active(); p++)
+      for (int k = 0; k < 15; k++) begin
+        apb.read(COUNT_BASE + 12'(128 * p) + 12'h20 + 12'(4 * k), value, slave_error);
+        if (slave_error || value != 32'(counters.errors[p][k]))
+          env.fail($sformatf("port %0d ERROR[%0d] counter %0d, the model counts %0d", p, k, value,
+                             counters.errors[p][k]));
+      end
+    progress("error counters checked against the model");
+  endtask
 
   function bit [63:0] root_memory(int i);
     return 64'h1000_0000 + 64'(64 * i);
@@ -18,6 +45,7 @@ class tb_corner_routing extends pza_test_base;
                          tlp.describe(), route.reason, reason));
       return;
     end
+    counters.count(env.model, ingress, tlp, route);
     env.partners[ingress].send(tlp);
     env.wait_cycles(8);
   endtask
@@ -52,7 +80,9 @@ class tb_corner_routing extends pza_test_base;
     for (int i = 0; i < 4; i++) reads.push_back(env.agents[requester].read(base + 64'(64 * i), 4));
     env.wait_cycles(400);
     foreach (env.agents[completer].held_answers[i]) begin
-      env.agents[completer].held_answers[i].ep = 1;
+      pza_tlp answer = env.agents[completer].held_answers[i];
+      answer.ep = 1;
+      counters.count(env.model, completer, answer, env.model.route(completer, answer.copy()));
       poisoned++;
     end
     env.agents[completer].release_answers();
@@ -75,6 +105,7 @@ class tb_corner_routing extends pza_test_base;
     enumerate();
     if (!enumerated) return;
     env.drain(20000);
+    clear_error_counters();
 
     begin_case("messages without data by ID to a peer, downstream and upstream");
     send_checked("Msg by ID to a peer", 1, id_message(1, port2_bus), "by ID to a peer", 2);
@@ -113,5 +144,6 @@ class tb_corner_routing extends pza_test_base;
       void'(env.agents[1].read(root_memory(80 + i), 4));
     end
     env.drain(20000);
+    check_error_counters();
   endtask
 endclass
