@@ -42,5 +42,10 @@ package pza_dv_pkg;
   `include "tb_cover_tracker.svh"
   `include "tb_cover_port_down.svh"
   `include "tb_cover_forwarding.svh"
+  `include "tb_corner_errors.svh"
+  `include "tb_corner_intx.svh"
+  `include "tb_corner_routing.svh"
+  `include "tb_corner_ordering.svh"
+  `include "tb_corner_bus_reset.svh"
 
 endpackage
