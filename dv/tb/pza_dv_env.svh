@@ -188,6 +188,8 @@ class pza_env;
   longint last_nak_sent[9];
   longint last_credit_update[9][3];
   longint room_before_update[9][3];
+  longint seen_header_limit[9][3];
+  longint header_room_before_update[9][3];
   bit seen_link_up[9];
   bit seen_drop_now[9];
   bit seen_disable_request[9];
@@ -341,7 +343,8 @@ class pza_env;
 
     // A TLP that the credits before the last UpdateFC could not take, sent soon after it
     if (last_credit_update[p][fc_class] >= 0 && cycle - last_credit_update[p][fc_class] < 64 &&
-        partner.adv_data[fc_class] != 0 && room_before_update[p][fc_class] < tlp.data_credits())
+        (partner.adv_data[fc_class] != 0 && room_before_update[p][fc_class] < tlp.data_credits() ||
+         partner.adv_hdr[fc_class] != 0 && header_room_before_update[p][fc_class] < 1))
       points.sample_credit(fc_class, CREDIT_HELD_UNTIL_RETURN);
   endfunction
 
@@ -401,13 +404,16 @@ class pza_env;
     for (int c = 0; c < 3; c++) begin
       if (partner.credits_used_up[c] != seen_used_up[p][c])
         points.sample_credit(fc_class_e'(c), CREDIT_EXHAUSTED);
-      if (partner.rx_sent_data[c] > seen_credit_limit[p][c] && seen_credit_limit[p][c] > 0 &&
+      if ((partner.rx_sent_data[c] > seen_credit_limit[p][c] && seen_credit_limit[p][c] > 0 ||
+           partner.rx_sent_hdr[c] > seen_header_limit[p][c] && seen_header_limit[p][c] > 0) &&
           partner.link_up) begin
         last_credit_update[p][c] = cycle;
         room_before_update[p][c] = seen_credit_limit[p][c] - partner.rx_used_data[c];
+        header_room_before_update[p][c] = seen_header_limit[p][c] - partner.rx_used_hdr[c];
       end
       seen_used_up[p][c] = partner.credits_used_up[c];
       seen_credit_limit[p][c] = partner.rx_sent_data[c];
+      seen_header_limit[p][c] = partner.rx_sent_hdr[c];
     end
 
     // Sample port-down requests of the switch here and link loss where the PHY drops the link
