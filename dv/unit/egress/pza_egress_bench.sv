@@ -112,6 +112,7 @@ module pza_egress_bench
   cpl_info_t egress_tracker_info;
   port_t egress_tracker_source;
   logic [8:0] tracker_egress_free_count;
+  logic [8:0] tracker_free_count_q;
   logic hotplug_port_down;
   logic hotplug_upstream_discard;
   logic egress_hotplug_stopped;
@@ -1214,6 +1215,7 @@ module pza_egress_bench
       releases  = 0;
       allocated = 0;
       answered  = 0;
+      tracker_free_count_q <= 9'(TRACKER_SIZE);
       tracker_egress_free_count <= 9'(TRACKER_SIZE);
     end else begin
       if (egress_tracker_alloc_valid) begin
@@ -1247,7 +1249,11 @@ module pza_egress_bench
         allocated = 0;
       end
       if (allocated > int'(TRACKER_SIZE)) fail("tracker overfilled");
-      tracker_egress_free_count <= 9'(int'(TRACKER_SIZE) - allocated);
+
+      // Show the count two cycles after the allocation, as the tracker's
+      // registered allocation and free count do
+      tracker_free_count_q <= 9'(int'(TRACKER_SIZE) - allocated);
+      tracker_egress_free_count <= tracker_free_count_q;
     end
   end
 
