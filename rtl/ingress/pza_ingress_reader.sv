@@ -32,6 +32,8 @@ module pza_ingress_reader
 
     // Write side state
     input end_status_t [2**$clog2(HEADERS)-1:0] store_end_status,
+    input logic [2**$clog2(HEADERS)-1:0] store_status_update,
+    input end_status_t [RX_HDR_BANKS-1:0] store_status_next,
     input logic store_open_valid,
     input hdr_index_t store_open_index,
     input granule_count_t store_open_placed,
@@ -108,6 +110,7 @@ module pza_ingress_reader
     logic actual_valid;
     logic count_asked;
     logic started;
+    logic skipped;
   } walk_t;
 
   // Walk queue occupancy
@@ -208,6 +211,7 @@ module pza_ingress_reader
 
   walk_t walk_in;
   logic  start_fetched_q;
+  logic  start_skipped_q;
 
   always_comb begin
     walk_in = '0;
@@ -221,6 +225,7 @@ module pza_ingress_reader
     walk_in.actual_valid = take_count_q[1];
     walk_in.count_asked = take_count_q[1];
     walk_in.started = start_fetched_q;
+    walk_in.skipped = start_skipped_q;
   end
 
   // End status of the fetch and head jobs
@@ -326,6 +331,21 @@ module pza_ingress_reader
     count_stage_job_q <= {count_stage_job_q[0], count_ask_job};
   end
 
+  // Look up the end status of a job a cycle before it is pushed, and take a
+  // status written in that cycle from the store. The lookup does not fit in
+  // the cycle of the push, which also issues the job's first group row.
+  hdr_index_t stage_index_q;
+  end_status_t start_held_q;
+  end_status_t start_next_q;
+  logic start_update_q;
+
+  always_ff @(posedge clk) begin
+    stage_index_q  <= taken_job.desc.hdr_index;
+    start_held_q   <= end_status[HEADER_INDEX_W'(stage_index_q)];
+    start_next_q   <= store_status_next[hdr_index_bank(stage_index_q)];
+    start_update_q <= store_status_update[HEADER_INDEX_W'(stage_index_q)];
+  end
+
   // Fetch a job entering an empty fetch stage in the cycle it is pushed
   end_status_t take_status;
   end_status_t start_status;
@@ -338,7 +358,7 @@ module pza_ingress_reader
   end_status_t target_status;
 
   assign take_status = end_status[HEADER_INDEX_W'(queue_ingress_xfer_desc.hdr_index)];
-  assign start_status = end_status[HEADER_INDEX_W'(start_job.desc.hdr_index)];
+  assign start_status = start_update_q ? start_next_q : start_held_q;
   assign target_bypass = (fetch_pending_q == '0);
   assign target_valid = fetch_valid || walk_push;
   assign target_job = target_bypass ? walk_in : fetch_job;
@@ -369,7 +389,11 @@ module pza_ingress_reader
   logic take_stored;
   logic take_zero_rows;
   logic take_single_granule;
+  logic take_many_rows;
   logic stage_valid_q;
+  logic stage_many_rows_q;
+  logic stage_skipped_q;
+  logic early_skip;
   logic stage_stored_q;
   logic stage_zero_rows_q;
   logic stage_single_granule_q;
@@ -389,16 +413,22 @@ module pza_ingress_reader
   assign take_zero_rows = queue_ingress_xfer_desc.synthesized ||
       (take_stored && queue_ingress_xfer_desc.payload_dw == '0);
   assign take_single_granule = queue_ingress_xfer_desc.payload_dw <= 11'd4;
+  assign take_many_rows = queue_ingress_xfer_desc.payload_dw > 11'd32;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q   <= 1'b0;
       stage_fetched_q <= 1'b0;
+      stage_skipped_q <= 1'b0;
       start_fetched_q <= 1'b0;
+      start_skipped_q <= 1'b0;
     end else begin
       stage_valid_q   <= job_take;
       stage_fetched_q <= job_take && take_early && early_issue;
+      stage_skipped_q <= job_take && take_early && early_issue && early_skip;
       start_fetched_q <= stage_valid_q && (stage_fetched_q || (stage_early && early_issue));
+      start_skipped_q <= stage_valid_q &&
+          (stage_skipped_q || (stage_early && early_issue && early_skip));
     end
   end
 
@@ -407,6 +437,7 @@ module pza_ingress_reader
       stage_stored_q <= take_stored && queue_ingress_xfer_desc.payload_dw != '0;
       stage_zero_rows_q <= transfer_take && take_zero_rows;
       stage_single_granule_q <= take_single_granule;
+      stage_many_rows_q <= take_many_rows;
       stage_group_index_q <= queue_ingress_xfer_desc.group_index;
     end
   end
@@ -424,6 +455,9 @@ module pza_ingress_reader
   logic [2:0] row_fifo_count_q;
   group_index_t [1:0] row_head_index;
   group_row_t [1:0] row_head_entries;
+  logic [1:0] row_head_complete;
+  logic [1:0] row_free_valid;
+  group_index_t [1:0] row_free_index;
 
   pza_ingress_reader_fetch #(
       .GROUP_ROWS (GROUP_ROWS),
@@ -441,11 +475,16 @@ module pza_ingress_reader
       .fetch_first_bank(target_job.first_bank),
       .fetch_expected(target_job.expected),
       .fetch_started(target_job.started),
+      .fetch_skipped(target_job.skipped),
       .fetch_next_job(fetch_next_job),
       .fetch_free(fetch_free),
       .early_valid(stage_early || take_early),
       .early_group_index(stage_early ? stage_group_index_q : queue_ingress_xfer_desc.group_index),
+      .early_many_rows(stage_early ? stage_many_rows_q : take_many_rows),
       .early_issue(early_issue),
+      .early_skip(early_skip),
+      .row_free_valid(row_free_valid),
+      .row_free_index(row_free_index),
       .store_open_valid(store_open_valid),
       .store_open_index(store_open_index),
       .store_open_placed(store_open_placed),
@@ -462,19 +501,25 @@ module pza_ingress_reader
       .row_pop_count(row_pop_count),
       .row_count(row_fifo_count_q),
       .row_head_index(row_head_index),
-      .row_head_entries(row_head_entries)
+      .row_head_entries(row_head_entries),
+      .row_head_complete(row_head_complete)
   );
 
   // Rows ready for the read stage
   typedef struct packed {
     group_index_t index;
-    group_row_t   entries;
+    logic complete;
+    group_row_t entries;
   } fetched_row_t;
 
   fetched_row_t [1:0] row_fifo_q;
 
   for (genvar entry = 0; entry < 2; entry++) begin : g_row_head
-    assign row_fifo_q[entry] = '{index: row_head_index[entry], entries: row_head_entries[entry]};
+    assign row_fifo_q[entry] = '{
+            index: row_head_index[entry],
+            complete: row_head_complete[entry],
+            entries: row_head_entries[entry]
+        };
   end
 
   // Stage A: one crossbar row or one free step per cycle
@@ -509,10 +554,24 @@ module pza_ingress_reader
     head_outputs = granule_count_t'((10'(head_granules) + 10'd7) >> 3);
   end
 
+  // Keep the last row popped. A job that starts in that row uses it again,
+  // as the fetch skipped it by the same rule.
+  logic last_pop_valid_q;
+  fetched_row_t last_pop_q;
+  logic reuse_first;
+  logic carry_now;
+
+  assign reuse_first = (out_index_q == '0) && last_pop_valid_q && last_pop_q.complete &&
+      (last_pop_q.index == head_job.job.desc.group_index);
+  assign carry_now = carry_valid_q || reuse_first;
+
   // Rows of the current output
   logic lo_needed;
+  // Only the last row popped keeps its complete flag
+  /* verilator lint_off UNUSEDSIGNAL */
   fetched_row_t hi_row;
   fetched_row_t lo_row;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic rows_ready;
   logic [1:0] pops_needed;
   logic last_output;
@@ -521,9 +580,15 @@ module pza_ingress_reader
   always_comb begin
     out_start = (GRANULE_COUNT_W + 2)'(out_index_q) << 3;
     lo_needed = (s0 != '0) && ((GRANULE_COUNT_W + 2)'(head_granules) > out_start + 11'd8 - 11'(s0));
-    hi_row = carry_valid_q ? carry_row_q : row_fifo_q[0];
-    lo_row = carry_valid_q ? row_fifo_q[0] : row_fifo_q[1];
-    pops_needed = 2'(!carry_valid_q) + 2'(lo_needed);
+    if (carry_valid_q) begin
+      hi_row = carry_row_q;
+    end else if (reuse_first) begin
+      hi_row = last_pop_q;
+    end else begin
+      hi_row = row_fifo_q[0];
+    end
+    lo_row = carry_now ? row_fifo_q[0] : row_fifo_q[1];
+    pops_needed = 2'(!carry_now) + 2'(lo_needed);
     rows_ready = (row_fifo_count_q >= 3'(pops_needed));
     last_output = (out_index_q + 1'b1 >= head_outputs);
   end
@@ -607,6 +672,33 @@ module pza_ingress_reader
     end
   end
 
+  // Track the last row popped, and forget it once the row is returned
+  fetched_row_t popped_row;
+  logic popped_freed;
+  logic last_freed;
+
+  assign popped_row = (row_pop_count == 2'd2) ? row_fifo_q[1] : row_fifo_q[0];
+  assign popped_freed = (row_free_valid[0] && row_free_index[0] == popped_row.index) ||
+      (row_free_valid[1] && row_free_index[1] == popped_row.index);
+  assign last_freed = (row_free_valid[0] && row_free_index[0] == last_pop_q.index) ||
+      (row_free_valid[1] && row_free_index[1] == last_pop_q.index);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_pop_valid_q <= 1'b0;
+    end else if (row_pop_count != '0) begin
+      last_pop_valid_q <= !popped_freed;
+    end else if (last_freed) begin
+      last_pop_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_pop_count != '0) begin
+      last_pop_q <= popped_row;
+    end
+  end
+
   assign walk_pop = job_done;
 
   // Granules of the current output by sub-bank
@@ -661,6 +753,8 @@ module pza_ingress_reader
       .out_start                (out_start),
       .reader_granule_free_valid(reader_granule_free_valid),
       .reader_granule_free_addr (reader_granule_free_addr),
+      .row_free_valid           (row_free_valid),
+      .row_free_index           (row_free_index),
       .reader_group_free_valid  (reader_group_free_valid),
       .reader_group_free_index  (reader_group_free_index)
   );

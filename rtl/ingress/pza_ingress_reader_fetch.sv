@@ -23,13 +23,20 @@ module pza_ingress_reader_fetch
     input logic [SUB_BANK_W-1:0] fetch_first_bank,
     input granule_count_t fetch_expected,
     input logic fetch_started,
+    input logic fetch_skipped,
     output logic fetch_next_job,
     output logic fetch_free,
 
     // First row of a stored transfer ahead of its walk entry
     input logic early_valid,
     input group_index_t early_group_index,
+    input logic early_many_rows,
     output logic early_issue,
+    output logic early_skip,
+
+    // Group rows returned to the free list
+    input logic [1:0] row_free_valid,
+    input group_index_t [1:0] row_free_index,
 
     // Write side state
     input logic store_open_valid,
@@ -52,7 +59,8 @@ module pza_ingress_reader_fetch
     input logic [1:0] row_pop_count,
     output logic [2:0] row_count,
     output group_index_t [1:0] row_head_index,
-    output group_row_t [1:0] row_head_entries
+    output group_row_t [1:0] row_head_entries,
+    output logic [1:0] row_head_complete
 );
 
   function automatic granule_count_t rows_of(logic [SUB_BANK_W-1:0] first_bank,
@@ -81,9 +89,27 @@ module pza_ingress_reader_fetch
   granule_count_t fetch_need;
   logic fetch_allowed;
 
-  assign fetch_rows  = rows_of(fetch_first_bank, fetch_granules);
-  assign rows_issued = fetch_row_q + granule_count_t'(fetch_started);
-  assign next_index  = link_bypass_q ? link_bypass_next_q : link_data;
+  // Remember the last row issued. A job whose first row is that row, and
+  // that row was complete when read, skips it, because stage A still holds it.
+  logic last_valid_q;
+  logic last_complete_q;
+  group_index_t last_index_q;
+  logic skip_now;
+  logic early_match;
+
+  function automatic logic last_match(logic valid, logic complete, group_index_t last,
+                                      group_index_t index);
+    return valid && complete && (last == index);
+  endfunction
+
+  assign skip_now = fetch_valid && (fetch_row_q == '0) && !fetch_started && !fetch_skipped &&
+      last_match(last_valid_q, last_complete_q, last_index_q, fetch_group_index);
+  assign early_match = last_match(last_valid_q, last_complete_q, last_index_q, early_group_index);
+
+  assign fetch_rows = rows_of(fetch_first_bank, fetch_granules);
+  assign rows_issued = fetch_row_q + granule_count_t'(fetch_started) +
+      granule_count_t'(fetch_skipped) + granule_count_t'(skip_now);
+  assign next_index = link_bypass_q ? link_bypass_next_q : link_data;
 
   always_comb begin
     logic [GRANULE_COUNT_W+1:0] row_end;
@@ -102,15 +128,19 @@ module pza_ingress_reader_fetch
     fetch_free = !fetch_valid || (fetch_next_job && !fetch_issue);
   end
 
-  // Keep the early issue apart, because the reader's early request depends on fetch_free
-  assign early_issue = early_valid && !fetch_issue && row_room;
-  assign row_issue   = fetch_issue || early_issue;
+  // Keep the early issue apart, because the reader's early request depends on fetch_free.
+  // An early job that skips its first row is fetched ahead only if it surely
+  // has a second row.
+  assign early_issue = early_valid && (!early_match || early_many_rows) && !fetch_issue &&
+      row_room;
+  assign early_skip = early_match;
+  assign row_issue = fetch_issue || early_issue;
 
   // Follow the links of the TLP's rows
   group_index_t fetch_address;
   always_comb begin
     if (early_issue) begin
-      fetch_address = early_group_index;
+      fetch_address = early_match ? next_index : early_group_index;
     end else if (rows_issued == '0) begin
       fetch_address = fetch_group_index;
     end else begin
@@ -171,8 +201,8 @@ module pza_ingress_reader_fetch
     end else begin
       if (fetch_next_job) begin
         fetch_row_q <= '0;
-      end else if (fetch_issue) begin
-        fetch_row_q <= fetch_row_q + 1'b1;
+      end else if (fetch_issue || skip_now) begin
+        fetch_row_q <= fetch_row_q + granule_count_t'(fetch_issue) + granule_count_t'(skip_now);
       end
       if (row_issue) begin
         link_bypass_q <= next_bypass;
@@ -188,9 +218,30 @@ module pza_ingress_reader_fetch
     end
   end
 
+  // Track the last row issued, and forget it once the row is returned
+  logic row_complete;
+
+  assign row_complete = (fetch_address != store_active_row);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+      last_complete_q <= 1'b0;
+      last_index_q <= '0;
+    end else if (row_issue) begin
+      last_valid_q <= 1'b1;
+      last_complete_q <= row_complete;
+      last_index_q <= fetch_address;
+    end else if ((row_free_valid[0] && row_free_index[0] == last_index_q) ||
+                 (row_free_valid[1] && row_free_index[1] == last_index_q)) begin
+      last_valid_q <= 1'b0;
+    end
+  end
+
   // Carry bypassed rows beside the group table read
   logic [1:0] row_stage_valid_q;
   logic [1:0] row_stage_bypass_q;
+  logic [1:0] row_stage_complete_q;
   group_row_t [1:0] row_stage_entries_q;
   group_index_t [1:0] row_stage_index_q;
 
@@ -204,6 +255,7 @@ module pza_ingress_reader_fetch
 
   always_ff @(posedge clk) begin
     row_stage_bypass_q  <= {row_stage_bypass_q[0], row_bypass};
+    row_stage_complete_q <= {row_stage_complete_q[0], row_complete};
     row_stage_entries_q <= {row_stage_entries_q[0], row_bypass_entries};
     row_stage_index_q   <= {row_stage_index_q[0], fetch_address};
   end
@@ -211,13 +263,15 @@ module pza_ingress_reader_fetch
   // Rows ready for the read stage
   typedef struct packed {
     group_index_t index;
-    group_row_t   entries;
+    logic complete;
+    group_row_t entries;
   } fetched_row_t;
 
   fetched_row_t [ROW_FIFO-1:0] row_fifo_q;
   fetched_row_t row_arrival;
 
   assign row_arrival.index = row_stage_index_q[1];
+  assign row_arrival.complete = row_stage_complete_q[1];
   assign row_arrival.entries = row_stage_bypass_q[1] ? row_stage_entries_q[1] : unpack_group_row(
       group_read_data
   );
@@ -252,11 +306,13 @@ module pza_ingress_reader_fetch
 
   always_comb begin
     for (int unsigned entry = 0; entry < 2; entry++) begin
-      row_head_index[entry]   = row_fifo_q[entry].index;
+      row_head_index[entry] = row_fifo_q[entry].index;
       row_head_entries[entry] = row_fifo_q[entry].entries;
+      row_head_complete[entry] = row_fifo_q[entry].complete;
       if (row_fifo_count_q == 3'(entry)) begin
-        row_head_index[entry]   = row_arrival.index;
+        row_head_index[entry] = row_arrival.index;
         row_head_entries[entry] = row_arrival.entries;
+        row_head_complete[entry] = row_arrival.complete;
       end
     end
   end

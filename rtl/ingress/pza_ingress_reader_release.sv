@@ -24,6 +24,10 @@ module pza_ingress_reader_release
     input granule_count_t out_index,
     input logic [GRANULE_COUNT_W+1:0] out_start,
 
+    // Rows found free in this step
+    output logic [1:0] row_free_valid,
+    output group_index_t [1:0] row_free_index,
+
     // Storage returned to the free lists
     output logic [SUB_BANKS-1:0] reader_granule_free_valid,
     output granule_addr_t [SUB_BANKS-1:0] reader_granule_free_addr,
@@ -96,6 +100,9 @@ module pza_ingress_reader_release
       end
     end
   end
+
+  assign row_free_valid = row_release;
+  assign row_free_index = row_release_index;
 
   // Queue row returns, one per cycle to the free list
 

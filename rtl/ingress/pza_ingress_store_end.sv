@@ -56,6 +56,8 @@ module pza_ingress_store_end
 
     // End status of every header, padded to a power of two
     output end_status_t [STATUS_ENTRIES-1:0] store_end_status,
+    output logic [STATUS_ENTRIES-1:0] store_status_update,
+    output end_status_t [RX_HDR_BANKS-1:0] store_status_next,
 
     // Credits consumed and returned at once, per class
     output logic [NUM_CLASSES-1:0][ 3:0] store_consumed_hdr,
@@ -232,12 +234,17 @@ module pza_ingress_store_end
   // Lay the table out by header index, row above bank, with zeros past the last row
   always_comb begin
     store_end_status = '0;
+    store_status_update = '0;
     for (int unsigned row = 0; row < HDR_BANK_ROWS; row++) begin
       for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
         store_end_status[row*RX_HDR_BANKS+bank] = status_q[bank][row];
+        store_status_update[row*RX_HDR_BANKS+bank] = end_select[bank][row];
       end
     end
   end
+
+  // Show the status written this cycle, so the reader can look one cycle ahead
+  assign store_status_next = end_delay_state_q[1];
 
   // Start details per header, read by the reader
   logic [RX_HDR_BANKS-1:0] start_write;
@@ -296,6 +303,26 @@ module pza_ingress_store_end
     end
   end
 
+  // Write the table a cycle after placement, to keep the counts off the
+  // placement path. The reader asks for a count only after the end status,
+  // which comes a cycle later still.
+  logic [RX_HDR_BANKS-1:0] count_write_q;
+  logic [RX_HDR_BANKS-1:0][ROW_W-1:0] count_row_q;
+  granule_count_t [RX_HDR_BANKS-1:0] count_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_write_q <= '0;
+    end else begin
+      count_write_q <= count_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    count_row_q  <= count_row;
+    count_data_q <= count_data;
+  end
+
   for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_count
     pza_ram_2p #(
         .WIDTH    (GRANULE_COUNT_W),
@@ -306,9 +333,9 @@ module pza_ingress_store_end
         .read_enable  (reader_count_read[bank]),
         .read_address (bank_address(reader_count_row[bank])),
         .read_data    (store_reader_count[bank]),
-        .write_enable (count_write[bank]),
-        .write_address(count_row[bank]),
-        .write_data   (count_data[bank])
+        .write_enable (count_write_q[bank]),
+        .write_address(count_row_q[bank]),
+        .write_data   (count_data_q[bank])
     );
   end
 
