@@ -163,7 +163,8 @@ module pza_ingress
   hdr_row_t [RX_HDR_BANKS-1:0] check_first_row;
   logic [RX_HDR_BANKS-1:0][DW_BITS-1:0] first_dw;
   end_status_t [2**$clog2(HEADERS)-1:0] end_status;
-  logic [2**$clog2(HEADERS)-1:0] status_update;
+  logic [RX_HDR_BANKS-1:0] status_write;
+  logic [RX_HDR_BANKS-1:0][$clog2(HEADERS)-4:0] status_row;
   end_status_t [RX_HDR_BANKS-1:0] status_next;
   logic open_valid;
   hdr_index_t open_index;
@@ -224,7 +225,8 @@ module pza_ingress
       .check_first_row             (check_first_row),
       .store_check_first_dw        (first_dw),
       .store_end_status            (end_status),
-      .store_status_update         (status_update),
+      .store_status_write          (status_write),
+      .store_status_row            (status_row),
       .store_status_next           (status_next),
       .store_open_valid            (open_valid),
       .store_open_index            (open_index),
@@ -342,7 +344,8 @@ module pza_ingress
       .check_reader_free_group_index(check_free_group_index),
       .cfg_route_table              (cfg_route_table),
       .store_end_status             (end_status),
-      .store_status_update          (status_update),
+      .store_status_write           (status_write),
+      .store_status_row             (status_row),
       .store_status_next            (status_next),
       .store_open_valid             (open_valid),
       .store_open_index             (open_index),

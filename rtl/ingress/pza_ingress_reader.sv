@@ -32,7 +32,8 @@ module pza_ingress_reader
 
     // Write side state
     input end_status_t [2**$clog2(HEADERS)-1:0] store_end_status,
-    input logic [2**$clog2(HEADERS)-1:0] store_status_update,
+    input logic [RX_HDR_BANKS-1:0] store_status_write,
+    input logic [RX_HDR_BANKS-1:0][$clog2(HEADERS)-4:0] store_status_row,
     input end_status_t [RX_HDR_BANKS-1:0] store_status_next,
     input logic store_open_valid,
     input hdr_index_t store_open_index,
@@ -111,6 +112,7 @@ module pza_ingress_reader
     logic count_asked;
     logic started;
     logic skipped;
+    end_status_t status;
   } walk_t;
 
   // Walk queue occupancy
@@ -210,8 +212,9 @@ module pza_ingress_reader
   );
 
   walk_t walk_in;
-  logic  start_fetched_q;
-  logic  start_skipped_q;
+  logic start_fetched_q;
+  logic start_skipped_q;
+  end_status_t start_status;
 
   always_comb begin
     walk_in = '0;
@@ -226,6 +229,7 @@ module pza_ingress_reader
     walk_in.count_asked = take_count_q[1];
     walk_in.started = start_fetched_q;
     walk_in.skipped = start_skipped_q;
+    walk_in.status = start_status;
   end
 
   // End status of the fetch and head jobs
@@ -258,8 +262,8 @@ module pza_ingress_reader
 
   assign end_status   = (2 ** HEADER_INDEX_W * $bits(end_status_t))'(store_end_status);
 
-  assign fetch_status = end_status[HEADER_INDEX_W'(fetch_job.job.desc.hdr_index)];
-  assign head_status  = end_status[HEADER_INDEX_W'(head_job.job.desc.hdr_index)];
+  assign fetch_status = fetch_job.status;
+  assign head_status  = head_job.status;
 
   function automatic logic status_bad(end_status_t status);
     return status.done && !(status.link_good && status.length_ok && !status.overflow);
@@ -339,16 +343,22 @@ module pza_ingress_reader
   end_status_t start_next_q;
   logic start_update_q;
 
+  // The status table is laid out row above bank, so the low index bits are the bank
+  function automatic logic status_written(
+      logic [RX_HDR_BANKS-1:0] write, logic [RX_HDR_BANKS-1:0][HEADER_INDEX_W-4:0] row,
+      logic [HEADER_INDEX_W-1:0] index);
+    return write[index[2:0]] && (row[index[2:0]] == index[HEADER_INDEX_W-1:3]);
+  endfunction
+
   always_ff @(posedge clk) begin
     stage_index_q  <= taken_job.desc.hdr_index;
     start_held_q   <= end_status[HEADER_INDEX_W'(stage_index_q)];
     start_next_q   <= store_status_next[hdr_index_bank(stage_index_q)];
-    start_update_q <= store_status_update[HEADER_INDEX_W'(stage_index_q)];
+    start_update_q <= status_written(store_status_write, store_status_row, HEADER_INDEX_W'(stage_index_q));
   end
 
   // Fetch a job entering an empty fetch stage in the cycle it is pushed
   end_status_t take_status;
-  end_status_t start_status;
   logic target_bypass;
   logic target_valid;
   // The fetch uses only the row fields of its job
@@ -815,11 +825,22 @@ module pza_ingress_reader
     end
   end
 
+  // Each entry keeps its own copy of the end status, so the fetch and stage A
+  // never select from the whole table
   for (genvar entry = 0; entry < JOBS; entry++) begin : g_walk
     always_ff @(posedge clk) begin
       if (walk_push && walk_tail_q == JOB_W'(entry)) begin
         walk_q[entry] <= walk_in;
+        if (status_written(store_status_write, store_status_row,
+                           HEADER_INDEX_W'(walk_in.job.desc.hdr_index))) begin
+          walk_q[entry].status <= store_status_next[hdr_index_bank(walk_in.job.desc.hdr_index)];
+        end
       end else begin
+        if (status_written(
+                store_status_write, store_status_row, HEADER_INDEX_W'(walk_q[entry].job.desc.hdr_index)
+            )) begin
+          walk_q[entry].status <= store_status_next[hdr_index_bank(walk_q[entry].job.desc.hdr_index)];
+        end
         if (count_ask && count_ask_job == JOB_W'(entry)) begin
           walk_q[entry].count_asked <= 1'b1;
         end

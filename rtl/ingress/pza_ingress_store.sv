@@ -53,7 +53,8 @@ module pza_ingress_store
 
     // End status of every header, padded to a power of two
     output end_status_t [STATUS_ENTRIES-1:0] store_end_status,
-    output logic [STATUS_ENTRIES-1:0] store_status_update,
+    output logic [RX_HDR_BANKS-1:0] store_status_write,
+    output logic [RX_HDR_BANKS-1:0][$clog2(STATUS_ENTRIES)-4:0] store_status_row,
     output end_status_t [RX_HDR_BANKS-1:0] store_status_next,
 
     // Open TLP and group rows not yet in the group table
@@ -742,7 +743,8 @@ module pza_ingress_store
       .reader_count_row       (reader_count_row),
       .store_reader_count     (store_reader_count),
       .store_end_status       (store_end_status),
-      .store_status_update    (store_status_update),
+      .store_status_write     (store_status_write),
+      .store_status_row       (store_status_row),
       .store_status_next      (store_status_next),
       .store_consumed_hdr     (store_consumed_hdr),
       .store_consumed_data    (store_consumed_data),

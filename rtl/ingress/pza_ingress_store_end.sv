@@ -56,7 +56,8 @@ module pza_ingress_store_end
 
     // End status of every header, padded to a power of two
     output end_status_t [STATUS_ENTRIES-1:0] store_end_status,
-    output logic [STATUS_ENTRIES-1:0] store_status_update,
+    output logic [RX_HDR_BANKS-1:0] store_status_write,
+    output logic [RX_HDR_BANKS-1:0][$clog2(STATUS_ENTRIES)-4:0] store_status_row,
     output end_status_t [RX_HDR_BANKS-1:0] store_status_next,
 
     // Credits consumed and returned at once, per class
@@ -234,17 +235,21 @@ module pza_ingress_store_end
   // Lay the table out by header index, row above bank, with zeros past the last row
   always_comb begin
     store_end_status = '0;
-    store_status_update = '0;
     for (int unsigned row = 0; row < HDR_BANK_ROWS; row++) begin
       for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
         store_end_status[row*RX_HDR_BANKS+bank] = status_q[bank][row];
-        store_status_update[row*RX_HDR_BANKS+bank] = end_select[bank][row];
       end
     end
   end
 
-  // Show the status written this cycle, so the reader can look one cycle ahead
-  assign store_status_next = end_delay_state_q[1];
+  // Show the status written this cycle, so the reader can keep its own copies
+  always_comb begin
+    for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
+      store_status_write[bank] = end_delay_write_q[1][bank];
+      store_status_row[bank] = end_delay_row_q[1][bank];
+      store_status_next[bank] = end_delay_state_q[1][bank];
+    end
+  end
 
   // Start details per header, read by the reader
   logic [RX_HDR_BANKS-1:0] start_write;
