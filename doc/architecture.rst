@@ -205,14 +205,26 @@ order. A job that enters an empty fetch stage is fetched in the cycle it is
 pushed. Back-to-back bookings therefore reach the crossbar with no idle cycle
 between them.
 
-The reader still reads one group row a cycle, and the group table is not yet
-banked by row parity. A TLP whose payload starts inside a group row spans one
-group row more than its crossbar rows, so it costs the reader one cycle more.
+A TLP whose payload starts inside a group row shares that row with the TLP
+before it in the stream. The fetch remembers the last row it issued, and stage
+A remembers the last row it popped. A job whose first row is that row skips the
+fetch of it, and stage A uses its own copy, so the shared row is read once. This
+holds only for a row that was complete when it was read (not taken from the
+row being filled), and both sides forget the row as soon as it is returned to
+the free list. The rule is applied in the fetch and in stage A from the same
+state, because rows reach stage A in the order they are issued. A stored
+transfer whose first row is skipped is fetched ahead from its second row, if
+its payload is longer than 128 bytes.
+
+The group table is not banked by row parity, and the reader reads one group row
+a cycle. A TLP that starts inside a group row therefore costs one cycle more
+when the TLP before it in the stream was not the last job the reader walked.
 The table gives the reader cycles measured on held bursts with the crossbar
 always ready (``make test.ingress_reader_rate``). The budget is one cycle per
-crossbar row, per header-only TLP and per release step. The bursts that exceed
-it are a known issue, and at x8 and x4 they include every burst of short
-writes.
+crossbar row, per header-only TLP and per release step. A one-row transfer
+holds its booking for seven cycles from the take until its last row leaves for
+the crossbar, so the x8 and x4 readers, with five and two transfers, miss the
+budget on short writes. That is a known issue.
 
 .. list-table:: Reader cycles for held bursts
    :header-rows: 1
@@ -231,9 +243,9 @@ writes.
      - 4
      - 4
    * - A 4-byte write and 23 256-byte writes from granule 1 (47 rows)
-     - 70
-     - 70
-     - 103
+     - 47
+     - 47
+     - 91
    * - 24 128-byte writes (24 rows)
      - 24
      - 32
@@ -246,6 +258,15 @@ writes.
      - 46
      - 46
      - 54
+
+Each walk entry of the reader keeps its own copy of its header's end status.
+The store shows the status row that it writes in each header bank, and the
+reader updates the copies from it. A job's status is looked up in the whole
+table one cycle before the job enters the walk queue, with that cycle's write
+applied, because the lookup does not fit in the cycle that also issues the
+job's first group row. The final granule count of each header is written to
+its table a cycle after placement, which is still before the end status
+appears, and the reader asks for a count only after it sees the end status.
 
 When the upstream link leaves DL_Active, or port-down of port 0 rises on a hot
 reset, the check and route stage drops every header of the old link session

@@ -344,17 +344,19 @@ module pza_ingress_reader
   logic start_update_q;
 
   // The status table is laid out row above bank, so the low index bits are the bank
-  function automatic logic status_written(
-      logic [RX_HDR_BANKS-1:0] write, logic [RX_HDR_BANKS-1:0][HEADER_INDEX_W-4:0] row,
-      logic [HEADER_INDEX_W-1:0] index);
+  function automatic logic status_written(logic [RX_HDR_BANKS-1:0] write,
+                                          logic [RX_HDR_BANKS-1:0][HEADER_INDEX_W-4:0] row,
+                                          logic [HEADER_INDEX_W-1:0] index);
     return write[index[2:0]] && (row[index[2:0]] == index[HEADER_INDEX_W-1:3]);
   endfunction
 
   always_ff @(posedge clk) begin
-    stage_index_q  <= taken_job.desc.hdr_index;
-    start_held_q   <= end_status[HEADER_INDEX_W'(stage_index_q)];
-    start_next_q   <= store_status_next[hdr_index_bank(stage_index_q)];
-    start_update_q <= status_written(store_status_write, store_status_row, HEADER_INDEX_W'(stage_index_q));
+    stage_index_q <= taken_job.desc.hdr_index;
+    start_held_q <= end_status[HEADER_INDEX_W'(stage_index_q)];
+    start_next_q <= store_status_next[hdr_index_bank(stage_index_q)];
+    start_update_q <= status_written(
+        store_status_write, store_status_row, HEADER_INDEX_W'(stage_index_q)
+    );
   end
 
   // Fetch a job entering an empty fetch stage in the cycle it is pushed
@@ -433,7 +435,7 @@ module pza_ingress_reader
       start_fetched_q <= 1'b0;
       start_skipped_q <= 1'b0;
     end else begin
-      stage_valid_q   <= job_take;
+      stage_valid_q <= job_take;
       stage_fetched_q <= job_take && take_early && early_issue;
       stage_skipped_q <= job_take && take_early && early_issue && early_skip;
       start_fetched_q <= stage_valid_q && (stage_fetched_q || (stage_early && early_issue));
@@ -831,15 +833,19 @@ module pza_ingress_reader
     always_ff @(posedge clk) begin
       if (walk_push && walk_tail_q == JOB_W'(entry)) begin
         walk_q[entry] <= walk_in;
-        if (status_written(store_status_write, store_status_row,
-                           HEADER_INDEX_W'(walk_in.job.desc.hdr_index))) begin
+        if (status_written(
+                store_status_write, store_status_row, HEADER_INDEX_W'(walk_in.job.desc.hdr_index)
+            )) begin
           walk_q[entry].status <= store_status_next[hdr_index_bank(walk_in.job.desc.hdr_index)];
         end
       end else begin
         if (status_written(
-                store_status_write, store_status_row, HEADER_INDEX_W'(walk_q[entry].job.desc.hdr_index)
+                store_status_write,
+                store_status_row,
+                HEADER_INDEX_W'(walk_q[entry].job.desc.hdr_index)
             )) begin
-          walk_q[entry].status <= store_status_next[hdr_index_bank(walk_q[entry].job.desc.hdr_index)];
+          walk_q[entry].status <=
+              store_status_next[hdr_index_bank(walk_q[entry].job.desc.hdr_index)];
         end
         if (count_ask && count_ask_job == JOB_W'(entry)) begin
           walk_q[entry].count_asked <= 1'b1;

@@ -103,7 +103,9 @@ module pza_ingress_reader_fetch
   endfunction
 
   assign skip_now = fetch_valid && (fetch_row_q == '0) && !fetch_started && !fetch_skipped &&
-      last_match(last_valid_q, last_complete_q, last_index_q, fetch_group_index);
+      last_match(
+      last_valid_q, last_complete_q, last_index_q, fetch_group_index
+  );
   assign early_match = last_match(last_valid_q, last_complete_q, last_index_q, early_group_index);
 
   assign fetch_rows = rows_of(fetch_first_bank, fetch_granules);
@@ -131,8 +133,7 @@ module pza_ingress_reader_fetch
   // Keep the early issue apart, because the reader's early request depends on fetch_free.
   // An early job that skips its first row is fetched ahead only if it surely
   // has a second row.
-  assign early_issue = early_valid && (!early_match || early_many_rows) && !fetch_issue &&
-      row_room;
+  assign early_issue = early_valid && (!early_match || early_many_rows) && !fetch_issue && row_room;
   assign early_skip = early_match;
   assign row_issue = fetch_issue || early_issue;
 
@@ -254,10 +255,10 @@ module pza_ingress_reader_fetch
   end
 
   always_ff @(posedge clk) begin
-    row_stage_bypass_q  <= {row_stage_bypass_q[0], row_bypass};
+    row_stage_bypass_q <= {row_stage_bypass_q[0], row_bypass};
     row_stage_complete_q <= {row_stage_complete_q[0], row_complete};
     row_stage_entries_q <= {row_stage_entries_q[0], row_bypass_entries};
-    row_stage_index_q   <= {row_stage_index_q[0], fetch_address};
+    row_stage_index_q <= {row_stage_index_q[0], fetch_address};
   end
 
   // Rows ready for the read stage

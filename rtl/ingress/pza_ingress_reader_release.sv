@@ -106,7 +106,7 @@ module pza_ingress_reader_release
 
   // Queue row returns, one per cycle to the free list
 
-  assign release_pop  = (release_count_q != '0);
+  assign release_pop = (release_count_q != '0);
   assign release_kept = release_count_q - 3'(release_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin

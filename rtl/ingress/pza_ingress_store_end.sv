@@ -246,8 +246,8 @@ module pza_ingress_store_end
   always_comb begin
     for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
       store_status_write[bank] = end_delay_write_q[1][bank];
-      store_status_row[bank] = end_delay_row_q[1][bank];
-      store_status_next[bank] = end_delay_state_q[1][bank];
+      store_status_row[bank]   = end_delay_row_q[1][bank];
+      store_status_next[bank]  = end_delay_state_q[1][bank];
     end
   end
 

@@ -30,7 +30,7 @@ What is built, and what the tests show of it:
 | Lane map and memory bank pool, per strap | `rtl/pza_lane_map.sv`, `rtl/pza_bank_pool.sv` | top-level tests at x16, x8 and x4 |
 | Receive marker alignment on the strapped lanes | `rtl/pza_rx_align.sv` | top-level tests at every strap, bound checker |
 | Data link layer: sequence numbers, LCRC lanes, Ack/Nak with coalescing within the AckNak latency limit, replay buffer, replay timer and REPLAY_NUM rollover, InitFC/UpdateFC, Scaled Flow Control, PM_Enter_L1, transmit packing with a TLP starting in the beat where the previous one ends | `rtl/link/` | 65 tests of its own (`dv/link`), Ack/Nak models (`model/`) |
-| Ingress: wire-rate header and payload store in 16-byte granules (20 KiB and 224 headers per quad), header placement in the bank with the most free entries, header checks, routing, configuration write commit, dedicated credits per class with the link's Scaled Flow Control state, a release queue for every TLP that leaves without a transfer | `rtl/ingress/` | `ingress_unit`, top-level tests at every strap, `tb_credit_rate_unscaled` |
+| Ingress: wire-rate header and payload store in 16-byte granules (20 KiB and 224 headers per quad), header placement in the bank with the most free entries, header checks, routing, configuration write commit, dedicated credits per class with the link's Scaled Flow Control state, a release queue for every TLP that leaves without a transfer, a reader that reads a group row shared by two TLPs once | `rtl/ingress/` | `ingress_unit`, `ingress_reader_rate`, top-level tests at every strap, `tb_credit_rate_unscaled` |
 | Ordering queues: linked queues per egress and class, posted stamps, RO, IDO, broadcast list, UR answers, drain | `rtl/queue/` | `pza_queue_tb` |
 | Fabric scheduler: RTS/CTS trees of two-input round-robin cells, accept trees with one accept per ingress every cycle, pipelined credit eligibility, class hold | `rtl/sched/` | `pza_sched_tb`, proofs in `formal/sched` |
 | Crossbar: one held nine-to-one select per output, back-pressure to the ingress reader, up to twelve bookings per ingress at slots 0 to 2, eight at slots 3 and 4 and five at slots 5 to 8, staging in a two-port RAM, width conversion | `rtl/xbar/`, `rtl/ingress/pza_ingress_reader*.sv` | `xbar_unit`, top-level tests |
@@ -392,10 +392,13 @@ in CI and their failures do not fail it. Beyond those:
   (`tb_header_banks`), and 128-byte writes between two x16 ports are carried
   at 0.5 a cycle, 65.9% of the 0.758 offered (`tb_rate_128`). The booking
   lists now hold twelve, eight and five bookings per ingress, and an ingress
-  can be booked every cycle, but the reader still reads one group row a cycle
-  (the group table is not yet banked by row parity), so a TLP that starts
-  inside a group row costs it an extra cycle (`ingress_reader_rate`), and an
-  x4 ingress holds only two transfers in its reader.
+  can be booked every cycle. The reader reads a group row shared by two TLPs
+  once when it walks them in stream order, but the group table is not banked
+  by row parity, so a TLP that starts inside a group row still costs an extra
+  cycle when it is walked out of stream order. A one-row transfer holds its
+  booking for seven cycles, so the x8 and x4 readers, with five and two
+  transfers, leave idle cycles on bursts of short writes
+  (`ingress_reader_rate`).
 - The drop path of a port that streams into a down port runs at about 82% of
   the offered rate (`tb_port_down_drain`), below the link rate.
 - `tb_port_down_writes` stops on the tracker checker's `a_alloc_finds_entry`
@@ -423,9 +426,8 @@ in CI and their failures do not fail it. Beyond those:
   in `dv/known_issues.txt` with the test they wait for.
 - A proof of `make equiv` is not repeated in CI, so a change to a proved
   module needs the proof run again by hand.
-- Mutant rows 19 and 33 of `dv/mutants.tsv` survive and are left out of
-  `dv/mutants_ci.txt`. Only `ingress_reader_rate`, which fails on its own, sees
-  the one-cycle delay that row 33 plants. Row 19 sets the Scaled Flow Control
+- Mutant row 19 of `dv/mutants.tsv` survives and is left out of
+  `dv/mutants_ci.txt`. Row 19 sets the Scaled Flow Control
   flag at reset, and since the link registers the PHY's link state at its
   input, the link is down for at least a cycle after reset and clears the flag
   before it is read, so the row is likely equivalent, which has not been
