@@ -399,8 +399,6 @@ in CI and their failures do not fail it. Beyond those:
   booking for seven cycles, so the x8 and x4 readers, with five and two
   transfers, leave idle cycles on bursts of short writes
   (`ingress_reader_rate`).
-- The drop path of a port that streams into a down port runs at about 82% of
-  the offered rate (`tb_port_down_drain`), below the link rate.
 - `tb_port_down_writes` stops on the tracker checker's `a_alloc_finds_entry`
   with port 1's tracker under a stream of root reads. The cause has not been
   traced, so a tracker allocation with every entry in use is possible.
@@ -412,9 +410,10 @@ in CI and their failures do not fail it. Beyond those:
 - Timing at 533 MHz is missed register to register by the ingress (-195 ps,
   from the granule free lists through granule placement to the granule count
   table) and by the link (-100 ps on a netlist taken before its last input
-  registers). Writing the count table a cycle later has been tried on a copy
-  and removes the store path, which leaves a failing path in the reader's
-  fetch stage. The port budgets of `syn/budget.txt` cover only the
+  registers). The count table is now written a cycle after placement, and the
+  reader no longer selects a job's end status from the whole table in the
+  cycle that issues its first group row, but the ingress has not been
+  synthesized since these changes. The port budgets of `syn/budget.txt` cover only the
   configuration unit, the egress, the management unit and the link, so every
   other port keeps half the cycle, and no whole-switch figure exists.
 - No block has passed `make pnr`. The egress at slot 5 stopped twice in its
