@@ -2041,6 +2041,50 @@ module pza_ingress_bench
     rate_burst("releases between 256-byte writes", burst, 2);
   endtask
 
+  // Hand over writes that share group rows out of stream order, then in order
+  // with every other one released, so the reader both rereads and reuses
+  // shared rows while it frees them
+  task automatic phase_shared_rows(int count);
+    tlp_t burst[$];
+    desc_t swap_desc;
+    tlp_t swap_tlp;
+    $display("ingress slot %0d: %0d writes sharing group rows, taken out of stream order", SLOT,
+             count);
+    align_granules(0);
+    queue_hold = 1'b1;
+    send_clean(rate_tlp(1'b1, 1));
+    for (int n = 1; n < count; n++) send_clean(rate_tlp(1'b1, (n % 3 == 0) ? 20 : 64));
+    wait_routed("shared rows");
+    for (int n = 0; n + 1 < transfer_list.size(); n += 2) begin
+      swap_desc = transfer_list[n];
+      transfer_list[n] = transfer_list[n+1];
+      transfer_list[n+1] = swap_desc;
+      swap_tlp = transfer_expect[n];
+      transfer_expect[n] = transfer_expect[n+1];
+      transfer_expect[n+1] = swap_tlp;
+    end
+    queue_hold = 1'b0;
+    drain("shared rows out of order", 20000);
+    check_credits_returned("shared rows out of order");
+
+    $display("ingress slot %0d: %0d writes sharing group rows, every other one released", SLOT,
+             count);
+    align_granules(1);
+    queue_hold = 1'b1;
+    for (int n = 0; n < count; n++) send_clean(rate_tlp(1'b1, (n % 3 == 0) ? 20 : 64));
+    wait_routed("shared rows");
+    for (int n = transfer_list.size() - 1; n >= 0; n--) begin
+      if (n % 2 == 1) begin
+        free_list.push_back(transfer_list[n]);
+        transfer_list.delete(n);
+        transfer_expect.delete(n);
+      end
+    end
+    queue_hold = 1'b0;
+    drain("shared rows with releases", 20000);
+    check_credits_returned("shared rows with releases");
+  endtask
+
   // Idle latency of one 64-byte write, from its first beat at the input
   task automatic phase_latency();
     tlp_t tlp;
@@ -2117,6 +2161,7 @@ module pza_ingress_bench
       if (UPSTREAM) phase_session_drop(60, 300);
       phase_port_down_live(3);
       if (UPSTREAM) phase_session_drop(60, 2);
+      phase_shared_rows(24);
     end
     if (counted_tlps != driven_tlps || counted_dws != driven_dws) begin
       fail($sformatf(
