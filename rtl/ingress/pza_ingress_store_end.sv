@@ -56,6 +56,9 @@ module pza_ingress_store_end
 
     // End status of every header, padded to a power of two
     output end_status_t [STATUS_ENTRIES-1:0] store_end_status,
+    output logic [RX_HDR_BANKS-1:0] store_status_write,
+    output logic [RX_HDR_BANKS-1:0][$clog2(STATUS_ENTRIES)-4:0] store_status_row,
+    output end_status_t [RX_HDR_BANKS-1:0] store_status_next,
 
     // Credits consumed and returned at once, per class
     output logic [NUM_CLASSES-1:0][ 3:0] store_consumed_hdr,
@@ -239,6 +242,15 @@ module pza_ingress_store_end
     end
   end
 
+  // Show the status written this cycle, so the reader can keep its own copies
+  always_comb begin
+    for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
+      store_status_write[bank] = end_delay_write_q[1][bank];
+      store_status_row[bank]   = end_delay_row_q[1][bank];
+      store_status_next[bank]  = end_delay_state_q[1][bank];
+    end
+  end
+
   // Start details per header, read by the reader
   logic [RX_HDR_BANKS-1:0] start_write;
   logic [RX_HDR_BANKS-1:0][ROW_W-1:0] start_row;
@@ -296,6 +308,26 @@ module pza_ingress_store_end
     end
   end
 
+  // Write the table a cycle after placement, to keep the counts off the
+  // placement path. The reader asks for a count only after the end status,
+  // which comes a cycle later still.
+  logic [RX_HDR_BANKS-1:0] count_write_q;
+  logic [RX_HDR_BANKS-1:0][ROW_W-1:0] count_row_q;
+  granule_count_t [RX_HDR_BANKS-1:0] count_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_write_q <= '0;
+    end else begin
+      count_write_q <= count_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    count_row_q  <= count_row;
+    count_data_q <= count_data;
+  end
+
   for (genvar bank = 0; bank < RX_HDR_BANKS; bank++) begin : g_count
     pza_ram_2p #(
         .WIDTH    (GRANULE_COUNT_W),
@@ -306,9 +338,9 @@ module pza_ingress_store_end
         .read_enable  (reader_count_read[bank]),
         .read_address (bank_address(reader_count_row[bank])),
         .read_data    (store_reader_count[bank]),
-        .write_enable (count_write[bank]),
-        .write_address(count_row[bank]),
-        .write_data   (count_data[bank])
+        .write_enable (count_write_q[bank]),
+        .write_address(count_row_q[bank]),
+        .write_data   (count_data_q[bank])
     );
   end
 
