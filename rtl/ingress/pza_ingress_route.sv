@@ -311,7 +311,8 @@ module pza_ingress_route
             if (code == MSG_ERR_COR || code == MSG_ERR_NONFATAL || code == MSG_ERR_FATAL) begin
               result.error_message = (code == MSG_ERR_COR) ? 3'b001 :
                   (code == MSG_ERR_NONFATAL) ? 3'b010 : 3'b100;
-              if (!own.bridge_serr_enable) result.kind = ROUTE_DROP;
+              if (!own.bridge_serr_enable || !up_bridge.bridge_serr_enable)
+                result.kind = ROUTE_DROP;
             end
           end else begin
             result.unsupported = 1'b1;

@@ -1004,7 +1004,7 @@ module pza_egress_bench
   always @(posedge clk or negedge rst_n) begin
     int start_at;
     if (!rst_n) begin
-      tail_checks = 0;
+      tail_checks  = 0;
       tails_packed = 0;
     end else if (BACK_TO_BACK && egress_link_valid && link_egress_ready && egress_link_end &&
                  !(egress_link_start && egress_link_start_dw <= egress_link_end_dw)) begin
