@@ -108,13 +108,17 @@ module pza_queue
   port_mask_t posted_head_next;
   port_mask_t posted_leave;
   port_mask_t recent;
-  port_mask_t broadcast_mask_q;
-  port_mask_t broadcast_mask_next;
   port_mask_t broadcast_copy;
   port_mask_t broadcast_skip;
-  logic broadcast_valid_q;
-  logic broadcast_done;
-  logic [1:0] copies_out_q;
+  port_mask_t broadcast_advance;
+  logic broadcast_room;
+  port_mask_t broadcast_waiting_q;
+  port_mask_t broadcast_waiting_list_kept;
+  request_info_t [NUM_PORTS-1:0] broadcast_request_kept;
+  hdr_index_t [NUM_PORTS-1:0] broadcast_index_q;
+  logic broadcast_served_q;
+  hdr_index_t broadcast_oldest_index_q;
+  logic [HANDOVER_W-1:0] copies_out_q;
   logic copy_take;
 
   // Pop engine
@@ -204,6 +208,7 @@ module pza_queue
       .synth_release           (synth_release),
       .posted_enqueue_count    (posted_enqueue_count),
       .local_push_ready        (local_push_ready),
+      .broadcast_room          (broadcast_room),
       .enqueue_valid           (enqueue_valid),
       .enqueue_append          (enqueue_append),
       .enqueue_index           (enqueue_index),
@@ -242,7 +247,18 @@ module pza_queue
       .list_nonempty_taken       (list_nonempty_taken),
       .list_head_info_taken      (list_head_info_taken),
       .list_nonempty_taken_twice (list_nonempty_taken_twice),
-      .list_head_info_taken_twice(list_head_info_taken_twice)
+      .list_head_info_taken_twice(list_head_info_taken_twice),
+      .broadcast_ports           (downstream_active),
+      .broadcast_enqueue         (broadcast_enqueue),
+      .broadcast_advance         (broadcast_advance),
+      .broadcast_retire          (retire_start),
+      .broadcast_room            (broadcast_room),
+      .broadcast_waiting_q       (broadcast_waiting_q),
+      .broadcast_waiting_kept    (broadcast_waiting_list_kept),
+      .broadcast_request_kept    (broadcast_request_kept),
+      .broadcast_index_q         (broadcast_index_q),
+      .broadcast_served_q        (broadcast_served_q),
+      .broadcast_oldest_index_q  (broadcast_oldest_index_q)
   );
 
   // Decode the accepted grant
@@ -259,36 +275,25 @@ module pza_queue
   end
 
   // Serve broadcast copies and skip ports that will not take one
-  assign broadcast_valid_q = BroadcastSlot && list_nonempty_q[BROADCAST_LIST];
-
   for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_broadcast
     assign broadcast_copy[egress] = sched_queue_accept[egress]
         && shown_prev_source[egress] == SOURCE_BROADCAST;
-    assign broadcast_skip[egress] = broadcast_valid_q && !broadcast_mask_q[egress]
+    assign broadcast_skip[egress] = BroadcastSlot && broadcast_waiting_q[egress]
         && downstream_active[egress] && drain_q[egress]
         && !posted_head_next[egress] && !recent[egress];
   end
 
-  assign broadcast_done = broadcast_valid_q && (broadcast_mask_q | ~downstream_active) == '1;
-  assign broadcast_mask_next = retire_start ? '0 : (broadcast_mask_q | broadcast_copy | broadcast_skip);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      broadcast_mask_q <= '0;
-    end else if (retire_start || broadcast_copy != '0 || broadcast_skip != '0) begin
-      broadcast_mask_q <= broadcast_mask_next;
-    end
-  end
+  assign broadcast_advance = broadcast_copy | broadcast_skip;
 
   // Count broadcast copies not yet taken by the reader, which must read the
-  // header before its release
+  // header before its release. Every booking of the hand-over can be a copy.
   assign copy_take = transfer_take && queue_ingress_xfer_desc.route == ROUTE_BROADCAST;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copies_out_q <= '0;
     end else if (broadcast_copy != '0 || copy_take) begin
-      copies_out_q <= copies_out_q + 2'(broadcast_copy != '0) - 2'(copy_take);
+      copies_out_q <= copies_out_q + HANDOVER_W'(broadcast_copy != '0) - HANDOVER_W'(copy_take);
     end
   end
 
@@ -349,11 +354,8 @@ module pza_queue
       assign class_head_info_taken_twice[class_index] = list_head_info_taken_twice[List];
     end
 
-    // A retire that starts this cycle is not seen here. Every active egress is
-    // served by then, so the broadcast shows a cycle late and never twice.
     assign broadcast_waiting_kept = BroadcastSlot && downstream_active[egress]
-        && list_nonempty_kept[BROADCAST_LIST]
-        && !(broadcast_mask_q[egress] || broadcast_skip[egress]);
+        && broadcast_waiting_list_kept[egress] && !broadcast_skip[egress];
     assign accept_here = sched_queue_accept[egress];
 
     assign posted_leave[egress] = broadcast_copy[egress] || broadcast_skip[egress]
@@ -380,7 +382,7 @@ module pza_queue
         .class_nonempty_taken_twice(class_nonempty_taken_twice),
         .class_head_info_taken_twice(class_head_info_taken_twice),
         .broadcast_waiting_kept(broadcast_waiting_kept),
-        .broadcast_request_kept(list_head_info_kept[BROADCAST_LIST].request),
+        .broadcast_request_kept(broadcast_request_kept[egress]),
         .broadcast_skip(broadcast_skip[egress]),
         .request_enable_taken(request_enable_taken),
         .request_enable_kept(request_enable_kept),
@@ -406,21 +408,17 @@ module pza_queue
       end else begin
         queue_hotplug_empty[egress] <= !class_nonempty_q[CLASS_P] && !class_nonempty_q[CLASS_NP]
             && !class_nonempty_q[CLASS_CPL] && !enqueue_here
-            && !(broadcast_valid_q && downstream_active[egress] && !broadcast_mask_q[egress]);
+            && !(BroadcastSlot && downstream_active[egress] && broadcast_waiting_q[egress]);
       end
     end
   end
 
   // Find a drained list to empty
   for (genvar list = 0; list < NUM_LISTS; list++) begin : g_drain
-    if (list < BROADCAST_LIST) begin : g_class_list
-      localparam int unsigned Egress = list / NUM_CLASSES;
-      localparam int unsigned ClassIndex = list % NUM_CLASSES;
-      assign drain_candidate[list] = drain_q[Egress] && !recent[Egress]
-          && list_nonempty_q[list] && (ClassIndex != int'(CLASS_P) || posted_head_next[Egress]);
-    end else begin : g_other_list
-      assign drain_candidate[list] = 1'b0;
-    end
+    localparam int unsigned Egress = list / NUM_CLASSES;
+    localparam int unsigned ClassIndex = list % NUM_CLASSES;
+    assign drain_candidate[list] = drain_q[Egress] && !recent[Egress]
+        && list_nonempty_q[list] && (ClassIndex != int'(CLASS_P) || posted_head_next[Egress]);
   end
 
   always_comb begin
@@ -436,7 +434,7 @@ module pza_queue
   // read for a pick even when the check then fails.
   assign ur_room = ur_reserved_q < UrCountW'(UrDepth);
   assign free_room = free_reserved_q < FreeCountW'(FreeDepth);
-  assign retire_ready = broadcast_done && copies_out_q == '0 && free_room;
+  assign retire_ready = BroadcastSlot && broadcast_served_q && copies_out_q == '0 && free_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -446,19 +444,17 @@ module pza_queue
     end else begin
       idle_pick_q   <= retire_ready || drain_candidate != '0;
       idle_retire_q <= retire_ready;
-      if (retire_ready || drain_candidate != '0) begin
-        idle_list_q <= retire_ready ? LIST_W'(BROADCAST_LIST) : drain_list;
-      end
+      if (!retire_ready && drain_candidate != '0) idle_list_q <= drain_list;
     end
   end
 
   always_comb begin
     drain_still = 1'b0;
-    idle_head   = '0;
+    idle_head   = broadcast_oldest_index_q;
     for (int list = 0; list < NUM_LISTS; list++) begin
       if (idle_list_q == LIST_W'(list)) begin
         drain_still = drain_candidate[list];
-        idle_head   = list_head_q[list];
+        if (!idle_retire_q) idle_head = list_head_q[list];
       end
     end
   end
@@ -469,7 +465,7 @@ module pza_queue
       case (shown_prev_source[egress])
         SOURCE_NON_POSTED: shown_head[egress] = list_head_q[class_list(egress, CLASS_NP)];
         SOURCE_COMPLETION: shown_head[egress] = list_head_q[class_list(egress, CLASS_CPL)];
-        SOURCE_BROADCAST: shown_head[egress] = list_head_q[BROADCAST_LIST];
+        SOURCE_BROADCAST: shown_head[egress] = broadcast_index_q[egress];
         default: shown_head[egress] = list_head_q[class_list(egress, CLASS_P)];
       endcase
     end
@@ -503,15 +499,11 @@ module pza_queue
   // Decode the list each read takes its head from. The accept selects the
   // list its egress showed directly, without encoding the egress first.
   for (genvar list = 0; list < NUM_LISTS; list++) begin : g_remove
-    if (list < BROADCAST_LIST) begin : g_class_list
-      localparam int unsigned Egress = list / NUM_CLASSES;
-      localparam int unsigned ClassIndex = list % NUM_CLASSES;
-      assign read_remove[list] = (sched_queue_accept[Egress]
-          && shown_prev_source[Egress] == source_e'(ClassIndex))
-          || (drain_start && idle_list_q == LIST_W'(list));
-    end else begin : g_broadcast_list
-      assign read_remove[list] = retire_start;
-    end
+    localparam int unsigned Egress = list / NUM_CLASSES;
+    localparam int unsigned ClassIndex = list % NUM_CLASSES;
+    assign read_remove[list] = (sched_queue_accept[Egress]
+        && shown_prev_source[Egress] == source_e'(ClassIndex))
+        || (drain_start && idle_list_q == LIST_W'(list));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

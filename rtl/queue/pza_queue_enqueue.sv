@@ -28,9 +28,10 @@ module pza_queue_enqueue
     // Posted counts for the stamps, and room for unsupported requests
     input stamp_t [NUM_PORTS-1:0] posted_enqueue_count,
     input logic local_push_ready,
+    input logic broadcast_room,
 
     // Entry for the lists, a cycle after it was taken, with a copy for the
-    // lists of each egress and one for the broadcast list
+    // lists of each egress and one for the broadcast ring
     output logic enqueue_valid,
     output logic [NUM_LISTS-1:0] enqueue_append,
     output hdr_index_t enqueue_index,
@@ -142,7 +143,8 @@ module pza_queue_enqueue
 
   // Alternate between switch-built entries and the ingress
   assign synth_pending = (tracker_hold_valid_q || intx_pending_q) && synth_available;
-  assign queue_ingress_ready = !(synth_pending && synth_turn_q) && local_push_ready;
+  assign queue_ingress_ready = !(synth_pending && synth_turn_q) && local_push_ready
+      && !(BroadcastSlot && ingress_queue_desc.route == ROUTE_BROADCAST && !broadcast_room);
   assign ingress_take = ingress_queue_valid && queue_ingress_ready;
   assign synth_select = synth_pending && !ingress_take;
   assign synth_is_intx = intx_pending_q;
@@ -188,8 +190,7 @@ module pza_queue_enqueue
     entry_valid = synth_enqueue || (ingress_take && (entry_to_port || entry_broadcast));
     local_push = ingress_take && ingress_queue_desc.route == ROUTE_UNSUPPORTED
         && ingress_queue_desc.tlp_class == CLASS_NP;
-    entry_list = entry_to_port ? class_list(int'(entry_egress), entry_desc.tlp_class) :
-        LIST_W'(BROADCAST_LIST);
+    entry_list = class_list(int'(entry_egress), entry_desc.tlp_class);
     entry_group = entry_to_port ? entry_egress : PortIndexW'(NUM_PORTS);
     entry_requester = synth_select ? tracker_hold_q.completer_id : entry_desc.cpl_info.requester_id;
   end
@@ -213,7 +214,7 @@ module pza_queue_enqueue
       if (!rst_n) begin
         enqueue_append[list] <= 1'b0;
       end else begin
-        enqueue_append[list] <= entry_valid && entry_list == LIST_W'(list);
+        enqueue_append[list] <= entry_valid && entry_to_port && entry_list == LIST_W'(list);
       end
     end
   end

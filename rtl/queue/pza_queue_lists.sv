@@ -38,7 +38,20 @@ module pza_queue_lists
     output logic [NUM_LISTS-1:0] list_nonempty_taken,
     output entry_info_t [NUM_LISTS-1:0] list_head_info_taken,
     output logic [NUM_LISTS-1:0] list_nonempty_taken_twice,
-    output entry_info_t [NUM_LISTS-1:0] list_head_info_taken_twice
+    output entry_info_t [NUM_LISTS-1:0] list_head_info_taken_twice,
+
+    // Broadcasts in arrival order, each egress with its own place among them
+    input port_mask_t broadcast_ports,
+    input logic broadcast_enqueue,
+    input port_mask_t broadcast_advance,
+    input logic broadcast_retire,
+    output logic broadcast_room,
+    output port_mask_t broadcast_waiting_q,
+    output port_mask_t broadcast_waiting_kept,
+    output request_info_t [NUM_PORTS-1:0] broadcast_request_kept,
+    output hdr_index_t [NUM_PORTS-1:0] broadcast_index_q,
+    output logic broadcast_served_q,
+    output hdr_index_t broadcast_oldest_index_q
 );
 
   // The first three entries of a list are kept in flops, so that the entry
@@ -198,6 +211,87 @@ module pza_queue_lists
   end
 
   assign list_head_q = head_q;
+
+  // Keep broadcasts in a ring. Each egress has its own cursor, so a copy
+  // held at one egress never hides the later broadcasts from the others. The
+  // oldest entry retires once every active egress has moved past it.
+  typedef struct packed {
+    hdr_index_t    index;
+    request_info_t request;
+  } broadcast_entry_t;
+
+  localparam int unsigned BroadcastCountW = $clog2(BROADCAST_DEPTH + 1);
+  localparam int unsigned SlotW = $clog2(BROADCAST_DEPTH);
+
+  broadcast_entry_t [BROADCAST_DEPTH-1:0] broadcast_entry_q;
+  broadcast_ptr_t broadcast_head_q;
+  broadcast_ptr_t broadcast_tail_q;
+  broadcast_ptr_t [NUM_PORTS-1:0] broadcast_cursor_q;
+  logic [BroadcastCountW-1:0] broadcast_count_q;
+  broadcast_entry_t broadcast_new;
+  port_mask_t broadcast_passed;
+
+  assign broadcast_new = '{
+          index: enqueue_group_link[NUM_PORTS].index,
+          request: enqueue_group_link[NUM_PORTS].info.request
+      };
+
+  // Append at the tail, retire at the head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      broadcast_entry_q <= '0;
+    end else if (broadcast_enqueue) begin
+      broadcast_entry_q[broadcast_tail_q[SlotW-1:0]] <= broadcast_new;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      broadcast_head_q  <= '0;
+      broadcast_tail_q  <= '0;
+      broadcast_count_q <= '0;
+    end else begin
+      if (broadcast_enqueue) broadcast_tail_q <= broadcast_tail_q + 1'b1;
+      if (broadcast_retire) broadcast_head_q <= broadcast_head_q + 1'b1;
+      if (broadcast_enqueue || broadcast_retire) begin
+        broadcast_count_q <= broadcast_count_q + BroadcastCountW'(broadcast_enqueue)
+            - BroadcastCountW'(broadcast_retire);
+      end
+    end
+  end
+
+  // Leave room for the broadcast that may sit in the enqueue register
+  assign broadcast_room = broadcast_count_q + BroadcastCountW'(broadcast_enqueue)
+      < BroadcastCountW'(BROADCAST_DEPTH);
+
+  // Move each egress past its copy or skip
+  for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_cursor
+    broadcast_entry_t current;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        broadcast_cursor_q[egress] <= '0;
+      end else if (broadcast_advance[egress]) begin
+        broadcast_cursor_q[egress] <= broadcast_cursor_q[egress] + 1'b1;
+      end
+    end
+
+    assign current = broadcast_entry_q[broadcast_cursor_q[egress][SlotW-1:0]];
+    assign broadcast_waiting_q[egress] = broadcast_cursor_q[egress] != broadcast_tail_q;
+    assign broadcast_index_q[egress] = current.index;
+
+    // An append this cycle shows at once where the egress has seen every
+    // earlier broadcast
+    assign broadcast_waiting_kept[egress] = broadcast_waiting_q[egress] || broadcast_enqueue;
+    assign broadcast_request_kept[egress] = broadcast_waiting_q[egress] ?
+        current.request : broadcast_new.request;
+
+    assign broadcast_passed[egress] = !broadcast_ports[egress]
+        || broadcast_cursor_q[egress] != broadcast_head_q;
+  end
+
+  assign broadcast_served_q = broadcast_count_q != '0 && broadcast_passed == '1;
+  assign broadcast_oldest_index_q = broadcast_entry_q[broadcast_head_q[SlotW-1:0]].index;
 
   // Links and descriptors by entry index
   pza_ram_2p #(

@@ -21,7 +21,16 @@ module pza_queue_lists_checker
     input hdr_index_t [NUM_LISTS-1:0] head_q,
     input logic [NUM_LISTS-1:0][CountW-1:0] count_q,
     input logic [NUM_LISTS-1:0] list_refill,
-    input logic [NUM_LISTS-1:0] link_write
+    input logic [NUM_LISTS-1:0] link_write,
+    input port_mask_t broadcast_ports,
+    input logic broadcast_enqueue,
+    input port_mask_t broadcast_advance,
+    input logic broadcast_retire,
+    input logic broadcast_served_q,
+    input port_mask_t broadcast_waiting_q,
+    input broadcast_ptr_t broadcast_head_q,
+    input broadcast_ptr_t broadcast_tail_q,
+    input broadcast_ptr_t [NUM_PORTS-1:0] broadcast_cursor_q
 );
 
   logic [CountW+4:0] total_count;
@@ -62,8 +71,8 @@ module pza_queue_lists_checker
   // Each list appends the same entry that the RAMs are written with
   a_append_valid :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      enqueue_append
-  ) && (enqueue_append != '0) == enqueue_valid);
+      {enqueue_append, broadcast_enqueue}
+  ) && (enqueue_append != '0 || broadcast_enqueue) == enqueue_valid);
 
   for (genvar list = 0; list < NUM_LISTS; list++) begin : g_append
     a_group_copy :
@@ -86,24 +95,54 @@ module pza_queue_lists_checker
   a_one_link_write :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(link_write));
 
+  // The broadcast ring never overflows, and no egress passes its tail
+  a_broadcast_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      broadcast_enqueue |-> (broadcast_tail_q - broadcast_head_q)
+          < broadcast_ptr_t'(BROADCAST_DEPTH));
+
+  a_broadcast_advance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (broadcast_advance & ~broadcast_waiting_q) == '0);
+
+  // A broadcast retires only after every active egress has moved past it
+  a_broadcast_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) broadcast_retire |-> broadcast_served_q);
+
+  for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_cursor
+    a_cursor_in_ring :
+    assert property (@(posedge clk) disable iff (!rst_n) broadcast_ports[egress]
+        |-> (broadcast_cursor_q[egress] - broadcast_head_q)
+            <= (broadcast_tail_q - broadcast_head_q));
+  end
+
 endmodule
 
 bind pza_queue_lists pza_queue_lists_checker #(
     .ENTRIES(ENTRIES)
 ) u_lists_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .enqueue_valid     (enqueue_valid),
-    .enqueue_append    (enqueue_append),
-    .enqueue_index     (enqueue_index),
-    .enqueue_info      (enqueue_info),
-    .enqueue_group_link(enqueue_group_link),
-    .read_valid        (read_valid),
-    .read_remove       (read_remove),
-    .read_fetch        (read_fetch),
-    .read_head         (read_head),
-    .head_q            (head_q),
-    .count_q           (count_q),
-    .list_refill       (list_refill),
-    .link_write        (link_write)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .enqueue_valid      (enqueue_valid),
+    .enqueue_append     (enqueue_append),
+    .enqueue_index      (enqueue_index),
+    .enqueue_info       (enqueue_info),
+    .enqueue_group_link (enqueue_group_link),
+    .read_valid         (read_valid),
+    .read_remove        (read_remove),
+    .read_fetch         (read_fetch),
+    .read_head          (read_head),
+    .head_q             (head_q),
+    .count_q            (count_q),
+    .list_refill        (list_refill),
+    .link_write         (link_write),
+    .broadcast_ports    (broadcast_ports),
+    .broadcast_enqueue  (broadcast_enqueue),
+    .broadcast_advance  (broadcast_advance),
+    .broadcast_retire   (broadcast_retire),
+    .broadcast_served_q (broadcast_served_q),
+    .broadcast_waiting_q(broadcast_waiting_q),
+    .broadcast_head_q   (broadcast_head_q),
+    .broadcast_tail_q   (broadcast_tail_q),
+    .broadcast_cursor_q (broadcast_cursor_q)
 );

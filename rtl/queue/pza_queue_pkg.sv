@@ -4,10 +4,14 @@ package pza_queue_pkg;
 
   import pza_pkg::*;
 
-  // Lists: one per egress and class, then the broadcast list
-  localparam int unsigned NUM_LISTS = NUM_PORTS * NUM_CLASSES + 1;
+  // Lists: one per egress and class
+  localparam int unsigned NUM_LISTS = NUM_PORTS * NUM_CLASSES;
   localparam int unsigned LIST_W = 5;
-  localparam int unsigned BROADCAST_LIST = NUM_PORTS * NUM_CLASSES;
+
+  // Broadcasts waiting for a copy at some egress. The pointers carry a wrap bit.
+  localparam int unsigned BROADCAST_DEPTH = 8;
+  localparam int unsigned BROADCAST_PTR_W = $clog2(BROADCAST_DEPTH) + 1;
+  typedef logic [BROADCAST_PTR_W-1:0] broadcast_ptr_t;
 
   // Header indices per quad, one per receive header entry, and indices of
   // switch-built entries

@@ -17,6 +17,7 @@ module pza_queue_bench
   localparam int unsigned HdrEntries = HDR_PER_QUAD * slot_quads(SLOT);
   localparam int WatchdogCycles = 20000;
   localparam int HandoverBookings = (SLOT <= 2) ? 4 : 3;
+  localparam int HeldBroadcasts = 6;
 
   typedef enum int {
     PHASE_MAIN_PATH,
@@ -26,6 +27,7 @@ module pza_queue_bench
     PHASE_ID_ORDER,
     PHASE_NP_BLOCKED,
     PHASE_POSTED_BLOCKED,
+    PHASE_BROADCAST_HELD,
     PHASE_DRAIN,
     PHASE_RESET,
     PHASE_FINISH
@@ -1052,6 +1054,44 @@ module pza_queue_bench
       $display("pza_queue_bench slot %0d: %0d relaxed and %0d ID-based passes of held writes",
                SLOT, held_relaxed, held_id);
       if (held_relaxed == 0 || held_id == 0) fail("no head passed the held posted writes");
+    end
+
+    // Posted credits withheld on one egress behind several broadcasts. The
+    // other egresses must take every broadcast and every write that follows.
+    phase = PHASE_BROADCAST_HELD;
+    if (SLOT == UPSTREAM_PORT) begin
+      int held;
+      int others_left;
+      held = pick_egress();
+      while (free_index.size() < 80) @(posedge clk);
+      posted_blocked[held] = 1;
+      for (int round = 0; round < HeldBroadcasts; round++) begin
+        int uid;
+        desc_t desc;
+        uid  = next_uid++;
+        desc = make_desc(uid, held, CLASS_P, ROUTE_BROADCAST, 8);
+        send(desc, uid);
+        for (int write = 0; write < 8; write++) begin
+          int egress;
+          do egress = pick_egress(); while (egress == held);
+          uid  = next_uid++;
+          desc = make_desc(uid, egress, CLASS_P, ROUTE_PORT, 1 + $urandom_range(31));
+          send(desc, uid);
+        end
+      end
+      repeat (400) @(posedge clk);
+      others_left = 0;
+      for (int egress = 0; egress < NUM_PORTS; egress++) begin
+        if (egress != held) others_left += posted_order[egress].size();
+      end
+      $display(
+          "pza_queue_bench slot %0d: %0d broadcasts held at %0d, %0d at %0d, %0d posted left elsewhere",
+          SLOT, HeldBroadcasts, held, posted_order[held].size(), held, others_left);
+      if (others_left != 0)
+        fail("posted TLPs to other egresses waited behind broadcasts held at one");
+      if (posted_order[held].size() < HeldBroadcasts) fail("a held egress sent a broadcast");
+      posted_blocked[held] = 0;
+      wait_empty("held broadcasts");
     end
 
     // Drain one egress with traffic queued for it
