@@ -269,9 +269,13 @@ are a FIFO per egress. NP and CPL entries carry the posted enqueue count of
 their queue pair and leave after the posted TLPs that came before them, except
 where relaxed ordering, ID-based ordering or a completion without data allows
 them to pass. The IDO check uses one record per posted queue of the single
-Requester ID of its TLPs. Broadcast TLPs of the upstream slot sit on one
-broadcast list with a mask of the ports served, ordered against each
-downstream posted queue by enqueue stamps. A header belongs to one list only.
+Requester ID of its TLPs. Broadcast TLPs of the upstream slot sit in a ring
+of eight entries in flops, outside the linked lists, with a cursor per egress.
+Each egress shows the broadcast at its cursor, ordered against its own posted
+queue by enqueue stamps, and moves the cursor on when the copy is accepted or
+skipped for a down port. The oldest broadcast is released once every active
+egress cursor has passed it and the reader has taken every copy. A full ring
+holds the next broadcast at the queue input. A header belongs to one list only.
 Requests that fail routing or are drained from a down port wait in a local
 completion queue until their Unsupported Request completion is sent.
 
@@ -285,7 +289,7 @@ credit.
 
 A descriptor is registered once between the enqueue decode and the lists, so it
 joins its list a cycle after the ingress hands it over. The register is kept
-once for the RAMs and once for the lists of each egress and the broadcast list,
+once for the RAMs and once for the lists of each egress and the broadcast ring,
 because a single copy cannot drive the head registers of every list within a
 cycle. The posted stamp of an NP or CPL entry is taken after that register, so
 it counts a posted entry that is still in it. Port-down is registered at the
@@ -338,10 +342,10 @@ accept, and the accept only selects among them. Four views of each egress are
 built: nothing taken, the accepted head taken, and each of those with the
 shown head taken as well for the second request. A list keeps its first three
 entries in flops so that the entry after two removals is known a cycle ahead.
-A broadcast retire or a drain that starts in a cycle is not seen in that
-cycle's views, which only delays the next broadcast copy by a cycle, because
-every active egress has been served before a retire and a drained egress shows
-no request.
+A drain that starts in a cycle is not seen in that cycle's views, because a
+drained egress shows no request. A broadcast retire changes no view, because
+every egress has passed the retired entry. A view that takes a broadcast copy
+hides the next broadcast, so an egress shows it a cycle later.
 
 A booking holds its place from the lead that allowed it until its last row
 crosses, about 11 cycles plus one a row, so twelve bookings at one a cycle

@@ -1074,11 +1074,16 @@ Requester ID of all queued posted TLPs when they share one, and marks the
 queue mixed otherwise. The test is exact for one requester and conservative
 for several.
 
-Broadcast TLPs of the upstream port sit on one broadcast list with a mask of
-the ports already served. Each copy keeps its place among the posted TLPs of
-port 0 to that egress, in both directions, by enqueue stamps. INTx messages and
-INTx clear markers travel in the posted queue of their ingress, so they stay
-behind every earlier posted write of their port.
+Broadcast TLPs of the upstream port wait in a ring of eight entries, in which
+every egress keeps its own place. Each copy keeps its place among the posted
+TLPs of port 0 to that egress, in both directions, by enqueue stamps. It has no
+order against the copies and TLPs of the other egresses, so a copy that waits
+for the posted credits of one egress never delays another egress. A broadcast
+leaves the ring once every active downstream egress has sent its copy or
+skipped it while down. While eight broadcasts wait, the next broadcast of port
+0 waits at the queue input, and the later TLPs of port 0 wait behind it. INTx
+messages and INTx clear markers travel in the posted queue of their ingress, so
+they stay behind every earlier posted write of their port.
 
 TLPs that the switch makes (configuration completions, Unsupported Request
 completions for the port's own requests, messages, MSI writes,
