@@ -144,7 +144,8 @@ module pza_queue_enqueue
   // Alternate between switch-built entries and the ingress
   assign synth_pending = (tracker_hold_valid_q || intx_pending_q) && synth_available;
   assign queue_ingress_ready = !(synth_pending && synth_turn_q) && local_push_ready
-      && !(BroadcastSlot && ingress_queue_desc.route == ROUTE_BROADCAST && !broadcast_room);
+      && !(BroadcastSlot && ingress_queue_valid && ingress_queue_desc.route == ROUTE_BROADCAST
+           && !broadcast_room);
   assign ingress_take = ingress_queue_valid && queue_ingress_ready;
   assign synth_select = synth_pending && !ingress_take;
   assign synth_is_intx = intx_pending_q;
