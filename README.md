@@ -178,10 +178,10 @@ The figures below come from unit runs made before the budget table was
 filled, so every port had half the cycle on each side (the hold figures are
 the worst of any path). Paths from an input to
 an output fail by construction under that split, and the register-to-register
-figure is the one that counts. `pza_hotplug`, `pza_link` and `pza_sched` have
-not been run again on this tree, and their RTL is unchanged since their
-figures were taken. The `pza_queue` figures predate its broadcast ring and have
-not been taken again. The `pza_xbar` figures are from this tree.
+figure is the one that counts. `pza_hotplug` and `pza_link` have not been run
+again on this tree, and their RTL is unchanged since their figures were taken.
+The `pza_queue` figures predate its broadcast ring and have not been taken
+again. The `pza_sched` and `pza_xbar` figures are from this tree.
 
 | Unit | Cells | Register to register, WC | All paths, half-cycle split, WC | Hold, BC | Run |
 |---|---|---|---|---|---|
@@ -190,7 +190,7 @@ not been taken again. The `pza_xbar` figures are from this tree.
 | `pza_link` (slot 0) | 243,013 | +24 ps | -666 ps | | `make synth DESIGN=pza_link` |
 | `pza_xbar` | 148,124 | +408 ps | +27 ps | +3 ps | `make synth DESIGN=pza_xbar` |
 | `pza_queue` (slot 0) | 50,433 | +32 ps | -602 ps | | `make synth DESIGN=pza_queue` |
-| `pza_sched` | 50,871 | +298 ps | -542 ps | | `make synth DESIGN=pza_sched` |
+| `pza_sched` | 52,035 | +155 ps | -587 ps | -9 ps | `make synth DESIGN=pza_sched` |
 | `pza_mgmt` | 50,011 | +1,068 ps | +663 ps | +2 ps | `make synth DESIGN=pza_mgmt` |
 | `pza_egress` (slot 0) | 38,728 | +587 ps | -717 ps | -8 ps | `make synth DESIGN=pza_egress` |
 | `pza_cfg` | 37,726 | +1,010 ps | -180 ps | -9 ps | `make synth DESIGN=pza_cfg` |
