@@ -230,6 +230,8 @@ module pza_queue_lists
   logic [BroadcastCountW-1:0] broadcast_count_q;
   broadcast_entry_t broadcast_new;
   port_mask_t broadcast_passed;
+  broadcast_ptr_t broadcast_head_next;
+  logic broadcast_oldest_new;
 
   assign broadcast_new = '{
           index: enqueue_group_link[NUM_PORTS].index,
@@ -252,7 +254,7 @@ module pza_queue_lists
       broadcast_count_q <= '0;
     end else begin
       if (broadcast_enqueue) broadcast_tail_q <= broadcast_tail_q + 1'b1;
-      if (broadcast_retire) broadcast_head_q <= broadcast_head_q + 1'b1;
+      if (broadcast_retire) broadcast_head_q <= broadcast_head_next;
       if (broadcast_enqueue || broadcast_retire) begin
         broadcast_count_q <= broadcast_count_q + BroadcastCountW'(broadcast_enqueue)
             - BroadcastCountW'(broadcast_retire);
@@ -264,21 +266,38 @@ module pza_queue_lists
   assign broadcast_room = broadcast_count_q + BroadcastCountW'(broadcast_enqueue)
       < BroadcastCountW'(BROADCAST_DEPTH);
 
-  // Move each egress past its copy or skip
+  // Move each egress past its copy or skip. The header index at each cursor
+  // and at the head is kept in flops, because it can become the descriptor RAM
+  // address, which only flops and the accept decode may reach.
   for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_cursor
     broadcast_entry_t current;
+    broadcast_ptr_t cursor_next;
+    logic index_new;
+
+    assign cursor_next = broadcast_cursor_q[egress] + 1'b1;
+    assign index_new = broadcast_enqueue && (broadcast_advance[egress] ?
+        cursor_next == broadcast_tail_q : broadcast_cursor_q[egress] == broadcast_tail_q);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         broadcast_cursor_q[egress] <= '0;
       end else if (broadcast_advance[egress]) begin
-        broadcast_cursor_q[egress] <= broadcast_cursor_q[egress] + 1'b1;
+        broadcast_cursor_q[egress] <= cursor_next;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        broadcast_index_q[egress] <= '0;
+      end else if (index_new) begin
+        broadcast_index_q[egress] <= broadcast_new.index;
+      end else if (broadcast_advance[egress]) begin
+        broadcast_index_q[egress] <= broadcast_entry_q[cursor_next[SlotW-1:0]].index;
       end
     end
 
     assign current = broadcast_entry_q[broadcast_cursor_q[egress][SlotW-1:0]];
     assign broadcast_waiting_q[egress] = broadcast_cursor_q[egress] != broadcast_tail_q;
-    assign broadcast_index_q[egress] = current.index;
 
     // An append this cycle shows at once where the egress has seen every
     // earlier broadcast
@@ -291,7 +310,20 @@ module pza_queue_lists
   end
 
   assign broadcast_served_q = broadcast_count_q != '0 && broadcast_passed == '1;
-  assign broadcast_oldest_index_q = broadcast_entry_q[broadcast_head_q[SlotW-1:0]].index;
+
+  assign broadcast_head_next = broadcast_head_q + 1'b1;
+  assign broadcast_oldest_new = broadcast_enqueue && (broadcast_retire ?
+      broadcast_head_next == broadcast_tail_q : broadcast_head_q == broadcast_tail_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      broadcast_oldest_index_q <= '0;
+    end else if (broadcast_oldest_new) begin
+      broadcast_oldest_index_q <= broadcast_new.index;
+    end else if (broadcast_retire) begin
+      broadcast_oldest_index_q <= broadcast_entry_q[broadcast_head_next[SlotW-1:0]].index;
+    end
+  end
 
   // Links and descriptors by entry index
   pza_ram_2p #(
