@@ -180,8 +180,10 @@ the worst of any path). Paths from an input to
 an output fail by construction under that split, and the register-to-register
 figure is the one that counts. `pza_hotplug` and `pza_link` have not been run
 again on this tree, and their RTL is unchanged since their figures were taken.
-The `pza_queue` figures predate its broadcast ring and have not been taken
-again. The `pza_sched` and `pza_xbar` figures are from this tree.
+The `pza_sched` and `pza_xbar` figures are from this tree. The `pza_queue`
+figures were taken with the broadcast ring but before the header index at each
+cursor was kept in flops, and the failing register path among them runs from
+the accepted source through that index to the descriptor RAM address.
 
 | Unit | Cells | Register to register, WC | All paths, half-cycle split, WC | Hold, BC | Run |
 |---|---|---|---|---|---|
@@ -189,7 +191,7 @@ again. The `pza_sched` and `pza_xbar` figures are from this tree.
 | `pza_hotplug` | 438,969 | +372 ps | +277 ps | | `make synth DESIGN=pza_hotplug` |
 | `pza_link` (slot 0) | 243,013 | +24 ps | -666 ps | | `make synth DESIGN=pza_link` |
 | `pza_xbar` | 148,124 | +408 ps | +27 ps | +3 ps | `make synth DESIGN=pza_xbar` |
-| `pza_queue` (slot 0) | 50,433 | +32 ps | -602 ps | | `make synth DESIGN=pza_queue` |
+| `pza_queue` (slot 0) | 83,408 | -107 ps | -711 ps | -9 ps | `make synth DESIGN=pza_queue` |
 | `pza_sched` | 52,035 | +155 ps | -587 ps | -9 ps | `make synth DESIGN=pza_sched` |
 | `pza_mgmt` | 50,011 | +1,068 ps | +663 ps | +2 ps | `make synth DESIGN=pza_mgmt` |
 | `pza_egress` (slot 0) | 38,728 | +587 ps | -717 ps | -8 ps | `make synth DESIGN=pza_egress` |
