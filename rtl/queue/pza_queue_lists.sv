@@ -270,7 +270,7 @@ module pza_queue_lists
   // and at the head is kept in flops, because it can become the descriptor RAM
   // address, which only flops and the accept decode may reach.
   for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_cursor
-    broadcast_entry_t current;
+    request_info_t current_request;
     broadcast_ptr_t cursor_next;
     logic index_new;
 
@@ -296,14 +296,14 @@ module pza_queue_lists
       end
     end
 
-    assign current = broadcast_entry_q[broadcast_cursor_q[egress][SlotW-1:0]];
+    assign current_request = broadcast_entry_q[broadcast_cursor_q[egress][SlotW-1:0]].request;
     assign broadcast_waiting_q[egress] = broadcast_cursor_q[egress] != broadcast_tail_q;
 
     // An append this cycle shows at once where the egress has seen every
     // earlier broadcast
     assign broadcast_waiting_kept[egress] = broadcast_waiting_q[egress] || broadcast_enqueue;
     assign broadcast_request_kept[egress] = broadcast_waiting_q[egress] ?
-        current.request : broadcast_new.request;
+        current_request : broadcast_new.request;
 
     assign broadcast_passed[egress] = !broadcast_ports[egress]
         || broadcast_cursor_q[egress] != broadcast_head_q;
