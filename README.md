@@ -31,7 +31,7 @@ What is built, and what the tests show of it:
 | Receive marker alignment on the strapped lanes | `rtl/pza_rx_align.sv` | top-level tests at every strap, bound checker |
 | Data link layer: sequence numbers, LCRC lanes, Ack/Nak with coalescing within the AckNak latency limit, replay buffer, replay timer and REPLAY_NUM rollover, InitFC/UpdateFC, Scaled Flow Control, PM_Enter_L1, transmit packing with a TLP starting in the beat where the previous one ends | `rtl/link/` | 65 tests of its own (`dv/link`), Ack/Nak models (`model/`) |
 | Ingress: wire-rate header and payload store in 16-byte granules (20 KiB and 224 headers per quad), header placement in the bank with the most free entries, header checks, routing, configuration write commit, dedicated credits per class with the link's Scaled Flow Control state, a release queue for every TLP that leaves without a transfer, a reader that reads a group row shared by two TLPs once | `rtl/ingress/` | `ingress_unit`, `ingress_reader_rate`, top-level tests at every strap, `tb_credit_rate_unscaled` |
-| Ordering queues: linked queues per egress and class, posted stamps, RO, IDO, broadcast list, UR answers, drain | `rtl/queue/` | `pza_queue_tb` |
+| Ordering queues: linked queues per egress and class, posted stamps, RO, IDO, broadcast ring with a place per egress, UR answers, drain | `rtl/queue/` | `pza_queue_tb` |
 | Fabric scheduler: RTS/CTS trees of two-input round-robin cells, accept trees with one accept per ingress every cycle, pipelined credit eligibility, class hold | `rtl/sched/` | `pza_sched_tb`, proofs in `formal/sched` |
 | Crossbar: one held nine-to-one select per output, back-pressure to the ingress reader, up to twelve bookings per ingress at slots 0 to 2, eight at slots 3 and 4 and five at slots 5 to 8, staging in a two-port RAM, width conversion | `rtl/xbar/`, `rtl/ingress/pza_ingress_reader*.sv` | `xbar_unit`, top-level tests |
 | Egress: partner credits, local TLP queue, INTx aggregation, tracker allocation, port-down stop, packed stream to the link layer | `rtl/egress/` | `egress_unit`, `tb_intx` |
@@ -182,6 +182,11 @@ register launch of any unit (the `launch` line of the table), every port
 delay carries the 150 ps insertion delay of a unit's clock tree, and the core
 reset of each unit is budgeted from its synchronizer register.
 
+The `pza_queue` figures were taken with the broadcast ring but before the
+header index at each cursor was kept in flops, and its failing register path
+runs from the accepted source through that index to the descriptor RAM
+address.
+
 The table has been built from the runs of `pza_cfg`, `pza_egress` (slot 0),
 `pza_link` (slot 0) and `pza_rx_align` only (`BUDGET_PARTIAL=1 make budget`,
 with a register launch of 47.1 ps at BC),
@@ -200,8 +205,8 @@ bank pool are not in it.
 | `pza_link` (slot 0) | 239,319 | -107 ps | -107 ps | -9 ps | `make synth DESIGN=pza_link` |
 | `pza_bank_pool` | 2,183,699 | | | | `make synth DESIGN=pza_bank_pool`, timing stopped |
 | `pza_xbar` | 148,124 | +408 ps | +27 ps | +3 ps | `make synth DESIGN=pza_xbar`, half-cycle split |
-| `pza_queue` (slot 0) | 50,433 | +32 ps | -602 ps | | `make synth DESIGN=pza_queue`, half-cycle split |
-| `pza_sched` | 50,871 | +298 ps | -542 ps | | `make synth DESIGN=pza_sched`, half-cycle split |
+| `pza_queue` (slot 0) | 83,408 | -107 ps | -711 ps | -9 ps | `make synth DESIGN=pza_queue`, half-cycle split |
+| `pza_sched` | 52,035 | +155 ps | -587 ps | -9 ps | `make synth DESIGN=pza_sched`, half-cycle split |
 | `pza_mgmt` | 50,011 | +1,068 ps | +663 ps | +2 ps | `make synth DESIGN=pza_mgmt`, half-cycle split |
 | `pza_egress` (slot 0) | 38,728 | +587 ps | -717 ps | +26 ps | `make synth-sta DESIGN=pza_egress`, against the table above |
 | `pza_cfg` | 37,726 | +1,010 ps | -180 ps | -9 ps | `make synth DESIGN=pza_cfg` |
