@@ -337,8 +337,11 @@ use. An accepted grant adds the packet to the tail of the ingress's and the
 egress's booking lists in the same cycle, so both serve bookings in accept
 order and no two packets wait on each other. An ingress reads each booking as
 soon as it is booked, so its packets cross back to back, and it holds up to
-``slot_bookings(slot)`` of them: twelve at slots 0 to 2, eight at slots 3 and 4
-and five at slots 5 to 8. The function is defined once in ``pza_pkg``, and the
+``slot_bookings(slot)`` of them: twelve at slots 0 to 2 and ten at slots 3 to
+8. A one-row transfer holds its reader booking for seven cycles from the take
+until its row leaves for the crossbar, so the x8 and x4 readers, which keep
+what the queue's three do not, need seven of their own to pass one-row packets
+at one a cycle. The function is defined once in ``pza_pkg``, and the
 crossbar checker asserts the bound for every source.
 
 The ordering queue holds up to ``handover_bookings(slot)`` of these bookings

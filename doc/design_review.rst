@@ -268,8 +268,9 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
        short in the same way.
      - serious, target missed
      - The booking lists are sized for one-row packets at the peak TLP rate:
-       twelve bookings at slots 0 to 2, eight at slots 3 and 4 and five at
-       slots 5 to 8, split between the ordering queue and the reader. An
+       twelve bookings at slots 0 to 2 and ten at slots 3 to 8 (the plan's
+       eight and five left the x8 and x4 readers two to five transfers short
+       of the seven cycles a one-row transfer holds its booking), split between the ordering queue and the reader. An
        ingress can be booked every cycle, because the queue also shows the
        request that follows an accept. Output staging is sized from the row
        hold measured under the throughput test's load.

@@ -42,8 +42,7 @@ package pza_pkg;
   // Bookings an ingress slot holds, sized for one-row packets at peak TLP rate
   function automatic int unsigned slot_bookings(int unsigned slot);
     if (slot <= 2) return 12;
-    if (slot <= 4) return 8;
-    return 5;
+    return 10;
   endfunction
 
   // Bookings an ingress slot holds in its ordering queue's hand-over, the reader
