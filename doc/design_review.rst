@@ -29,10 +29,11 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
        behind it, and the next write to port 2 overwrites that link, so
        writes are lost, duplicated or misrouted.
      - serious, data loss
-     - Broadcast TLPs sit on one broadcast list with a mask of the ports
-       served, ordered against each downstream posted queue by enqueue
-       stamps in both directions. A header belongs to one list only.
-     - ``tb_broadcast``
+     - Broadcast TLPs sit in a ring of eight entries with a cursor per
+       egress, ordered against each downstream posted queue by enqueue
+       stamps in both directions, so a copy held at one port never holds the
+       others. A header belongs to one list only.
+     - ``tb_broadcast``, ``tb_broadcast_data_x4``, ``pza_queue_tb``
    * - R2
      - In x4 mode ports 1 and 5 share an upstream INTx wire. Port 5's Assert
        is booked and takes a posted credit, but the wire does not change and
@@ -286,12 +287,14 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
        drain into a down port runs at 79% of link rate.
      - serious, throughput
      - The group table is to be banked by row parity, with two adjacent rows
-       read in one cycle. This is not built yet, and the reader still reads one
-       group row a cycle. Releases no longer wait behind the check stage. The
-       first group row of the next stored transfer is fetched ahead of its walk
-       entry, so the reader takes its next booking in the cycle after the last
-       row of the previous one.
-     - ``ingress_reader_rate`` (known issue), ``tb_port_down_writes``
+       read in one cycle. This is not built yet. The reader instead keeps the
+       last group row it read, so a row shared by two TLPs walked in stream
+       order is read once, and a TLP walked out of stream order that starts
+       inside a row still costs a cycle. Releases no longer wait behind the
+       check stage, and the first group row of the next stored transfer is
+       fetched ahead of its walk entry, so the reader takes its next booking in
+       the cycle after the last row of the previous one.
+     - ``ingress_reader_rate``, ``tb_port_down_drain``
    * - R26
      - The root broadcasts a Vendor_Defined message with 32 bytes of data to
        eight ports. Freeing rows as they are read returns its granules on each
