@@ -80,10 +80,8 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
 # Keep one free site on each side of every cell. Abutting cells put their M1
-# pins on neighboring tracks, and the M2 stubs that reach them then break the
-# end-of-line keep-out, which made most of the router violations on M2. The
-# padding also spreads the clusters that the placer packs to PLACE_DENSITY
-# while a third of the core stays empty.
+# pins on neighboring tracks, and the M2 stubs that reach them then fall inside
+# each other's end-of-line keep-out, the most common router violation here.
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
 

@@ -230,7 +230,10 @@ the stock OpenROAD flow. Setup and hold are repaired at both corners after the
 clock tree. The repair after global route is skipped
 (`SKIP_INCREMENTAL_REPAIR`), because its incremental reroute stopped at a
 congestion error (GRT-0232) on the egress at slot 5 although the first global
-route of that block has no overflow at 18% usage. Every port has its own
+route of that block has no overflow at 18% usage. Every cell is placed with
+one free site on each side (`CELL_PAD_IN_SITES_GLOBAL_PLACEMENT` and
+`CELL_PAD_IN_SITES_DETAIL_PLACEMENT`), so that the M2 stubs to the M1 pins of
+neighboring cells keep their end-of-line distance. Every port has its own
 minimum and maximum input or output delay. The asynchronous reset pins are
 timed from the clock tree on (recovery and removal), because their nets are
 buffered by then.
@@ -268,8 +271,10 @@ The results of the layout runs made so far are listed below.
 
 | Block and command | Cells | Utilization | Routed | Router violations | Rule check | Setup slack WC / BC | Hold slack WC / BC | Run time |
 |---|---|---|---|---|---|---|---|---|
-| `pza_egress` slot 5, `make pnr DESIGN=pza_egress SLOT=5` | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
-| `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0` | 5,594 | 41% placed, 51% after the clock tree | yes, every net | 0 | 69 | -733.5 ps / -338.0 ps (register to register +216.1 / +1,111.5 ps) | +28.5 ps / +8.7 ps | 24 min |
+| `pza_egress` slot 5, `SYN_CORES=4 make pnr DESIGN=pza_egress SLOT=5`, without padding | 19,271 | 41% placed, 48% after the clock tree | not finished, in the third detailed-route pass | 967 after the second pass (5,962 after the first) | not run | not timed | not timed | 87 min to the end of the second pass |
+| `pza_egress` slot 5, earlier run, without padding | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
+| `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0 SYN_CORES=2` | 4,992 | 42% placed, 47% after the clock tree | not finished, in the second detailed-route pass | 1,201 after the first pass | not run | not timed | not timed | 39 min to the second pass |
+| `pza_sched_egress` egress 0, earlier run, without padding | 5,594 | 41% placed, 51% after the clock tree | yes, every net | 0 | 69 | -733.5 ps / -338.0 ps (register to register +216.1 / +1,111.5 ps) | +28.5 ps / +8.7 ps | 24 min |
 | `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1` | 3,435 | 43% placed | no, stopped in the clock tree step | not run | not run | not timed | -93.3 ps after 973 hold buffers, at the buffer limit | 4 min to the stop |
 
 The scheduler module of egress 0 (`pza_sched_egress`) routes every net, and
@@ -291,24 +296,32 @@ the input has a minimum delay of 0 ps against a clock tree latency of about
 150 ps. A minimum delay that includes the driving register's clock latency and
 clock-to-output time removes that repair.
 
-The egress at slot 5 did not get through detailed route. Its first pass left
-5,705 violations, nearly all of them on M2 (2,637 end-of-line keep-out, 791
-recheck, 467 end-of-line and 408 shorts), and the second pass had brought them
-down to 2,100 at 80% when the kernel killed the router for want of memory. The
-router held 7.0 GB then, and the other jobs on the shared machine held the rest
-of its 23 GB. An earlier run of the same block had stopped at the same point.
-Global route had no overflow (18% usage, 39% on M2), so nothing in the reports
-points at utilization, pin placement or the layer range, and the configuration
-was left as it is. You should run a layout of this size only when about 8 GB
-are free, and with `NUM_CORES` at no more than 3.
+The egress at slot 5 has not yet finished detailed route. In the last run its
+first pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
+keep-out, 863 recheck, 481 end-of-line and 450 shorts), and the second pass
+brought them down to 967. Global route has no overflow (17% usage, 38% on M2),
+the pins take 1,265 of the 3,208 pin slots, and no 7 um square of the placement
+is filled above 77% after the clock tree. The violations sit on M2, where
+every M1 pin of a cell is reached, and they are taken as access conflicts
+between the pins of abutting cells, which the one-site padding addresses. That
+run was placed without the padding. With it, the first pass of the scheduler
+module of egress 0 leaves 1,201 violations, against 1,686 before (4,992 cells
+now against 5,594 then), so the padding removes about a fifth of them at equal
+size. The two earlier runs of the egress stopped because the kernel killed the
+router for want of memory at 7.0 GB while other jobs held the rest of the
+shared 23 GB, and not because the violations failed to come down. The router
+peaks at 7.2 GB in the second pass, so you should run this block only when
+about 8 GB are free, with `SYN_CORES` at no more than 4.
 
-Two more figures of that run matter for the next one. The hold repair after
-the clock tree added 533 buffers (16% of the area, 51% utilization after it),
-because every input has a minimum delay of 0 ps against a clock tree latency of
-about 200 ps. The worst setup slack after global route was -706.9 ps at WC, on
-the recovery path from `rst_n`, which has half the cycle as its input delay
-although the reset synchronizer of `pza_top` drives it straight from a flop.
-Both follow from the even port split and change with the port budgets.
+Two more figures of the egress runs matter for the next one. The hold repair
+after the clock tree added 533 buffers in the earlier run (16% of the area, 51%
+utilization after it) and 206 in the last one (48% after it), because every
+input had a minimum delay of 0 ps against a clock tree latency of about 200 ps.
+The worst setup slack after global route was -706.9 ps at WC, on the recovery
+path from `rst_n`, which had half the cycle as its input delay although the
+reset synchronizer of `pza_top` drives it straight from a flop. The
+constraints now carry the clock insertion delay in every port delay, and no
+egress layout has run with them yet.
 
 The synthesized egress netlist is simulated as well. `make gate-unit` runs the
 egress unit test (`dv/unit/egress/pza_egress_tb.sv`) on the netlist in
