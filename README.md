@@ -260,7 +260,7 @@ from the synthesis step of `make pnr` for a module.
 | `pza_cfg` | 40,223 | its modules, for example `pza_cfg_bridge` (3,435 cells at port 0) |
 | `pza_mgmt` | 49,382 | its modules, and `pza_mgmt_regs` (50,393 cells) is still too large |
 | `pza_queue` (slot 0) | 50,433 | its modules, and at slot 5 the whole unit (45,765 cells) is still too large |
-| `pza_sched` | 50,871 | `pza_sched_egress` per egress (5,594 cells at egress 0, 5,624 at egress 5) |
+| `pza_sched` | 50,871 | `pza_sched_egress` per egress (4,992 cells at egress 0, and 5,624 at egress 5 in an earlier synthesis) |
 | `pza_xbar` | 146,790 | `pza_xbar_output` per egress (11,523 cells at slot 5) |
 | `pza_link` (slot 0) | 243,013 | its modules |
 | `pza_hotplug` | 438,969 | its modules |
@@ -277,16 +277,16 @@ The results of the layout runs made so far are listed below.
 | `pza_sched_egress` egress 0, earlier run, without padding | 5,594 | 41% placed, 51% after the clock tree | yes, every net | 0 | 69 | -733.5 ps / -338.0 ps (register to register +216.1 / +1,111.5 ps) | +28.5 ps / +8.7 ps | 24 min |
 | `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1` | 3,435 | 43% placed | no, stopped in the clock tree step | not run | not run | not timed | -93.3 ps after 973 hold buffers, at the buffer limit | 4 min to the stop |
 
-The scheduler module of egress 0 (`pza_sched_egress`) routes every net, and
-the router ends its fifth pass with no violation after 1,686 in the first. The
-rule check of the finished layout still finds 69 violations on M2 to M4 (44
-end-of-line keep-out, 10 metal spacing, 6 corner spacing, 6 end-of-line
-spacing, 3 minimum width), so the block fails `make pnr`. The same 69 are
-found on the layout before the filler cells are placed, so they are left by
-the router and not by the fill. Its failing setup
-paths all run from `request` straight to `clear_to_send`, which is an input to
-output path with no time left under the half-cycle split that a module gets
-without a budget. Its register to register paths meet timing at both corners.
+In its earlier run, the scheduler module of egress 0 (`pza_sched_egress`)
+routed every net, and the router ended its fifth pass with no violation after
+1,686 in the first. The rule check of the finished layout still found 69
+violations on M2 to M4 (44 end-of-line keep-out, 10 metal spacing, 6 corner
+spacing, 6 end-of-line spacing, 3 minimum width), so the block failed
+`make pnr`. The same 69 were found on the layout before the filler cells were
+placed, so they were left by the router and not by the fill. Its failing setup
+paths all ran from `request` straight to `clear_to_send`, an input to output
+path with no time left under the half-cycle split that a module gets without a
+budget. Its register to register paths met timing at both corners.
 
 The configuration bridge of port 1 (`pza_cfg_bridge`) stopped in the clock
 tree step, where the hold repair reached the flow's buffer limit (RSZ-0060)
