@@ -273,7 +273,7 @@ The results of the layout runs made so far are listed below.
 |---|---|---|---|---|---|---|---|---|
 | `pza_egress` slot 5, `SYN_CORES=4 make pnr DESIGN=pza_egress SLOT=5`, without padding | 19,271 | 41% placed, 48% after the clock tree | not finished, in the third detailed-route pass | 967 after the second pass (5,962 after the first) | not run | not timed | not timed | 87 min to the end of the second pass |
 | `pza_egress` slot 5, earlier run, without padding | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
-| `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0 SYN_CORES=2` | 4,992 | 42% placed, 47% after the clock tree | not finished, in the second detailed-route pass | 1,201 after the first pass | not run | not timed | not timed | 39 min to the second pass |
+| `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0 SYN_CORES=2` | 4,992 | 42% placed, 47% after the clock tree | detailed route finished, wires not yet checked | 0 after the fourth pass (1,201, 145 and 58 before) | not run | not timed | not timed | 39 min of detailed route, 55 min to its end |
 | `pza_sched_egress` egress 0, earlier run, without padding | 5,594 | 41% placed, 51% after the clock tree | yes, every net | 0 | 69 | -733.5 ps / -338.0 ps (register to register +216.1 / +1,111.5 ps) | +28.5 ps / +8.7 ps | 24 min |
 | `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2`, with the insertion delay in the port delays | 3,706 | 43% placed, 47% after the clock tree | not finished, in global route | not run | not run | -436.5 ps at WC after the clock tree / not timed | met after 111 hold buffers / not timed | 48 min to global route |
 | `pza_cfg_bridge` port 1, earlier run, 0 ps minimum delays | 3,435 | 43% placed | no, stopped in the clock tree step | not run | not run | not timed | -93.3 ps after 973 hold buffers, at the buffer limit | 4 min to the stop |
@@ -311,7 +311,7 @@ between the pins of abutting cells, which the one-site padding addresses. That
 run was placed without the padding. With it, the first pass of the scheduler
 module of egress 0 leaves 1,201 violations, against 1,686 before (4,992 cells
 now against 5,594 then), so the padding removes about a fifth of them at equal
-size. The two earlier runs of the egress stopped because the kernel killed the
+size, and the router reaches none after the fourth pass instead of the fifth. The two earlier runs of the egress stopped because the kernel killed the
 router for want of memory at 7.0 GB while other jobs held the rest of the
 shared 23 GB, and not because the violations failed to come down. The router
 peaks at 7.2 GB in the second pass, so you should run this block only when
