@@ -271,7 +271,7 @@ The results of the layout runs made so far are listed below.
 
 | Block and command | Cells | Utilization | Routed | Router violations | Rule check | Setup slack WC / BC | Hold slack WC / BC | Run time |
 |---|---|---|---|---|---|---|---|---|
-| `pza_egress` slot 5, `SYN_CORES=4 make pnr DESIGN=pza_egress SLOT=5`, without padding | 19,271 | 41% placed, 48% after the clock tree | not finished, in the third detailed-route pass | 967 after the second pass (5,962 after the first) | not run | not timed | not timed | 87 min to the end of the second pass |
+| `pza_egress` slot 5, `SYN_CORES=4 make pnr DESIGN=pza_egress SLOT=5`, without padding | 19,271 | 41% placed, 48% after the clock tree | not finished, in the fourth detailed-route pass | 682 after the third pass (5,962 and 967 before) | not run | not timed | not timed | 103 min to the end of the third pass |
 | `pza_egress` slot 5, earlier run, without padding | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
 | `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0 SYN_CORES=2` | 4,992 | 42% placed, 47% after the clock tree | detailed route finished, wires not yet checked | 0 after the fourth pass (1,201, 145 and 58 before) | not run | not timed | not timed | 39 min of detailed route, 55 min to its end |
 | `pza_sched_egress` egress 0, earlier run, without padding | 5,594 | 41% placed, 51% after the clock tree | yes, every net | 0 | 69 | -733.5 ps / -338.0 ps (register to register +216.1 / +1,111.5 ps) | +28.5 ps / +8.7 ps | 24 min |
@@ -302,8 +302,8 @@ half-cycle split of a module without a budget.
 
 The egress at slot 5 has not yet finished detailed route. In the last run its
 first pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
-keep-out, 863 recheck, 481 end-of-line and 450 shorts), and the second pass
-brought them down to 967. Global route has no overflow (17% usage, 38% on M2),
+keep-out, 863 recheck, 481 end-of-line and 450 shorts), and the second and
+third passes brought them down to 967 and 682. Global route has no overflow (17% usage, 38% on M2),
 the pins take 1,265 of the 3,208 pin slots, and no 7 um square of the placement
 is filled above 77% after the clock tree. The violations sit on M2, where
 every M1 pin of a cell is reached, and they are taken as access conflicts
