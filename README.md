@@ -273,7 +273,7 @@ The results of the layout runs made so far are listed below.
 |---|---|---|---|---|---|---|---|---|
 | `pza_egress` slot 5, `SYN_CORES=4 make pnr DESIGN=pza_egress SLOT=5`, without padding | 19,271 | 41% placed, 48% after the clock tree | not finished, in the fourth detailed-route pass | 682 after the third pass (5,962 and 967 before) | not run | not timed | not timed | 103 min to the end of the third pass |
 | `pza_egress` slot 5, earlier run, without padding | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
-| `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0 SYN_CORES=2` | 4,992 | 42% placed, 47% after the clock tree | detailed route finished, wires not yet checked | 0 after the fourth pass (1,201, 145 and 58 before) | not run | not timed | not timed | 39 min of detailed route, 55 min to its end |
+| `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0 SYN_CORES=2` | 4,992 | 42% placed, 47% after the clock tree | yes, every net | 0 after the fourth pass (1,201 after the first) | 63 | -632.8 ps / -300.9 ps (register to register +393.0 / +1,201.6 ps) | +10.2 ps / -15.7 ps | 54 min |
 | `pza_sched_egress` egress 0, earlier run, without padding | 5,594 | 41% placed, 51% after the clock tree | yes, every net | 0 | 69 | -733.5 ps / -338.0 ps (register to register +216.1 / +1,111.5 ps) | +28.5 ps / +8.7 ps | 24 min |
 | `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2`, with the insertion delay in the port delays | 3,706 | 43% placed, 47% after the clock tree | not finished, in global route | not run | not run | -436.5 ps at WC after the clock tree / not timed | met after 111 hold buffers / not timed | 48 min to global route |
 | `pza_cfg_bridge` port 1, earlier run, 0 ps minimum delays | 3,435 | 43% placed | no, stopped in the clock tree step | not run | not run | not timed | -93.3 ps after 973 hold buffers, at the buffer limit | 4 min to the stop |
@@ -311,7 +311,11 @@ between the pins of abutting cells, which the one-site padding addresses. That
 run was placed without the padding. With it, the first pass of the scheduler
 module of egress 0 leaves 1,201 violations, against 1,686 before (4,992 cells
 now against 5,594 then), so the padding removes about a fifth of them at equal
-size, and the router reaches none after the fourth pass instead of the fifth. The two earlier runs of the egress stopped because the kernel killed the
+size, and the router reaches none after the fourth pass instead of the fifth.
+The rule check of that layout still finds 63 violations (41 end-of-line
+keep-out), so the padding does not remove the ones that the router leaves
+behind. Its hold fails by up to 15.7 ps at BC on the `book_q` outputs, and it
+was synthesized before the port delays carried the insertion delay. The two earlier runs of the egress stopped because the kernel killed the
 router for want of memory at 7.0 GB while other jobs held the rest of the
 shared 23 GB, and not because the violations failed to come down. The router
 peaks at 7.2 GB in the second pass, so you should run this block only when
