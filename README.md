@@ -271,7 +271,7 @@ The results of the layout runs made so far are listed below.
 
 | Block and command | Cells | Utilization | Routed | Router violations | Rule check | Setup slack WC / BC | Hold slack WC / BC | Run time |
 |---|---|---|---|---|---|---|---|---|
-| `pza_egress` slot 5, `SYN_CORES=4 make pnr DESIGN=pza_egress SLOT=5`, without padding | 19,271 | 41% placed, 48% after the clock tree | not finished, in the fourth detailed-route pass | 682 after the third pass (5,962 and 967 before) | not run | not timed | not timed | 103 min to the end of the third pass |
+| `pza_egress` slot 5, `SYN_CORES=4 make pnr DESIGN=pza_egress SLOT=5`, without padding | 19,271 | 41% placed, 48% after the clock tree | no, killed for memory in the fourth detailed-route pass | 512 at 30% of the fourth pass (5,962, 967 and 682 after the first three) | not run | not timed | not timed | 105 min to the stop |
 | `pza_egress` slot 5, earlier run, without padding | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
 | `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0 SYN_CORES=2` | 4,992 | 42% placed, 47% after the clock tree | yes, every net | 0 after the fourth pass (1,201 after the first) | 63 | -632.8 ps / -300.9 ps (register to register +393.0 / +1,201.6 ps) | +10.2 ps / -15.7 ps | 54 min |
 | `pza_sched_egress` egress 0, earlier run, without padding | 5,594 | 41% placed, 51% after the clock tree | yes, every net | 0 | 69 | -733.5 ps / -338.0 ps (register to register +216.1 / +1,111.5 ps) | +28.5 ps / +8.7 ps | 24 min |
@@ -300,10 +300,11 @@ after the clock tree is then -436.5 ps at WC, from `request_bridge_read_index`
 straight to `bridge_request_read_data`, an input to output path under the
 half-cycle split of a module without a budget.
 
-The egress at slot 5 has not yet finished detailed route. In the last run its
+The egress at slot 5 has not finished detailed route. In the last run its
 first pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
 keep-out, 863 recheck, 481 end-of-line and 450 shorts), and the second and
-third passes brought them down to 967 and 682. Global route has no overflow (17% usage, 38% on M2),
+third passes brought them down to 967 and 682. The kernel killed the router
+for want of memory at 7.3 GB in the fourth pass, at 512 violations. Global route has no overflow (17% usage, 38% on M2),
 the pins take 1,265 of the 3,208 pin slots, and no 7 um square of the placement
 is filled above 77% after the clock tree. The violations sit on M2, where
 every M1 pin of a cell is reached, and they are taken as access conflicts
@@ -315,11 +316,11 @@ size, and the router reaches none after the fourth pass instead of the fifth.
 The rule check of that layout still finds 63 violations (41 end-of-line
 keep-out), so the padding does not remove the ones that the router leaves
 behind. Its hold fails by up to 15.7 ps at BC on the `book_q` outputs, and it
-was synthesized before the port delays carried the insertion delay. The two earlier runs of the egress stopped because the kernel killed the
-router for want of memory at 7.0 GB while other jobs held the rest of the
-shared 23 GB, and not because the violations failed to come down. The router
-peaks at 7.2 GB in the second pass, so you should run this block only when
-about 8 GB are free, with `SYN_CORES` at no more than 4.
+was synthesized before the port delays carried the insertion delay. All three runs of the egress stopped because the kernel killed the router for
+want of memory (7.0 GB twice, then 7.3 GB) while other jobs held the rest of
+the shared 23 GB, and not because the violations failed to come down. You
+should run this block only when about 8 GB are free, with `SYN_CORES` at no
+more than 4.
 
 Two more figures of the egress runs matter for the next one. The hold repair
 after the clock tree added 533 buffers in the earlier run (16% of the area, 51%
