@@ -300,23 +300,26 @@ after the clock tree is then -436.5 ps at WC, from `request_bridge_read_index`
 straight to `bridge_request_read_data`, an input to output path under the
 half-cycle split of a module without a budget.
 
-The egress at slot 5 has not finished detailed route. In the last run its
-first pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
+The egress at slot 5 has not finished detailed route. In the last run its first
+pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
 keep-out, 863 recheck, 481 end-of-line and 450 shorts), and the second and
-third passes brought them down to 967 and 682. The kernel killed the router
-for want of memory at 7.3 GB in the fourth pass, at 512 violations. Global route has no overflow (17% usage, 38% on M2),
-the pins take 1,265 of the 3,208 pin slots, and no 7 um square of the placement
-is filled above 77% after the clock tree. The violations sit on M2, where
-every M1 pin of a cell is reached, and they are taken as access conflicts
-between the pins of abutting cells, which the one-site padding addresses. That
-run was placed without the padding. With it, the first pass of the scheduler
-module of egress 0 leaves 1,201 violations, against 1,686 before (4,992 cells
-now against 5,594 then), so the padding removes about a fifth of them at equal
-size, and the router reaches none after the fourth pass instead of the fifth.
-The rule check of that layout still finds 63 violations (41 end-of-line
-keep-out), so the padding does not remove the ones that the router leaves
-behind. Its hold fails by up to 15.7 ps at BC on the `book_q` outputs, and it
-was synthesized before the port delays carried the insertion delay. All three runs of the egress stopped because the kernel killed the router for
+third passes brought them down to 967 and 682. The kernel killed the router for
+want of memory at 7.3 GB in the fourth pass, at 512 violations. Global route
+has no overflow (17% usage, 38% on M2), the pins take 1,265 of the 3,208 pin
+slots, and no 7 um square of the placement is filled above 77% after the clock
+tree. The violations sit on M2, where every M1 pin of a cell is reached, and
+they are taken as access conflicts between the pins of abutting cells, which
+the one-site padding addresses. That run was placed without the padding. With
+it, the first pass of the scheduler module of egress 0 leaves 1,201 violations,
+against 1,686 before (4,992 cells now against 5,594 then), so the padding
+removes about a fifth of them at equal size, and the router reaches none after
+the fourth pass instead of the fifth. The rule check of that layout still finds
+63 violations (41 end-of-line keep-out), so the padding does not remove the
+ones that the router leaves behind. Its hold fails by up to 15.7 ps at BC on
+the `book_q` outputs, and it was synthesized before the port delays carried the
+insertion delay.
+
+All three runs of the egress stopped because the kernel killed the router for
 want of memory (7.0 GB twice, then 7.3 GB) while other jobs held the rest of
 the shared 23 GB, and not because the violations failed to come down. You
 should run this block only when about 8 GB are free, with `SYN_CORES` at no
