@@ -243,7 +243,10 @@ the stock OpenROAD flow. Setup and hold are repaired at both corners after the
 clock tree. The repair after global route is skipped
 (`SKIP_INCREMENTAL_REPAIR`), because its incremental reroute stopped at a
 congestion error (GRT-0232) on the egress at slot 5 although the first global
-route of that block has no overflow at 18% usage. Every port has its own
+route of that block has no overflow at 18% usage. Every cell is placed with
+one free site on each side (`CELL_PAD_IN_SITES_GLOBAL_PLACEMENT` and
+`CELL_PAD_IN_SITES_DETAIL_PLACEMENT`), so that the M2 stubs to the M1 pins of
+neighboring cells keep their end-of-line distance. Every port has its own
 minimum and maximum input or output delay. The asynchronous reset pins are
 timed from the clock tree on (recovery and removal), because their nets are
 buffered by then.
@@ -270,7 +273,7 @@ from the synthesis step of `make pnr` for a module.
 | `pza_cfg` | 40,223 | its modules, for example `pza_cfg_bridge` (3,435 cells at port 0) |
 | `pza_mgmt` | 49,382 | its modules, and `pza_mgmt_regs` (50,393 cells) is still too large |
 | `pza_queue` (slot 0) | 50,433 | its modules, and at slot 5 the whole unit (45,765 cells) is still too large |
-| `pza_sched` | 50,871 | `pza_sched_egress` per egress (5,594 cells at egress 0, 5,624 at egress 5) |
+| `pza_sched` | 50,871 | `pza_sched_egress` per egress (4,992 cells at egress 0, and 5,624 at egress 5 in an earlier synthesis) |
 | `pza_xbar` | 146,790 | `pza_xbar_output` per egress (11,523 cells at slot 5) |
 | `pza_link` (slot 0) | 243,013 | its modules |
 | `pza_hotplug` | 438,969 | its modules |
@@ -281,47 +284,69 @@ The results of the layout runs made so far are listed below.
 
 | Block and command | Cells | Utilization | Routed | Router violations | Rule check | Setup slack WC / BC | Hold slack WC / BC | Run time |
 |---|---|---|---|---|---|---|---|---|
-| `pza_egress` slot 5, `make pnr DESIGN=pza_egress SLOT=5` | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
-| `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0` | 5,594 | 41% placed, 51% after the clock tree | yes, every net | 0 | 69 | -733.5 ps / -338.0 ps (register to register +216.1 / +1,111.5 ps) | +28.5 ps / +8.7 ps | 24 min |
-| `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1` | 3,435 | 43% placed | no, stopped in the clock tree step | not run | not run | not timed | -93.3 ps after 973 hold buffers, at the buffer limit | 4 min to the stop |
+| `pza_egress` slot 5, `SYN_CORES=4 make pnr DESIGN=pza_egress SLOT=5`, without padding | 19,271 | 41% placed, 48% after the clock tree | no, killed for memory in the fourth detailed-route pass | 512 at 30% of the fourth pass (5,962, 967 and 682 after the first three) | not run | not timed | not timed | 105 min to the stop |
+| `pza_egress` slot 5, earlier run, without padding | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
+| `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0 SYN_CORES=2` | 4,992 | 42% placed, 47% after the clock tree | yes, every net | 0 after the fourth pass (1,201 after the first) | 63 | -632.8 ps / -300.9 ps (register to register +393.0 / +1,201.6 ps) | +10.2 ps / -15.7 ps | 54 min |
+| `pza_sched_egress` egress 0, earlier run, without padding | 5,594 | 41% placed, 51% after the clock tree | yes, every net | 0 | 69 | -733.5 ps / -338.0 ps (register to register +216.1 / +1,111.5 ps) | +28.5 ps / +8.7 ps | 24 min |
+| `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2`, with the insertion delay in the port delays | 3,706 | 43% placed, 47% after the clock tree | not finished, in global route | not run | not run | -436.5 ps at WC after the clock tree / not timed | met after 111 hold buffers / not timed | 48 min to global route |
+| `pza_cfg_bridge` port 1, earlier run, 0 ps minimum delays | 3,435 | 43% placed | no, stopped in the clock tree step | not run | not run | not timed | -93.3 ps after 973 hold buffers, at the buffer limit | 4 min to the stop |
 
-The scheduler module of egress 0 (`pza_sched_egress`) routes every net, and
-the router ends its fifth pass with no violation after 1,686 in the first. The
-rule check of the finished layout still finds 69 violations on M2 to M4 (44
-end-of-line keep-out, 10 metal spacing, 6 corner spacing, 6 end-of-line
-spacing, 3 minimum width), so the block fails `make pnr`. The same 69 are
-found on the layout before the filler cells are placed, so they are left by
-the router and not by the fill. Its failing setup
-paths all run from `request` straight to `clear_to_send`, which is an input to
-output path with no time left under the half-cycle split that a module gets
-without a budget. Its register to register paths meet timing at both corners.
+In its earlier run, the scheduler module of egress 0 (`pza_sched_egress`)
+routed every net, and the router ended its fifth pass with no violation after
+1,686 in the first. The rule check of the finished layout still found 69
+violations on M2 to M4 (44 end-of-line keep-out, 10 metal spacing, 6 corner
+spacing, 6 end-of-line spacing, 3 minimum width), so the block failed
+`make pnr`. The same 69 were found on the layout before the filler cells were
+placed, so they were left by the router and not by the fill. Its failing setup
+paths all ran from `request` straight to `clear_to_send`, an input to output
+path with no time left under the half-cycle split that a module gets without a
+budget. Its register to register paths met timing at both corners.
 
-The configuration bridge of port 1 (`pza_cfg_bridge`) stopped in the clock
-tree step, where the hold repair reached the flow's buffer limit (RSZ-0060)
-after 973 buffers with 747 endpoints failing hold by up to 152 ps. Nearly all
-of them are AER header log registers that capture an input port directly, and
-the input has a minimum delay of 0 ps against a clock tree latency of about
-150 ps. A minimum delay that includes the driving register's clock latency and
-clock-to-output time removes that repair.
+The configuration bridge of port 1 (`pza_cfg_bridge`) first stopped in the
+clock tree step, where the hold repair reached the flow's buffer limit
+(RSZ-0060) after 973 buffers with 747 endpoints failing hold by up to 152 ps.
+Nearly all of them were AER header log registers that capture an input port
+directly, against a minimum input delay of 0 ps and a clock tree latency of
+about 150 ps. With the clock insertion delay carried in the port delays, the
+same step needs 111 hold buffers and ends with hold met. The worst setup slack
+after the clock tree is then -436.5 ps at WC, from `request_bridge_read_index`
+straight to `bridge_request_read_data`, an input to output path under the
+half-cycle split of a module without a budget.
 
-The egress at slot 5 did not get through detailed route. Its first pass left
-5,705 violations, nearly all of them on M2 (2,637 end-of-line keep-out, 791
-recheck, 467 end-of-line and 408 shorts), and the second pass had brought them
-down to 2,100 at 80% when the kernel killed the router for want of memory. The
-router held 7.0 GB then, and the other jobs on the shared machine held the rest
-of its 23 GB. An earlier run of the same block had stopped at the same point.
-Global route had no overflow (18% usage, 39% on M2), so nothing in the reports
-points at utilization, pin placement or the layer range, and the configuration
-was left as it is. You should run a layout of this size only when about 8 GB
-are free, and with `NUM_CORES` at no more than 3.
+The egress at slot 5 has not finished detailed route. In the last run its first
+pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
+keep-out, 863 recheck, 481 end-of-line and 450 shorts), and the second and
+third passes brought them down to 967 and 682. The kernel killed the router for
+want of memory at 7.3 GB in the fourth pass, at 512 violations. Global route
+has no overflow (17% usage, 38% on M2), the pins take 1,265 of the 3,208 pin
+slots, and no 7 um square of the placement is filled above 77% after the clock
+tree. The violations sit on M2, where every M1 pin of a cell is reached, and
+they are taken as access conflicts between the pins of abutting cells, which
+the one-site padding addresses. That run was placed without the padding. With
+it, the first pass of the scheduler module of egress 0 leaves 1,201 violations,
+against 1,686 before (4,992 cells now against 5,594 then), so the padding
+removes about a fifth of them at equal size, and the router reaches none after
+the fourth pass instead of the fifth. The rule check of that layout still finds
+63 violations (41 end-of-line keep-out), so the padding does not remove the
+ones that the router leaves behind. Its hold fails by up to 15.7 ps at BC on
+the `book_q` outputs, and it was synthesized before the port delays carried the
+insertion delay.
 
-Two more figures of that run matter for the next one. The hold repair after
-the clock tree added 533 buffers (16% of the area, 51% utilization after it),
-because every input has a minimum delay of 0 ps against a clock tree latency of
-about 200 ps. The worst setup slack after global route was -706.9 ps at WC, on
-the recovery path from `rst_n`, which has half the cycle as its input delay
-although the reset synchronizer of `pza_top` drives it straight from a flop.
-Both follow from the even port split and change with the port budgets.
+All three runs of the egress stopped because the kernel killed the router for
+want of memory (7.0 GB twice, then 7.3 GB) while other jobs held the rest of
+the shared 23 GB, and not because the violations failed to come down. You
+should run this block only when about 8 GB are free, with `SYN_CORES` at no
+more than 4.
+
+Two more figures of the egress runs matter for the next one. The hold repair
+after the clock tree added 533 buffers in the earlier run (16% of the area, 51%
+utilization after it) and 206 in the last one (48% after it), because every
+input had a minimum delay of 0 ps against a clock tree latency of about 200 ps.
+The worst setup slack after global route was -706.9 ps at WC, on the recovery
+path from `rst_n`, which had half the cycle as its input delay although the
+reset synchronizer of `pza_top` drives it straight from a flop. The
+constraints now carry the clock insertion delay in every port delay, and no
+egress layout has run with them yet.
 
 The synthesized egress netlist is simulated as well. `make gate-unit` runs the
 egress unit test (`dv/unit/egress/pza_egress_tb.sv`) on the netlist in
