@@ -288,7 +288,7 @@ The results of the layout runs made so far are listed below.
 | `pza_egress` slot 5, earlier run, without padding | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
 | `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0 SYN_CORES=2` | 4,992 | 42% placed, 47% after the clock tree | yes, every net | 0 after the fourth pass (1,201 after the first) | 63 | -632.8 ps / -300.9 ps (register to register +393.0 / +1,201.6 ps) | +10.2 ps / -15.7 ps | 54 min |
 | `pza_sched_egress` egress 0, earlier run, without padding | 5,594 | 41% placed, 51% after the clock tree | yes, every net | 0 | 69 | -733.5 ps / -338.0 ps (register to register +216.1 / +1,111.5 ps) | +28.5 ps / +8.7 ps | 24 min |
-| `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2`, with the insertion delay in the port delays | 3,706 | 43% placed, 47% after the clock tree | not finished, in global route | not run | not run | -436.5 ps at WC after the clock tree / not timed | met after 111 hold buffers / not timed | 48 min to global route |
+| `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2`, with the insertion delay in the port delays | 3,706 | 43% placed, 47% after the clock tree | yes, every net | 0 | 33 | -434.9 ps / -211.7 ps (register to register +1,068.5 / +1,493.7 ps) | +9.8 ps / -14.9 ps | 34 min |
 | `pza_cfg_bridge` port 1, earlier run, 0 ps minimum delays | 3,435 | 43% placed | no, stopped in the clock tree step | not run | not run | not timed | -93.3 ps after 973 hold buffers, at the buffer limit | 4 min to the stop |
 
 In its earlier run, the scheduler module of egress 0 (`pza_sched_egress`)
@@ -308,10 +308,12 @@ clock tree step, where the hold repair reached the flow's buffer limit
 Nearly all of them were AER header log registers that capture an input port
 directly, against a minimum input delay of 0 ps and a clock tree latency of
 about 150 ps. With the clock insertion delay carried in the port delays, the
-same step needs 111 hold buffers and ends with hold met. The worst setup slack
-after the clock tree is then -436.5 ps at WC, from `request_bridge_read_index`
-straight to `bridge_request_read_data`, an input to output path under the
-half-cycle split of a module without a budget.
+same step needs 111 hold buffers and ends with hold met, and the block routes
+every net with no router violation. The rule check of the routed layout finds
+33 violations, and its worst setup slack is -434.9 ps at WC, from
+`request_bridge_read_index` straight to `bridge_request_read_data`, an input to
+output path under the half-cycle split of a module without a budget. Hold
+fails by 14.9 ps at BC.
 
 The egress at slot 5 has not finished detailed route. In the last run its first
 pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
