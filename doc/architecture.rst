@@ -221,10 +221,10 @@ a cycle. A TLP that starts inside a group row therefore costs one cycle more
 when the TLP before it in the stream was not the last job the reader walked.
 The table gives the reader cycles measured on held bursts with the crossbar
 always ready (``make test.ingress_reader_rate``). The budget is one cycle per
-crossbar row, per header-only TLP and per release step. A one-row transfer
-holds its booking for seven cycles from the take until its last row leaves for
-the crossbar, so the x8 and x4 readers, with five and two transfers, miss the
-budget on short writes. That is a known issue.
+crossbar row, per header-only TLP and per release step, and every slot meets
+it. A one-row transfer holds its booking for seven cycles from the take until
+its last row leaves for the crossbar, which is why the x8 and x4 slots hold ten
+bookings.
 
 .. list-table:: Reader cycles for held bursts
    :header-rows: 1
@@ -245,19 +245,19 @@ budget on short writes. That is a known issue.
    * - A 4-byte write and 23 256-byte writes from granule 1 (47 rows)
      - 47
      - 47
-     - 91
+     - 47
    * - 24 128-byte writes (24 rows)
      - 24
-     - 32
-     - 79
+     - 24
+     - 24
    * - 12 reads between 12 256-byte writes (36 rows)
      - 36
      - 36
-     - 91
+     - 36
    * - 12 256-byte writes between 12 released ones (24 rows, 24 steps)
      - 46
      - 46
-     - 54
+     - 46
 
 Each walk entry of the reader keeps its own copy of its header's end status.
 The store shows the status row that it writes in each header bank, and the
