@@ -177,12 +177,11 @@ module pza_egress_credit
       DATA_CREDIT_W'(posted_left), HDR_CREDIT_W
   ) != '0);
 
-  // Keep one spare tracker entry for a booking in flight. A request leaves
-  // the pending count the cycle after it arrives, and its entry reaches the
-  // free count two cycles after that, so both allocations in flight are taken
-  // from the room to count it in every cycle.
+  // Keep one spare tracker entry for a booking in flight. A request that
+  // arrived last cycle still counts as pending and its entry is not yet taken
+  // from the free count, so the room is never overstated.
   assign np_pending_next = np_pending_q + NP_PENDING_W'(np_booked) - NP_PENDING_W'(np_arrived_q);
-  assign tracker_room = {1'b0, tracker_free_count} - 10'(tracker_alloc) - 10'(tracker_alloc_q);
+  assign tracker_room = {1'b0, tracker_free_count} - 10'(tracker_alloc_q);
   assign np_open = !TRACKED || (!tracker_room[9] && tracker_room > 10'(np_pending_next) + 10'd1);
 
   always_ff @(posedge clk or negedge rst_n) begin
