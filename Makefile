@@ -373,7 +373,7 @@ COVERAGE_SWITCH_TESTS ?= tb_main_x16 tb_main_x4 tb_config tb_surprise_down tb_li
                          tb_contain_cut_through tb_broadcast tb_cover_tracker tb_resets \
                          tb_resets_x8 tb_resets_x4 tb_cover_port_down tb_cover_forwarding \
                          tb_corner_errors tb_corner_intx tb_corner_routing tb_corner_ordering \
-                         tb_corner_bus_reset
+                         tb_corner_bus_reset tb_cover_replay
 COVERAGE_TESTS := $(foreach name,$(TEST_NAMES),$(if $(filter dv/pza_tb.f,$(call test_field,$(name),3)),,\
                     $(name))) $(filter $(TEST_NAMES),$(COVERAGE_SWITCH_TESTS))
 COVERAGE_MODEL_KEYS := $(sort $(foreach name,$(COVERAGE_TESTS),$(call model_key,$(name))))
