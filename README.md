@@ -145,10 +145,14 @@ failing tests.
 | Figure | Value | Target | Make target |
 |---|---|---|---|
 | Idle latency, 64-byte write x16 to x16, first beat in to first beat out | 36 cycles (cut-through 18, queuing 1, fabric 17) | 40 cycles | `make test.tb_latency` |
-| Egress beats carrying TLP data, x4 strap, 95% offered, 40,000 cycles | 71.3% to 95.9% per egress | 90% | `make test.tb_throughput` |
-| Egress beats carrying TLP data, x4 strap, 95% offered, 200,000 cycles | 68.9% to 95.8% per egress | 90% | `make test-full` (`tb_throughput_full`) |
-| Containment under 95% load: contained port quiet after the software trigger | 1,564 cycles, every tracked read answered after 1,647 | 4,000 cycles | `make test.tb_containment` |
-| Containment under 95% load: traffic between the other ports, 4,000 cycles before and after | 20.00 and 19.39 DW per cycle, dip 3.0% | dip at most 10% | `make test.tb_containment` |
+| Egress beats carrying TLP data, x4 strap, 95% offered, 40,000 cycles | 73.8% to 96.3% per egress | 90% | `make test.tb_throughput` |
+| Egress beats carrying TLP data, x4 strap, 95% offered, 200,000 cycles, on the tree before the reader and booking changes of this release | 68.9% to 95.8% per egress | 90% | `make test-full` (`tb_throughput_full`) |
+| 128-byte writes from port 1 to port 2 at the x16 strap, offered at 95% of the link | 0.7585 a cycle, 100.0% of the offered rate | 97% of offered | `make test.tb_rate_128` |
+| 256-byte writes from port 1 into a down port, offered at 95% of the link | 100.0% of the offered rate in every phase | 97% of offered | `make test.tb_port_down_drain` |
+| Credit rate at x16 with a 600 ns partner, Scaled Flow Control, per round trip | completions after posted writes 71.6% to 88.5%, posted writes after completions 99.5% to 100.0% | 95% | `make test.tb_credit_rate_scaled` |
+| Posted writes while reads are held at x4 | 87.5% of the link | 90% | `make test.tb_header_banks` |
+| Containment under 95% load: contained port quiet after the software trigger | 1,303 cycles, every tracked read answered after 1,400 | 4,000 cycles | `make test.tb_containment` |
+| Containment under 95% load: traffic between the other ports, 4,000 cycles before and after | 20.24 and 19.89 DW per cycle, dip 1.7% | dip at most 10% | `make test.tb_containment` |
 | Ack latency at 32 GT/s, 128-byte writes back to back, x16, x8 and x4 | 15, 16 and 13 cycles | 19, 21 and 22 cycles (AckNak limit, 128 bytes) | `make test.link_x16_ack_latency`, `test.link_slot3_x8_ack_latency`, `test.link_slot5_x4_ack_latency` |
 | Ack latency at 32 GT/s while the switch sends back to back, Max_Payload_Size 256 and 512 bytes, x16, x8 and x4 | 17 and 19, 22 and 22, 21 and 28 cycles | 22 and 24, 27 and 24, 28 and 33 cycles (AckNak limit) | `make test.link_x16_ack_latency_loaded`, `test.link_slot3_x8_ack_latency_loaded`, `test.link_slot5_x4_ack_latency_loaded` |
 | Transmit beats per back-to-back TLP at x16, 64, 132 and 256 bytes | 1.000, 1.225, 2.192 | 1.000, 1.219, 2.188 (wire) | `make test.link_x16_packing` |
@@ -202,7 +206,7 @@ bank pool are not in it.
 |---|---|---|---|---|---|
 | `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress`, half-cycle split |
 | `pza_hotplug` | 443,934 | +355 ps | +355 ps | +11 ps | `make synth DESIGN=pza_hotplug`, half-cycle split |
-| `pza_link` (slot 0) | 239,319 | -107 ps | -107 ps | -9 ps | `make synth DESIGN=pza_link` |
+| `pza_link` (slot 0) | 238,167 | +222 ps | -25 ps | -9 ps | `make synth DESIGN=pza_link`, half-cycle split on the replay bank request |
 | `pza_bank_pool` | 2,183,699 | | | | `make synth DESIGN=pza_bank_pool`, timing stopped |
 | `pza_xbar` | 148,124 | +408 ps | +27 ps | +3 ps | `make synth DESIGN=pza_xbar`, half-cycle split |
 | `pza_queue` (slot 0) | 83,408 | -107 ps | -711 ps | -9 ps | `make synth DESIGN=pza_queue`, half-cycle split |
