@@ -222,8 +222,13 @@ rows come from an earlier tree. The configuration and link rows were timed
 against the previous table, which had rows for those three units and
 the management unit. Only the receive alignment and the egress have been timed again against
 the table above with `make synth-sta`, the egress while the table still
-gave a register launch of 20.0 ps at BC. The link figures come from a netlist of a later link
-layer than this tree's. The timing run of the bank pool was stopped after 10
+gave a register launch of 20.0 ps at BC. The link row comes from a synthesis of this tree's
+link layer without its last transmit packer change (a hold of a TLP start on a
+slow PHY, a few flops), with the constraints before the insertion delay, so
+its hold figure is from 0 ps minimum input delays. Its only failing path is
+the replay bank request (`link_replay_mem_req`), whose data field takes the
+LCRC finished in the same cycle, against half the cycle because the bank pool
+has no budget. The timing run of the bank pool was stopped after 10
 minutes at 7.6 GB, before its first report, because its header tables were
 still in flops (see Size).
 
@@ -235,8 +240,9 @@ receive alignment failed by 427 ps on a path from the decoded lane width
 `strap_lane_dw`, which the constraints now leave out because it is static
 after reset. Its worst path is now the straight path from `link_align_flush`
 to `align_ingress_valid`, with the ingress side still on the half-cycle
-split. The ingress fails register to register from the granule free lists through granule
-placement to the granule count table.
+split. The ingress failed register to register from the granule free lists through
+granule placement to the granule count table, and has not been synthesized
+since the count table is written a cycle after placement.
 
 ### Layout
 
