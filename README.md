@@ -461,45 +461,53 @@ Failing tests are listed with their reasons in `dv/known_issues.txt`; they run
 in CI and their failures do not fail it. Beyond those:
 
 - The throughput target is missed. In the CI form of `tb_throughput` the
-  egresses carry TLP data in 71.3% to 95.9% of their beat slots (egress 0
-  95.9%, the x4 egresses 5 to 8 71.3% to 72.3%). Against a root with a 600 ns
-  credit round trip, posted writes reach about 78% of the x16 link
-  (`tb_credit_rate_scaled`), held reads slow posted writes to 87.5%
-  (`tb_header_banks`), and 128-byte writes between two x16 ports are carried
-  at 0.5 a cycle, 65.9% of the 0.758 offered (`tb_rate_128`). The booking
-  lists now hold twelve, eight and five bookings per ingress, and an ingress
-  can be booked every cycle. The reader reads a group row shared by two TLPs
-  once when it walks them in stream order, but the group table is not banked
-  by row parity, so a TLP that starts inside a group row still costs an extra
-  cycle when it is walked out of stream order. A one-row transfer holds its
-  booking for seven cycles, so the x8 and x4 readers, with five and two
-  transfers, leave idle cycles on bursts of short writes
-  (`ingress_reader_rate`).
-- `tb_port_down_writes` stops on the tracker checker's `a_alloc_finds_entry`
-  with port 1's tracker under a stream of root reads. The cause has not been
-  traced, so a tracker allocation with every entry in use is possible.
-- While one port holds back its copy of a broadcast, every later posted TLP
-  of the upstream port waits behind it at every port, because the broadcast
-  list keeps one order for all ports (`tb_broadcast_data_x4`,
-  `tb_broadcast_data_x16`). The broadcast storage rule (freed once, after the
-  last copy) is therefore not yet shown under storage reuse.
-- Timing at 533 MHz is missed register to register by the ingress (-195 ps,
-  from the granule free lists through granule placement to the granule count
-  table) and by the link (-100 ps on a netlist taken before its last input
-  registers). The count table is now written a cycle after placement, and the
-  reader no longer selects a job's end status from the whole table in the
-  cycle that issues its first group row, but the ingress has not been
-  synthesized since these changes. The port budgets of `syn/budget.txt` cover
-  only the configuration unit, the egress, the link and the receive alignment,
-  so every other port keeps half the cycle, and the worst slack between units
-  (+225 ps setup at WC, +39 ps hold at BC) covers only paths among those.
-- No block has passed `make pnr`. The egress at slot 5 stopped twice in its
-  second detailed-route pass, the second time killed for want of memory, the
-  scheduler module of egress 0 routes but leaves 69 rule violations and fails
-  setup on an input-to-output path, and the configuration bridge stops in the
-  clock tree step on hold repair (see Layout).
-- 103 of the 261 cover points of the test plan are not reached and are listed
-  in `dv/known_issues.txt` with the test they wait for.
+  egresses carry TLP data in 73.8% to 96.3% of their beat slots (egress 0
+  96.3%, the others 73.8% to 78.4%), and the rest of each slot is booked and
+  crossing. The reader now meets one cycle per row at every slot in its unit
+  test, and 128-byte writes between two x16 ports and a drain into a down port
+  are carried at the offered rate, so the limit lies after the reader and has
+  not been traced. Against a root with a 600 ns credit round trip, completions
+  after posted writes reach 71.6% to 88.5% of the x16 link
+  (`tb_credit_rate_scaled`), and held reads slow posted writes to 87.5%
+  (`tb_header_banks`). The 200,000-cycle form was not run on this tree.
+- The group table is not banked by row parity. The reader reads a group row
+  shared by two TLPs once when it walks them in stream order, but a TLP that
+  starts inside a group row still costs a reader cycle more when it is walked
+  out of stream order. The x8 and x4 slots hold ten bookings, against the
+  eight and five of the original plan, because a one-row transfer keeps its
+  reader booking for seven cycles.
+- The egress counts a non-posted request neither as pending nor as allocated
+  in the cycle after it arrives, so under a stream of requests it can allocate
+  one tracker entry more than the tracker has (`tb_port_down_writes`). Counting
+  it removes the overfill, but the egress then keeps a spare entry that a lone
+  request cannot use, so the 256th request is refused (`tb_cover_tracker`), and
+  the change is not in the design.
+- The transmit packer decides that its PHY runs below the top rate when ready
+  stays low for two cycles running, and then holds a TLP start until three
+  beats or its end are queued, because a cut-through TLP from an ingress of
+  the same rate can reach it a beat time late. The packer does not take the
+  trained rate from the link, and why the rows arrive late has not been traced.
+- A ninth broadcast waits at the input of the upstream ordering queue while
+  eight are held in its ring, and every later TLP of port 0 waits behind it.
+  `tb_broadcast_data_x16` runs out of the root's posted credits behind port 1
+  before its hold starts, which no switch can avoid, so its stimulus needs a
+  change.
+- Timing at 533 MHz is missed by the link on its replay bank request (-25 ps
+  against half the cycle, +222 ps register to register) and was missed by the
+  ingress (-195 ps register to register), which has not been synthesized since
+  its count table is written a cycle after placement. The ordering queue
+  failed register to register by 107 ps before the header index at each
+  broadcast cursor was kept in flops. The port budgets of `syn/budget.txt`
+  cover only the configuration unit, the egress, the link and the receive
+  alignment, so every other port keeps half the cycle, and no whole-switch
+  figure has been measured.
+- No block has passed `make pnr`. Every run of the egress at slot 5 was killed
+  for want of memory in detailed route (the best at 512 violations in its
+  fourth pass), and the scheduler module of egress 0 and the configuration
+  bridge of port 1 route every net but leave 63 and 33 rule violations and
+  fail setup on input-to-output paths under the half-cycle split (see Layout).
+- The cover points that are not reached are listed in `dv/known_issues.txt`
+  with their reasons (see Measured results for the count).
 - A proof of `make equiv` is not repeated in CI, so a change to a proved
   module needs the proof run again by hand.
 - Mutant row 19 of `dv/mutants.tsv` survives and is left out of
