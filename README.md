@@ -159,7 +159,7 @@ failing tests.
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
 | SymbiYosys harnesses of the scheduler and the trackers | 9 tasks proved (bounded tasks to depth 12, 22 and 30, covers to depth 16 and 22) | | `make formal` |
-| Mutant rows 4, 17, 25 and 27 against the original from reset | 7 proofs, all equivalent | | `make equiv` |
+| Mutant rows 4 and 17 against the original from reset | 4 proofs, all equivalent; the 3 proofs of rows 25 and 27 end with an induction counterexample to their invariants, so both rows left `dv/mutants_ci.txt` | | `make equiv` |
 | Mutant rows of `dv/mutants_ci.txt` against their tests, in the `.ci/run` above | 35 of 36 rows pass (29 killed, 4 proved equivalent, 2 waived); row 19 failed as gone, survives at its moved line and has left the list since | | `make mutants` |
 | Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the `.ci/run` above | 98.3% of lines and 98.5% of branches, every unit at 94.9% of lines and 96.2% of branches or more | 90% | `make coverage` |
 | Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the `.ci/run` above | 153 of 261; the others are listed in `dv/known_issues.txt` | every one | `make coverage` |
@@ -509,7 +509,11 @@ in CI and their failures do not fail it. Beyond those:
 - The cover points that are not reached are listed in `dv/known_issues.txt`
   with their reasons (see Measured results for the count).
 - A proof of `make equiv` is not repeated in CI, so a change to a proved
-  module needs the proof run again by hand.
+  module needs the proof run again by hand. The proofs of mutant rows 25
+  (crossbar) and 27 (egress) no longer close on this RTL, because the
+  induction step finds a counterexample to their listed invariants, so `make
+  equiv` fails and both rows, which survive their tests, are left out of
+  `dv/mutants_ci.txt` until the invariants are renewed.
 - Mutant row 19 of `dv/mutants.tsv` survives and is left out of
   `dv/mutants_ci.txt`. Row 19 sets the Scaled Flow Control
   flag at reset, and since the link registers the PHY's link state at its
