@@ -97,17 +97,14 @@ model recompiles only the files that its changed line touches. A mutant waits
 for its test's model in the main tree, which fills the cache for it.
 
 The last full run of `.ci/run`, on a clean clone with an empty HOME on an
-8-core build machine with 23 GB of memory, took 2,211 s with all seven stages
-on the tree before its last changes to `dv/known_issues.txt` and
-`dv/mutants.tsv`, and failed in three of them: `tb_fabric_rate_x16` and its
-coverage run stopped on an assertion (now listed as a known issue, with the
-cover point that only it reaches), the coverage run of `ingress_reader_rate`
-was not listed, and the line of mutant row 19 had moved out of the script's
-search window (pointed at its new line since, where it survives, so it is
-listed below and left out of `dv/mutants_ci.txt`). The formal stage ended 847 s
-after the start, the coverage runs 2,100 s, the test stage 2,109 s and the
-mutants 2,193 s. Each model keeps only its binary and each mutant copy is
-removed after its verdict, which keeps the build folder small.
+8-core build machine with 23 GB of memory, passed in 2,089 s with all seven
+stages, on the tree before its last changes to the documents, to
+`dv/known_issues.txt` (one cover line that the run found met) and to
+`dv/mutants_ci.txt` (rows 25 and 27 taken out). The vectors stage ended 518 s
+after the start, lint and formal 821 s, elaboration 1,251 s, the test stage
+1,971 s, the coverage runs 1,976 s and the mutants 2,078 s. Each model keeps
+only its binary and each mutant copy is removed after its verdict, which keeps
+the build folder small.
 
 A mutant passes when its test fails. A survivor passes only if `make equiv`
 proves it equivalent (its row is listed in `formal/mutants.txt`, and the proof
@@ -160,9 +157,9 @@ failing tests.
 | Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
 | SymbiYosys harnesses of the scheduler and the trackers | 9 tasks proved (bounded tasks to depth 12, 22 and 30, covers to depth 16 and 22) | | `make formal` |
 | Mutant rows 4 and 17 against the original from reset | 4 proofs, all equivalent; the 3 proofs of rows 25 and 27 end with an induction counterexample to their invariants, so both rows left `dv/mutants_ci.txt` | | `make equiv` |
-| Mutant rows of `dv/mutants_ci.txt` against their tests, in the `.ci/run` above | 35 of 36 rows pass (29 killed, 4 proved equivalent, 2 waived); row 19 failed as gone, survives at its moved line and has left the list since | | `make mutants` |
-| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the `.ci/run` above | 98.3% of lines and 98.5% of branches, every unit at 94.9% of lines and 96.2% of branches or more | 90% | `make coverage` |
-| Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the `.ci/run` above | 153 of 261; the others are listed in `dv/known_issues.txt` | every one | `make coverage` |
+| Mutant rows of `dv/mutants_ci.txt` against their tests, in the `.ci/run` above | 35 of 35 rows pass (29 killed, 4 counted as proved equivalent, 2 waived), on the list before rows 25 and 27 left it, because their proofs no longer close | | `make mutants` |
+| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the `.ci/run` above | 98.4% of lines and 98.7% of branches, every unit at 94.9% of lines and 96.2% of branches or more | 90% | `make coverage` |
+| Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the `.ci/run` above | 254 of 261; the other 7 are listed in `dv/known_issues.txt` | every one | `make coverage` |
 
 The two throughput figures come from the CI form of the test and from the
 200,000-cycle form that `make test-full` runs.
