@@ -376,19 +376,27 @@ module pza_link_fc
     endcase
   end
 
+  // Tell whether a control DLLP is due, from the link and power state and the pacing timer
+  function automatic logic control_wanted(link_state_e state, pm_state_e pm_state,
+                                          logic [6:0] timer);
+    case (state)
+      LINK_FEATURE, LINK_INIT1, LINK_INIT2: return timer == '0;
+      LINK_ACTIVE: return (pm_state == PM_SEND_ENTER || pm_state == PM_SEND_ACK) && timer == '0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // Control DLLP of the current state
   logic control_request;
   logic [31:0] control_body;
   always_comb begin
-    control_request = 1'b0;
+    control_request = control_wanted(state_q, pm_state_q, control_timer_q);
     control_body = '0;
     case (state_q)
       LINK_FEATURE: begin
-        control_request = (control_timer_q == '0);
         control_body = {DLLP_DATA_LINK_FEATURE, remote_feature_seen_q, LOCAL_FEATURES};
       end
       LINK_INIT1, LINK_INIT2: begin
-        control_request = (control_timer_q == '0);
         control_body = fc_body(
           (state_q == LINK_INIT1 ? DLLP_INITFC1_P : DLLP_INITFC2_P) + 4'(control_class_q),
           control_hdr_scale,
@@ -398,8 +406,6 @@ module pza_link_fc
         );
       end
       LINK_ACTIVE: begin
-        control_request = (pm_state_q == PM_SEND_ENTER || pm_state_q == PM_SEND_ACK)
-                        && control_timer_q == '0;
         control_body = {
           (pm_state_q == PM_SEND_ENTER) ? DLLP_PM_ENTER_L1 : DLLP_PM_REQUEST_ACK, 24'd0
         };
@@ -639,19 +645,10 @@ module pza_link_fc
   logic control_current_q;
   logic [1:0] offer_current;
 
-  assign control_key   = {state_q, pm_state_q, control_class_q, remote_feature_seen_q};
+  assign control_key = {state_q, pm_state_q, control_class_q, remote_feature_seen_q};
   assign control_key_d = {state_d, pm_state_d, control_class_d, remote_feature_seen_d};
 
-  always_comb begin
-    case (state_d)
-      LINK_FEATURE, LINK_INIT1, LINK_INIT2: control_request_d = (control_timer_d == '0);
-      LINK_ACTIVE: begin
-        control_request_d = (pm_state_d == PM_SEND_ENTER || pm_state_d == PM_SEND_ACK)
-                          && control_timer_d == '0;
-      end
-      default: control_request_d = 1'b0;
-    endcase
-  end
+  assign control_request_d = control_wanted(state_d, pm_state_d, control_timer_d);
 
   // Judge the control offer a cycle ahead from the next state, so that dllp_valid leaves a
   // register. The packer's dllp_sent comes back through the offer and the Ack timer in the
