@@ -287,8 +287,9 @@ def prove(arguments):
     return True
 
 
-# Run every row of a list: row, top, options and sources, with indented lines continuing it
-def prove_rows(path):
+# Run every row of a list, or only the proofs of one row: row, top, options and sources,
+# with indented lines continuing it
+def prove_rows(path, only=None):
     rows = []
     for line in open(path):
         words = shlex.split(line, comments=True)
@@ -296,8 +297,10 @@ def prove_rows(path):
             rows[-1] += words
         elif words:
             rows.append(words)
+    if only is not None:
+        rows = [words for words in rows if words[0] == only]
     if not rows:
-        sys.exit(f"equiv: {path} lists no row")
+        sys.exit(f"equiv: {path} lists no row" + (f" {only}" if only is not None else ""))
     failed = [words[0] for words in rows if not prove(parse(words))]
     names = sorted({words[0] for words in rows}, key=int)
     if failed:
@@ -308,6 +311,8 @@ def prove_rows(path):
 def main():
     if len(sys.argv) == 3 and sys.argv[1] == "--rows":
         prove_rows(sys.argv[2])
+    elif len(sys.argv) == 5 and sys.argv[1] == "--rows" and sys.argv[3] == "--row":
+        prove_rows(sys.argv[2], sys.argv[4])
     else:
         sys.exit(0 if prove(parse(sys.argv[1:])) else 1)
 
