@@ -1055,7 +1055,9 @@ module pza_ingress_bench
     end
   end
 
-  assign xbar_ready = !xbar_stall || (xbar_lfsr_q[2:0] > 3'd2);
+  logic xbar_stopped;
+
+  assign xbar_ready = !xbar_stopped && (!xbar_stall || (xbar_lfsr_q[2:0] > 3'd2));
 
   // Check crossbar packets against the sent TLPs
   always @(posedge clk or negedge rst_n) begin
@@ -2101,6 +2103,66 @@ module pza_ingress_bench
         SLOT, desc_cycle - start_cycle, xbar_cycle - start_cycle);
   endtask
 
+  // Reader share of the bookings: twelve at slots 0 to 2 and ten elsewhere,
+  // less the four or three that wait in the ordering queue
+  localparam int ReaderBookings = (SLOT <= 2) ? 12 - 4 : 10 - 3;
+  int reader_held;
+  int reader_held_most;
+
+  // Count transfers taken and not yet crossed
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_held <= 0;
+      reader_held_most <= 0;
+    end else begin
+      int held;
+      held = reader_held + int'(xfer_valid && xfer_ready) -
+          int'(xbar_valid && xbar_ready && xbar_last);
+      if (held > ReaderBookings && held > reader_held) begin
+        fail($sformatf(
+             "reader holds %0d transfers not yet crossed, its share is %0d", held, ReaderBookings));
+      end
+      if (held < 0) fail("crossbar packet ended with no transfer taken");
+      reader_held <= held;
+      if (held > reader_held_most) reader_held_most <= held;
+    end
+  end
+
+  // Stop the crossbar with more transfers waiting than the reader may hold, so
+  // the reader fills its own share, then let every transfer cross
+  task automatic phase_reader_bookings(int count);
+    $display("ingress slot %0d: %0d transfers offered to a stopped crossbar, reader share %0d",
+             SLOT, count, ReaderBookings);
+    queue_hold = 1'b1;
+    for (int n = 0; n < count; n++) send_clean(rate_tlp(1'b1, (n % 2 == 0) ? 64 : 16));
+    wait_routed("reader bookings");
+
+    // Offer every transfer while nothing crosses. The crossbar stops and
+    // restarts between clock edges, so no flop or checker sees it change.
+    @(negedge clk);
+    xbar_stopped = 1'b1;
+    reader_held_most = 0;
+    queue_eager = 1'b1;
+    queue_hold = 1'b0;
+    repeat (300) @(posedge clk);
+    $display("ingress slot %0d: reader took %0d transfers, %0d still offered", SLOT,
+             reader_held_most, transfer_list.size() + int'(xfer_valid));
+    if (reader_held_most != ReaderBookings) begin
+      fail($sformatf(
+           "reader took %0d transfers against a stopped crossbar, its share is %0d",
+           reader_held_most,
+           ReaderBookings
+           ));
+    end
+
+    // Restart the crossbar
+    @(negedge clk);
+    xbar_stopped = 1'b0;
+    queue_eager  = 1'b0;
+    drain("reader bookings", 20000);
+    check_credits_returned("reader bookings");
+  endtask
+
   initial begin
     int seed;
     done = 1'b0;
@@ -2112,6 +2174,7 @@ module pza_ingress_bench
     port_down = 1'b0;
     consumers_stopped = 1'b0;
     xbar_stall = 1'b0;
+    xbar_stopped = 1'b0;
     fc_scaled = 1'b1;
     hold_mask = '0;
     queue_hold = 1'b0;
@@ -2162,6 +2225,7 @@ module pza_ingress_bench
       phase_port_down_live(3);
       if (UPSTREAM) phase_session_drop(60, 2);
       phase_shared_rows(24);
+      phase_reader_bookings(16);
     end
     if (counted_tlps != driven_tlps || counted_dws != driven_dws) begin
       fail($sformatf(
