@@ -161,8 +161,8 @@ help:
 	@echo "make venv          Python environment with cocotbext-pcie in $(VENV)"
 	@echo "make vectors       regenerate the reference vectors in dv/tests/cases"
 	@echo "make vectors-check compare a fresh run of the vector generator with them"
-	@echo "make mutants       run the mutants of dv/mutants_ci.txt against their tests"
-	@echo "make equiv         prove the mutants of formal/mutants.txt equivalent (outside CI)"
+	@echo "make mutants       run every mutant of dv/mutants.tsv against its test, and the proofs of formal/mutants.txt"
+	@echo "make equiv         only the proofs of formal/mutants.txt, one after another"
 	@echo "make formal        every SymbiYosys task in formal/, and its simulation checkers"
 	@echo "make coverage      lines, branches and cover points of the unit and switch tests"
 	@echo "make synth         synthesis and timing of DESIGN=$(DESIGN) on ASAP7; for pza_top every unit and the budgets (outside CI)"
@@ -182,10 +182,10 @@ CI_FIRST = $(SWITCH_MODELS) $(addprefix coverage.sim.,$(filter pza_tb-%,$(COVERA
 # Results of earlier runs are removed first, so that a job that never ran
 # cannot pass in the summary
 test_results = $(addprefix $(BUILD)/test/,$1)
-MUTANT_VERDICTS = $(foreach row,$(MUTANT_ROWS),$(BUILD)/mutants/$(row).verdict)
+MUTANT_RESULTS = $(BUILD)/mutants/*.verdict $(BUILD)/mutants/*.proof
 
 ci:
-	@rm -rf $(call test_results,$(TEST_NAMES)) $(MUTANT_VERDICTS) $(BUILD)/formal/*.result \
+	@rm -rf $(call test_results,$(TEST_NAMES)) $(MUTANT_RESULTS) $(BUILD)/formal/*.result \
 	  $(BUILD)/coverage/test
 	+@$(STAGE_MAKE) MUTANTS_AFTER="$(SWITCH_MODELS)" $(CI_FIRST) stage.test stage.lint stage.elab \
 	  stage.formal stage.coverage stage.mutants vectors-check
@@ -202,7 +202,7 @@ test-full:
 	+@$(STAGE_MAKE) stage.test-full
 
 mutants:
-	@rm -f $(MUTANT_VERDICTS)
+	@rm -f $(MUTANT_RESULTS)
 	+@$(STAGE_MAKE) stage.mutants
 
 check-lists:
@@ -285,12 +285,16 @@ vectors-check:
 	done
 	@echo "vectors: $$(ls $(BUILD)/vectors | wc -l) files match $(VECTOR_CASES), $(elapsed) after the start"
 
-# Mutant jobs: each row of dv/mutants_ci.txt is applied to its own copy of the
-# RTL and run against its test. A row waits for its test's model in this tree,
-# so that the copy finds every unchanged object file in the compiler cache.
-MUTANT_ROWS := $(shell sed 's/\#.*//' dv/mutants_ci.txt 2>/dev/null)
+# Mutant jobs: each row of dv/mutants.tsv that is not retired as gone is
+# applied to its own copy of the RTL and run against its test. A row waits for
+# its test's model in this tree, so that the copy finds every unchanged object
+# file in the compiler cache.
+MUTANT_ROWS := $(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ && $$7 != "gone" {print $$1}' dv/mutants.tsv 2>/dev/null)
 MUTANT_TESTS := $(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ {print $$1 ":" $$6}' dv/mutants.tsv 2>/dev/null)
 mutant_test = $(patsubst $1:%,%,$(filter $1:%,$(MUTANT_TESTS)))
+
+# Each row of formal/mutants.txt also has its proofs run as one job
+PROOF_ROWS := $(shell awk '/^[0-9]/ {print $$1}' formal/mutants.txt 2>/dev/null | sort -nu)
 
 MUTANTS_AFTER ?=
 
@@ -304,15 +308,24 @@ mutant.$1: $(if $(call test_field,$(call mutant_test,$1),2),sim.$(call model_key
 	$(JOB_SERVER_PREFIX)@scripts/mutants.py job $1
 endef
 
-$(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_rule,$(row))))
+define proof_rule
+.PHONY: mutant-proof.$1
+mutant-proof.$1: | $(MUTANTS_AFTER)
+	@scripts/mutants.py prove $1
+endef
 
-stage.mutants: $(addprefix mutant.,$(MUTANT_ROWS))
+$(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_rule,$(row))))
+$(foreach row,$(PROOF_ROWS),$(eval $(call proof_rule,$(row))))
+
+# The proofs are named first because each can take minutes on one core
+stage.mutants: $(addprefix mutant-proof.,$(PROOF_ROWS)) $(addprefix mutant.,$(MUTANT_ROWS))
 	@[[ -f dv/mutants.tsv ]] || { echo "mutants: dv/mutants.tsv is missing" >&2; exit 1; }
-	@[[ -n "$(MUTANT_ROWS)" ]] || { echo "mutants: dv/mutants_ci.txt lists no row" >&2; exit 1; }
-	@echo "mutants: every run ended $(elapsed) after the start"
+	@[[ -n "$(MUTANT_ROWS)" ]] || { echo "mutants: dv/mutants.tsv has no row to run" >&2; exit 1; }
+	@[[ -f formal/mutants.txt ]] || { echo "mutants: formal/mutants.txt is missing" >&2; exit 1; }
+	@echo "mutants: $(words $(MUTANT_ROWS)) rows and the proofs of $(words $(PROOF_ROWS)) rows ended $(elapsed) after the start"
 	@scripts/mutants.py summary
 
-# Prove the surviving mutants of formal/mutants.txt equivalent from reset
+# Prove every row of formal/mutants.txt equivalent from reset, one after another
 equiv:
 	@$(call require,yosys)
 	@$(call require,sby)

@@ -193,9 +193,12 @@ def run(arguments):
         elif os.path.exists(item):
             shutil.copy(item, os.path.join(copy, item))
 
+    # A run never marks a row gone, because the table keeps it until it is
+    # repointed or retired by hand
     if not apply_row(row, row["file"], os.path.join(copy, row["file"])):
-        record(arguments.table, row["id"], "gone")
-        return "gone"
+        record(arguments.table, row["id"], "line gone")
+        shutil.rmtree(copy, ignore_errors=True)
+        return "line gone"
     start = time.monotonic()
 
     # Share the compiler cache of this tree, so only the changed files compile.
@@ -217,8 +220,12 @@ def run(arguments):
     return verdict
 
 
+def result_file(row_id, kind):
+    return os.path.join(os.environ.get("BUILD", "build"), "mutants", f"{row_id}.{kind}")
+
+
 def verdict_file(row_id):
-    return os.path.join(os.environ.get("BUILD", "build"), "mutants", f"{row_id}.verdict")
+    return result_file(row_id, "verdict")
 
 
 # Write one verdict into the result column and beside the copy. Parallel runs
@@ -237,23 +244,21 @@ def record(path, row_id, verdict):
         write_table(path, rows)
 
 
-def listed_rows(arguments):
-    rows = [row for row in read_table(arguments.table) if row["test"] != "unassigned"]
-    if arguments.list:
-        listed = [word for line in open(arguments.list) if not line.startswith("#")
-                  for word in line.split()]
-        rows = [row for row in rows if row["id"] in listed]
-        if len(rows) != len(listed):
-            sys.exit(f"mutants: {arguments.list} names a row that is missing or unassigned")
-    return rows
+# Rows that a run takes: every row but those retired as gone
+def live_rows(table):
+    return [row for row in read_table(table) if row["result"] != "gone"]
+
+
+def dry_run():
+    flags = os.environ.get("MAKEFLAGS", "").split()
+    return bool(flags) and not flags[0].startswith("-") and "n" in flags[0]
 
 
 # Run one row for make, whose summary decides: only a run that ends without a
 # verdict fails here. Make runs this recipe under make -n too, because it
 # passes the job server on, so a dry run only names the row.
 def job(arguments):
-    flags = os.environ.get("MAKEFLAGS", "").split()
-    if flags and not flags[0].startswith("-") and "n" in flags[0]:
+    if dry_run():
         print(f"mutants: would run {arguments.id}")
         return
     try:
@@ -263,18 +268,60 @@ def job(arguments):
     run(arguments)
 
 
-# Run the listed rows, or every assigned one, then summarize them
+# Run the proofs of one row from the proof list and keep their log beside the
+# verdicts. Only an exit status of 0 counts as proved.
+def prove(arguments):
+    outcome = result_file(arguments.id, "proof")
+    log = result_file(arguments.id, "equiv.log")
+    os.makedirs(os.path.dirname(outcome), exist_ok=True)
+    for stale in (outcome, log):
+        if os.path.exists(stale):
+            os.unlink(stale)
+    print(f"mutants: proving {arguments.id} from {PROOFS}, log in {log}")
+    start = time.monotonic()
+    status = 1
+    with open(log, "w") as handle:
+        try:
+            process = subprocess.Popen(
+                [sys.executable, os.path.join(os.path.dirname(__file__), "equiv.py"),
+                 "--rows", PROOFS, "--row", arguments.id],
+                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+            for line in process.stdout:
+                handle.write(line)
+                handle.flush()
+                if line.startswith("equiv: PASS") or line.startswith("equiv: FAIL"):
+                    print(f"mutants: {arguments.id} {line.strip()}")
+            status = process.wait()
+        except OSError as error:
+            handle.write(f"equiv.py could not start: {error}\n")
+    proved = "proved" if status == 0 else f"failed (exit {status})"
+    with open(outcome, "w") as handle:
+        handle.write(proved + "\n")
+    print(f"mutants: {arguments.id} proof {proved} in {time.monotonic() - start:.0f} s")
+
+
+def prove_job(arguments):
+    if dry_run():
+        print(f"mutants: would prove {arguments.id}")
+        return
+    prove(arguments)
+
+
+# Run every row that is not gone and every proof of the proof list, then
+# summarize them
 def run_all(arguments):
-    rows = listed_rows(arguments)
-    print(f"mutants: {len(rows)} rows on {arguments.jobs} jobs")
+    rows = [row["id"] for row in live_rows(arguments.table)]
+    proofs = sorted(proved_rows(PROOFS), key=int)
+    print(f"mutants: {len(rows)} rows and the proofs of {len(proofs)} rows on {arguments.jobs} jobs")
+    tasks = ([(prove_job, row_id) for row_id in proofs] + [(job, row_id) for row_id in rows])
     with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
-        list(pool.map(lambda row: job(argparse.Namespace(table=arguments.table, id=row["id"])),
-                      rows))
+        list(pool.map(lambda task: task[0](argparse.Namespace(table=arguments.table, id=task[1])),
+                      tasks))
     summary(arguments)
 
 
-# Rows that make equiv proves equivalent to the original: the first word of
-# each unindented line of the proof list
+# Rows that the proof list claims equivalent: the first word of each unindented
+# line of the list
 def proved_rows(path):
     if not os.path.exists(path):
         return set()
@@ -282,44 +329,84 @@ def proved_rows(path):
             if line.strip() and not line[0].isspace() and not line.startswith("#")}
 
 
-# Print each row's verdict from its last run, and fail on a row that was not
-# run or not killed, unless it is proved equivalent, waived or listed as a
-# known issue. The proofs run in make equiv, outside CI.
+def read_result(row_id, kind):
+    path = result_file(row_id, kind)
+    return open(path).read().strip() if os.path.exists(path) else "not run"
+
+
+# Judge one row from this run's verdict and proof. Returns its category, the
+# text of its summary line, and whether it fails the stage.
+def judge(row, proofs, known):
+    listed = f"mutant-{row['id']}" in known
+    if row["result"] == "gone":
+        lines = open(row["file"]).read().split("\n") if os.path.exists(row["file"]) else []
+        found = [index + 1 for index, text in enumerate(lines) if text.split() == row["old"].split()]
+        if found:
+            return "failed", f"marked gone, but its line is at {found[0]}: repoint it", True
+        return "gone", "gone, its line left the RTL", False
+
+    verdict = read_result(row["id"], "verdict")
+    proof = read_result(row["id"], "proof") if row["id"] in proofs else None
+    proof_note = f", proof {proof}" if proof else ""
+    if verdict == "killed":
+        if proof and proof != "proved" and not listed:
+            return "killed", f"killed{proof_note}", True
+        return "killed", f"killed{proof_note}", False
+    if verdict == "line gone":
+        return "failed", "line gone in this run: repoint the row or retire it as gone", True
+    if verdict != "survived":
+        return "failed", verdict, True
+    if proof == "proved":
+        return "proved", f"survived, proved equivalent in this run ({PROOFS})", False
+    if row["waiver"] != "-":
+        return "waived", f"survived (waived{proof_note})", bool(proof) and not listed
+    if listed:
+        return "known", f"survived{proof_note} (known issue)", False
+    return "survived", f"survived{proof_note}", True
+
+
+# Print each row's verdict from this run and the counts. A row fails the stage
+# when it was not run, does not build, times out, lost its line, or survives
+# without a proof from this run, a waiver or a known-issues line.
 def summary(arguments):
-    rows = listed_rows(arguments)
+    rows = read_table(arguments.table)
     try:
         known = read_known_issues(os.environ.get("KNOWN_ISSUES", "dv/known_issues.txt"))
     except KnownIssuesError as error:
         sys.exit(f"mutants: {error}")
-    waivers = [row["id"] for row in read_table(arguments.table) if row["waiver"] != "-"]
-    proved = proved_rows(PROOFS)
-    passed = failed = known_issues = 0
+    proofs = proved_rows(PROOFS)
+    counts = dict.fromkeys(["killed", "proved", "waived", "survived", "known", "gone", "failed"], 0)
+    passed = failed = 0
     for row in rows:
-        path = verdict_file(row["id"])
-        verdict = open(path).read().strip() if os.path.exists(path) else "not run"
-        equivalent = verdict == "survived" and row["id"] in proved
-        waived = verdict == "survived" and not equivalent and row["waiver"] != "-"
-        accepted = verdict == "killed" or equivalent or waived
-        listed = f"mutant-{row['id']}" in known
-        passed += accepted
-        known_issues += not accepted and listed and verdict != "not run"
-        failed += not accepted and (verdict == "not run" or not listed)
-        if equivalent:
-            verdict = f"equivalent (proved by make equiv, outside CI, from {PROOFS})"
-        elif waived:
-            verdict += " (waived)"
-        elif not accepted and listed and verdict != "not run":
-            verdict += " (known issue)"
-        if accepted and listed:
-            verdict += f", listed as a known issue: remove mutant-{row['id']}"
-        print(f"  {row['id']:>3} {row['test']:22} {row['file']}:{row['line']}  {verdict}")
+        if row["test"] == "unassigned":
+            category, text, fails = "failed", "no test assigned", True
+        else:
+            category, text, fails = judge(row, proofs, known)
+        counts[category] += 1
+        passed += category in ("killed", "proved", "waived") and not fails
+        failed += fails
+        if category in ("killed", "proved", "waived") and f"mutant-{row['id']}" in known:
+            text += f", listed as a known issue: remove mutant-{row['id']}"
+        print(f"  {row['id']:>3} {row['test']:24} {row['file']}:{row['line']}  {text}")
 
     # At most two survivors may be waived in the whole table
+    waivers = [row["id"] for row in rows if row["waiver"] != "-"]
     if len(waivers) > 2:
         print(f"mutants: rows {', '.join(waivers)} are waived, at most two may be")
         failed += 1
-    print(f"known issues: {known_issues}")
-    print(f"{passed} passed, {failed} failed")
+
+    # A known-issues line must name a row that can still fail
+    ids = {row["id"] for row in rows if row["result"] != "gone"}
+    for name in known:
+        if name.startswith("mutant-") and name[len("mutant-"):] not in ids:
+            print(f"mutants: {name} in the known issues names no live row")
+            failed += 1
+
+    print(f"mutants: {len(rows)} rows: {counts['killed']} killed, {counts['proved']} proved "
+          f"equivalent, {counts['waived']} waived, {counts['survived']} survived, "
+          f"{counts['known']} listed as known issues, {counts['gone']} gone, "
+          f"{counts['failed']} not run, not built, timed out or lost; "
+          f"{passed} passed, {failed} failed")
     sys.exit(0 if rows and failed == 0 else 1)
 
 
@@ -338,12 +425,11 @@ def main():
     apply_parser.add_argument("output")
     job_parser = commands.add_parser("job", help="run one row and record its verdict for summary")
     job_parser.add_argument("id")
-    all_parser = commands.add_parser("all", help="run every row with a test, or those listed")
+    prove_parser = commands.add_parser("prove", help="run the proofs of one row of the proof list")
+    prove_parser.add_argument("id")
+    all_parser = commands.add_parser("all", help="run every row that is not gone, and the proofs")
     all_parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "2")))
-    summary_parser = commands.add_parser("summary", help="report the verdicts of the last runs")
-    for listing_parser in (all_parser, summary_parser):
-        listing_parser.add_argument("--list", default="dv/mutants_ci.txt",
-                                    help="file of the row ids that CI runs, or '' for every row")
+    commands.add_parser("summary", help="report the verdicts and proofs of the last run")
     arguments = parser.parse_args()
 
     if arguments.command == "draw":
@@ -354,6 +440,8 @@ def main():
         sys.exit(0 if run(arguments) == "killed" else 1)
     elif arguments.command == "job":
         job(arguments)
+    elif arguments.command == "prove":
+        prove_job(arguments)
     elif arguments.command == "summary":
         summary(arguments)
     else:
