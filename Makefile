@@ -161,7 +161,7 @@ help:
 	@echo "make venv          Python environment with cocotbext-pcie in $(VENV)"
 	@echo "make vectors       regenerate the reference vectors in dv/tests/cases"
 	@echo "make vectors-check compare a fresh run of the vector generator with them"
-	@echo "make mutants       run every mutant of dv/mutants.tsv against its test, and the proofs of formal/mutants.txt"
+	@echo "make mutants       every mutant row of dv/mutants.tsv that is not gone against its test, and the proofs of formal/mutants.txt"
 	@echo "make equiv         only the proofs of formal/mutants.txt, one after another"
 	@echo "make formal        every SymbiYosys task in formal/, and its simulation checkers"
 	@echo "make coverage      lines, branches and cover points of the unit and switch tests"

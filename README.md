@@ -68,7 +68,7 @@ issues.
 | `make test.NAME` | One test, for example `make test.tb_main_x16` |
 | `make test-full` | The full-length runs that CI shortens, for example the 200,000-cycle throughput run (outside CI) |
 | `make elab` | Yosys elaboration of every build, failing on latches, loops and undriven or multiply driven nets |
-| `make mutants` | The deliberate test bugs of `dv/mutants.tsv` listed in `dv/mutants_ci.txt`, each applied to a copy of the RTL |
+| `make mutants` | Every deliberate test bug of `dv/mutants.tsv` that is not gone, each applied to a copy of the RTL and run against its test, and the proofs of `formal/mutants.txt` |
 | `make model` | The Ack/Nak models with rumur (outside CI) |
 | `make vectors` | Regenerates the cocotbext-pcie reference vectors in `dv/tests/cases` |
 | `make synth DESIGN=pza_queue` | OpenROAD flow synthesis and OpenSTA timing of one unit, with cells and worst slack per submodule and the timing of its ports (outside CI) |
@@ -79,10 +79,10 @@ issues.
 | `make gate-reset` | The synthesized `pza_egress` netlist in Icarus with the ASAP7 cell models, from unknown state through reset, checking that every control output is known (`SLOT=5 GATE_STAGE=route` takes the routed netlist of `make pnr`) |
 | `make formal` | Every task of the SymbiYosys harnesses in `formal/`, and the check that each proved property is also a concurrent assertion in a simulated checker |
 | `make coverage` | Lines, branches and cover points of the RTL over the unit tests and the switch tests of `COVERAGE_SWITCH_TESTS` |
-| `make equiv` | Proves the mutant rows of `formal/mutants.txt` equivalent to the original from reset (outside CI) |
+| `make equiv` | Only the proofs of `formal/mutants.txt`, one after another, each showing a surviving mutant equivalent to the original from reset (`make mutants` runs them too) |
 
 Each stage splits into jobs: one per model build, test run, coverage run, lint
-or elaboration of a build, formal task, and mutant. `make ci` runs the jobs of
+or elaboration of a build, formal task, mutant, and mutant row's proofs. `make ci` runs the jobs of
 all seven stages in one make job server of `JOBS` slots, so the stages overlap
 and a model's C++ compile takes every slot that the other jobs leave free. The
 whole-switch model, the Yosys read of `pza_top` and its two Verilator lint runs
@@ -99,17 +99,30 @@ for its test's model in the main tree, which fills the cache for it.
 The last full run of `.ci/run`, on a clean clone with an empty HOME on an
 8-core build machine with 23 GB of memory, passed in 2,089 s with all seven
 stages, on the tree before its last changes to the documents, to
-`dv/known_issues.txt` (one cover line that the run found met) and to
-`dv/mutants_ci.txt` (rows 25 and 27 taken out). The vectors stage ended 518 s
+`dv/known_issues.txt` (one cover line that the run found met) and to the
+mutant stage, which then ran 35 rows from a list of its own and none of the
+proofs. The vectors stage ended 518 s
 after the start, lint and formal 821 s, elaboration 1,251 s, the test stage
 1,971 s, the coverage runs 1,976 s and the mutants 2,078 s. Each model keeps
 only its binary and each mutant copy is removed after its verdict, which keeps
 the build folder small.
 
-A mutant passes when its test fails. A survivor passes only if `make equiv`
-proves it equivalent (its row is listed in `formal/mutants.txt`, and the proof
-runs outside CI) or its row carries a waiver with the reason. At most two rows
-of `dv/mutants.tsv` may be waived, and the stage fails on a third.
+The mutant stage runs every row of `dv/mutants.tsv` whose result is not
+`gone`, and the proofs of every row listed in `formal/mutants.txt`, each row's
+proofs as one job with their log in `build/mutants/<row>.equiv.log`. A mutant
+passes when its test fails. A survivor passes only if its proof passed in the
+same run or its row carries a waiver with the reason, and at most two rows of
+the table may be waived. Every other survivor, a failed or undecided proof, a
+row that does not build or times out, and a row whose line is not found all
+fail the stage, unless `dv/known_issues.txt` lists the row as `mutant-<row>`
+with its reason (a row that lost its line must be repointed). A row leaves
+the runs only when its line has left the RTL and its result is set to `gone`
+by hand, and a gone row whose text is still in its file fails the stage. The
+stage prints a line per row and then the counts, for example:
+
+```
+mutants: 45 rows: 35 killed, 3 proved equivalent, 2 waived, 0 survived, 0 listed as known issues, 5 gone, 0 not run, not built, timed out or lost; 40 passed, 0 failed
+```
 
 The formal stage runs each task of every harness in `formal/` as one job on
 one core. A task fails unless it ends in a pass within the time limit of its
