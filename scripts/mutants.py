@@ -348,9 +348,10 @@ def judge(row, proofs, known):
     verdict = read_result(row["id"], "verdict")
     proof = read_result(row["id"], "proof") if row["id"] in proofs else None
     proof_note = f", proof {proof}" if proof else ""
+    # A killed row needs no proof, so its proof is only reported
     if verdict == "killed":
-        if proof and proof != "proved" and not listed:
-            return "killed", f"killed{proof_note}", True
+        if proof:
+            proof_note += f", its proof can leave {PROOFS}"
         return "killed", f"killed{proof_note}", False
     if verdict == "line gone":
         return "failed", "line gone in this run: repoint the row or retire it as gone", True

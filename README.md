@@ -101,28 +101,32 @@ The last full run of `.ci/run`, on a clean clone with an empty HOME on an
 stages, on the tree before its last changes to the documents, to
 `dv/known_issues.txt` (one cover line that the run found met) and to the
 mutant stage, which then ran 35 rows from a list of its own and none of the
-proofs. The vectors stage ended 518 s
-after the start, lint and formal 821 s, elaboration 1,251 s, the test stage
-1,971 s, the coverage runs 1,976 s and the mutants 2,078 s. Each model keeps
-only its binary and each mutant copy is removed after its verdict, which keeps
-the build folder small.
+proofs. The vectors stage ended 518 s after the start, lint and formal 821 s,
+elaboration 1,251 s, the test stage 1,971 s, the coverage runs 1,976 s and the
+mutants 2,078 s. Each model keeps only its binary and each mutant copy is
+removed after its verdict, which keeps the build folder small.
 
 The mutant stage runs every row of `dv/mutants.tsv` whose result is not
 `gone`, and the proofs of every row listed in `formal/mutants.txt`, each row's
 proofs as one job with their log in `build/mutants/<row>.equiv.log`. A mutant
 passes when its test fails. A survivor passes only if its proof passed in the
 same run or its row carries a waiver with the reason, and at most two rows of
-the table may be waived. Every other survivor, a failed or undecided proof, a
-row that does not build or times out, and a row whose line is not found all
-fail the stage, unless `dv/known_issues.txt` lists the row as `mutant-<row>`
-with its reason (a row that lost its line must be repointed). A row leaves
-the runs only when its line has left the RTL and its result is set to `gone`
-by hand, and a gone row whose text is still in its file fails the stage. The
-stage prints a line per row and then the counts, for example:
+the table may be waived. A failed or undecided proof does not count. Every
+other survivor, a row that does not build or times out, and a row whose line
+is not found all fail the stage, unless `dv/known_issues.txt` lists the row
+as `mutant-<row>` with its reason. A row that lost its line must be
+repointed. A row leaves the runs only when its line has left the RTL and its
+result is set to `gone` by hand, and a gone row whose text is still in its
+file fails the stage. The stage prints a line per row and then the count of
+each outcome. The rows that came back, the rows that were repointed and the
+rows that left are described under Mutants in the switch testbench guide.
 
-```
-mutants: 45 rows: 35 killed, 3 proved equivalent, 2 waived, 0 survived, 0 listed as known issues, 5 gone, 0 not run, not built, timed out or lost; 40 passed, 0 failed
-```
+The mutant stage now also runs rows 5, 19, 25, 27 and 43 to 45 and the proofs
+of four rows, which the `.ci/run` above left out. In the run of `make
+mutants` given under Measured results, those rows took 1,971 s of job time
+and the proofs 2,064 s, the longest proof 1,042 s on one core. Spread over
+eight cores, this is expected to add about 500 s to `.ci/run`, which has not
+been measured.
 
 The formal stage runs each task of every harness in `formal/` as one job on
 one core. A task fails unless it ends in a pass within the time limit of its
@@ -169,8 +173,8 @@ failing tests.
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
 | SymbiYosys harnesses of the scheduler and the trackers | 9 tasks proved (bounded tasks to depth 12, 22 and 30, covers to depth 16 and 22) | | `make formal` |
-| Mutant rows 4 and 17 against the original from reset | 4 proofs, all equivalent; the 3 proofs of rows 25 and 27 end with an induction counterexample to their invariants, so both rows left `dv/mutants_ci.txt` | | `make equiv` |
-| Mutant rows of `dv/mutants_ci.txt` against their tests, in the `.ci/run` above | 35 of 35 rows pass (29 killed, 4 counted as proved equivalent, 2 waived), on the list before rows 25 and 27 left it, because their proofs no longer close | | `make mutants` |
+| Mutant rows of `dv/mutants.tsv` against their tests, run alone with `JOBS=3` from an empty build folder | 45 rows: 34 killed, 2 proved equivalent (4 and 17), 2 waived (8 and 26), 2 listed as known issues (19 and 27), 5 gone, stage passed in 4,880 s | | `make mutants` |
+| Proofs of `formal/mutants.txt` in the same run | rows 4 (three widths, 1,042 s) and 17 (30 s) proved; both proofs of row 27 and the proof of row 25 end with an induction counterexample, and row 25 is killed by its test | | `make mutants` |
 | Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the `.ci/run` above | 98.4% of lines and 98.7% of branches, every unit at 94.9% of lines and 96.2% of branches or more | 90% | `make coverage` |
 | Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the `.ci/run` above | 254 of 261; the other 7 are listed in `dv/known_issues.txt` | every one | `make coverage` |
 
@@ -518,18 +522,12 @@ in CI and their failures do not fail it. Beyond those:
   fail setup on input-to-output paths under the half-cycle split (see Layout).
 - The cover points that are not reached are listed in `dv/known_issues.txt`
   with their reasons (see Measured results for the count).
-- A proof of `make equiv` is not repeated in CI, so a change to a proved
-  module needs the proof run again by hand. The proofs of mutant rows 25
-  (crossbar) and 27 (egress) no longer close on this RTL, because the
-  induction step finds a counterexample to their listed invariants, so `make
-  equiv` fails and both rows, which survive their tests, are left out of
-  `dv/mutants_ci.txt` until the invariants are renewed.
-- Mutant row 19 of `dv/mutants.tsv` survives and is left out of
-  `dv/mutants_ci.txt`. Row 19 sets the Scaled Flow Control
-  flag at reset, and since the link registers the PHY's link state at its
-  input, the link is down for at least a cycle after reset and clears the flag
-  before it is read, so the row is likely equivalent, which has not been
-  proved.
+- Mutant rows 19 and 27 survive their tests without a proof that closes, so
+  they are listed in `dv/known_issues.txt`. Row 19 sets the Scaled Flow
+  Control flag at reset, and the link clears the flag before it is read,
+  because it registers the PHY's link state and is down for at least a cycle
+  after reset. No proof of row 19 is listed yet. Both proofs of row 27
+  (egress) end with an induction counterexample to their invariants.
 - Hierarchical Verilator builds fail with the testbench's `--timing`, so each
   whole-switch model compiles as one, with its C++ split over every core.
 - The transmit packer holds a TLP that would start at DW 0 while an Ack waits,
