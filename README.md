@@ -68,7 +68,7 @@ issues.
 | `make test.NAME` | One test, for example `make test.tb_main_x16` |
 | `make test-full` | The full-length runs that CI shortens, for example the 200,000-cycle throughput run (outside CI) |
 | `make elab` | Yosys elaboration of every build, failing on latches, loops and undriven or multiply driven nets |
-| `make mutants` | The deliberate test bugs of `dv/mutants.tsv` listed in `dv/mutants_ci.txt`, each applied to a copy of the RTL |
+| `make mutants` | Every deliberate test bug of `dv/mutants.tsv` that is not gone, each applied to a copy of the RTL and run against its test, and the proofs of `formal/mutants.txt` |
 | `make model` | The Ack/Nak models with rumur (outside CI) |
 | `make vectors` | Regenerates the cocotbext-pcie reference vectors in `dv/tests/cases` |
 | `make synth DESIGN=pza_queue` | OpenROAD flow synthesis and OpenSTA timing of one unit, with cells and worst slack per submodule and the timing of its ports (outside CI) |
@@ -79,10 +79,10 @@ issues.
 | `make gate-reset` | The synthesized `pza_egress` netlist in Icarus with the ASAP7 cell models, from unknown state through reset, checking that every control output is known (`SLOT=5 GATE_STAGE=route` takes the routed netlist of `make pnr`) |
 | `make formal` | Every task of the SymbiYosys harnesses in `formal/`, and the check that each proved property is also a concurrent assertion in a simulated checker |
 | `make coverage` | Lines, branches and cover points of the RTL over the unit tests and the switch tests of `COVERAGE_SWITCH_TESTS` |
-| `make equiv` | Proves the mutant rows of `formal/mutants.txt` equivalent to the original from reset (outside CI) |
+| `make equiv` | Only the proofs of `formal/mutants.txt`, one after another, each showing a surviving mutant equivalent to the original from reset (`make mutants` runs them too) |
 
 Each stage splits into jobs: one per model build, test run, coverage run, lint
-or elaboration of a build, formal task, and mutant. `make ci` runs the jobs of
+or elaboration of a build, formal task, mutant, and mutant row's proofs. `make ci` runs the jobs of
 all seven stages in one make job server of `JOBS` slots, so the stages overlap
 and a model's C++ compile takes every slot that the other jobs leave free. The
 whole-switch model, the Yosys read of `pza_top` and its two Verilator lint runs
@@ -99,17 +99,34 @@ for its test's model in the main tree, which fills the cache for it.
 The last full run of `.ci/run`, on a clean clone with an empty HOME on an
 8-core build machine with 23 GB of memory, passed in 2,089 s with all seven
 stages, on the tree before its last changes to the documents, to
-`dv/known_issues.txt` (one cover line that the run found met) and to
-`dv/mutants_ci.txt` (rows 25 and 27 taken out). The vectors stage ended 518 s
-after the start, lint and formal 821 s, elaboration 1,251 s, the test stage
-1,971 s, the coverage runs 1,976 s and the mutants 2,078 s. Each model keeps
-only its binary and each mutant copy is removed after its verdict, which keeps
-the build folder small.
+`dv/known_issues.txt` (one cover line that the run found met) and to the
+mutant stage, which then ran 35 rows from a list of its own and none of the
+proofs. The vectors stage ended 518 s after the start, lint and formal 821 s,
+elaboration 1,251 s, the test stage 1,971 s, the coverage runs 1,976 s and the
+mutants 2,078 s. Each model keeps only its binary and each mutant copy is
+removed after its verdict, which keeps the build folder small.
 
-A mutant passes when its test fails. A survivor passes only if `make equiv`
-proves it equivalent (its row is listed in `formal/mutants.txt`, and the proof
-runs outside CI) or its row carries a waiver with the reason. At most two rows
-of `dv/mutants.tsv` may be waived, and the stage fails on a third.
+The mutant stage runs every row of `dv/mutants.tsv` whose result is not
+`gone`, and the proofs of every row listed in `formal/mutants.txt`, each row's
+proofs as one job with their log in `build/mutants/<row>.equiv.log`. A mutant
+passes when its test fails. A survivor passes only if its proof passed in the
+same run or its row carries a waiver with the reason, and at most two rows of
+the table may be waived. A failed or undecided proof does not count. Every
+other survivor, a row that does not build or times out, and a row whose line
+is not found all fail the stage, unless `dv/known_issues.txt` lists the row
+as `mutant-<row>` with its reason. A row that lost its line must be
+repointed. A row leaves the runs only when its line has left the RTL and its
+result is set to `gone` by hand, and a gone row whose text is still in its
+file fails the stage. The stage prints a line per row and then the count of
+each outcome. The rows that came back, the rows that were repointed and the
+rows that left are described under Mutants in the switch testbench guide.
+
+The mutant stage now also runs rows 5, 19, 25, 27 and 43 to 45 and the proofs
+of four rows, which the `.ci/run` above left out. In the run of `make
+mutants` given under Measured results, those rows took 1,971 s of job time
+and the proofs 2,064 s, the longest proof 1,042 s on one core. Spread over
+eight cores, this is expected to add about 500 s to `.ci/run`, which has not
+been measured.
 
 The formal stage runs each task of every harness in `formal/` as one job on
 one core. A task fails unless it ends in a pass within the time limit of its
@@ -156,8 +173,8 @@ failing tests.
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
 | SymbiYosys harnesses of the scheduler and the trackers | 9 tasks proved (bounded tasks to depth 12, 22 and 30, covers to depth 16 and 22) | | `make formal` |
-| Mutant rows 4 and 17 against the original from reset | 4 proofs, all equivalent; the 3 proofs of rows 25 and 27 end with an induction counterexample to their invariants, so both rows left `dv/mutants_ci.txt` | | `make equiv` |
-| Mutant rows of `dv/mutants_ci.txt` against their tests, in the `.ci/run` above | 35 of 35 rows pass (29 killed, 4 counted as proved equivalent, 2 waived), on the list before rows 25 and 27 left it, because their proofs no longer close | | `make mutants` |
+| Mutant rows of `dv/mutants.tsv` against their tests, run alone with `JOBS=3` from an empty build folder | 45 rows: 34 killed, 2 proved equivalent (4 and 17), 2 waived (8 and 26), 2 listed as known issues (19 and 27), 5 gone, stage passed in 4,880 s | | `make mutants` |
+| Proofs of `formal/mutants.txt` in the same run | rows 4 (three widths, 1,042 s) and 17 (30 s) proved; both proofs of row 27 and the proof of row 25 end with an induction counterexample, and row 25 is killed by its test | | `make mutants` |
 | Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the `.ci/run` above | 98.4% of lines and 98.7% of branches, every unit at 94.9% of lines and 96.2% of branches or more | 90% | `make coverage` |
 | Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the `.ci/run` above | 254 of 261; the other 7 are listed in `dv/known_issues.txt` | every one | `make coverage` |
 
@@ -505,18 +522,12 @@ in CI and their failures do not fail it. Beyond those:
   fail setup on input-to-output paths under the half-cycle split (see Layout).
 - The cover points that are not reached are listed in `dv/known_issues.txt`
   with their reasons (see Measured results for the count).
-- A proof of `make equiv` is not repeated in CI, so a change to a proved
-  module needs the proof run again by hand. The proofs of mutant rows 25
-  (crossbar) and 27 (egress) no longer close on this RTL, because the
-  induction step finds a counterexample to their listed invariants, so `make
-  equiv` fails and both rows, which survive their tests, are left out of
-  `dv/mutants_ci.txt` until the invariants are renewed.
-- Mutant row 19 of `dv/mutants.tsv` survives and is left out of
-  `dv/mutants_ci.txt`. Row 19 sets the Scaled Flow Control
-  flag at reset, and since the link registers the PHY's link state at its
-  input, the link is down for at least a cycle after reset and clears the flag
-  before it is read, so the row is likely equivalent, which has not been
-  proved.
+- Mutant rows 19 and 27 survive their tests without a proof that closes, so
+  they are listed in `dv/known_issues.txt`. Row 19 sets the Scaled Flow
+  Control flag at reset, and the link clears the flag before it is read,
+  because it registers the PHY's link state and is down for at least a cycle
+  after reset. No proof of row 19 is listed yet. Both proofs of row 27
+  (egress) end with an induction counterexample to their invariants.
 - Hierarchical Verilator builds fail with the testbench's `--timing`, so each
   whole-switch model compiles as one, with its C++ split over every core.
 - The transmit packer holds a TLP that would start at DW 0 while an Ack waits,
