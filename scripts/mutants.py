@@ -149,19 +149,19 @@ def draw(arguments):
     print(f"mutants: {len(rows)} rows in {arguments.table}")
 
 
-# Write the row's file with the row applied at its line, or at the nearest copy of
-# its text within 60 lines when edits above moved it. Spacing is ignored.
+# Write the row's file with the row applied at its line. The line must read
+# exactly as the row says, spacing aside, because a nearby copy of the same text
+# can be another loop or another reset.
 def apply_row(row, source, target):
     lines = open(source).read().split("\n") if os.path.exists(source) else []
-    drawn = int(row["line"]) - 1
-    nearby = [index for index in range(max(drawn - 60, 0), min(drawn + 61, len(lines)))
-              if lines[index].split() == row["old"].split()]
-    if not nearby:
-        print(f"mutants: {row['id']} gone, its line is no longer in {row['file']}")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].split() != row["old"].split():
+        found = [number + 1 for number, text in enumerate(lines)
+                 if text.split() == row["old"].split()]
+        where = f", its text is at line {', '.join(map(str, found))}" if found else ""
+        print(f"mutants: {row['id']} line {row['line']} of {row['file']} no longer reads as the "
+              f"row says{where}")
         return False
-    index = min(nearby, key=lambda index: abs(index - drawn))
-    if index != drawn:
-        print(f"mutants: {row['id']} line {row['line']} moved to {index + 1}")
     lines[index] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + row["new"]
     os.makedirs(os.path.dirname(target) or ".", exist_ok=True)
     open(target, "w").write("\n".join(lines))
@@ -348,11 +348,11 @@ def judge(row, proofs, known):
     verdict = read_result(row["id"], "verdict")
     proof = read_result(row["id"], "proof") if row["id"] in proofs else None
     proof_note = f", proof {proof}" if proof else ""
-    # A killed row needs no proof, so its proof is only reported
+    # Keep proofs for survivors only, because a killed row cannot be equivalent
     if verdict == "killed":
         if proof:
-            proof_note += f", its proof can leave {PROOFS}"
-        return "killed", f"killed{proof_note}", False
+            return "killed", f"killed{proof_note}, and its proof must leave {PROOFS}", True
+        return "killed", "killed", False
     if verdict == "line gone":
         return "failed", "line gone in this run: repoint the row or retire it as gone", True
     if verdict != "survived":

@@ -111,7 +111,9 @@ The mutant stage runs every row of `dv/mutants.tsv` whose result is not
 proofs as one job with their log in `build/mutants/<row>.equiv.log`. A mutant
 passes when its test fails. A survivor passes only if its proof passed in the
 same run or its row carries a waiver with the reason, and at most two rows of
-the table may be waived. A failed or undecided proof does not count. Every
+the table may be waived. A failed or undecided proof does not count, and a
+proof listed for a row that its test kills fails the stage, because a killed
+row cannot be equivalent. A row is applied only at its own line. Every
 other survivor, a row that does not build or times out, and a row whose line
 is not found all fail the stage, unless `dv/known_issues.txt` lists the row
 as `mutant-<row>` with its reason. A row that lost its line must be
