@@ -70,6 +70,7 @@ module pza_egress_credit
   logic [NP_PENDING_W-1:0] np_pending_next;
   logic tracker_alloc_q;
   logic [9:0] tracker_room;
+  logic [9:0] np_claimed;
   logic np_open;
 
   // Apply returns and sent TLPs a cycle late. They depend on the crossbar
@@ -177,12 +178,14 @@ module pza_egress_credit
       DATA_CREDIT_W'(posted_left), HDR_CREDIT_W
   ) != '0);
 
-  // Keep one spare tracker entry for a booking in flight. A request that
-  // arrived last cycle still counts as pending and its entry is not yet taken
-  // from the free count, so the room is never overstated.
+  // Count a request as pending until the cycle after it arrives, then as an
+  // allocation in flight for the two cycles before the free count shows it.
+  // The scheduler may book one more request whenever it saw the class open,
+  // so an entry is kept for it only then, which leaves the last entry usable.
   assign np_pending_next = np_pending_q + NP_PENDING_W'(np_booked) - NP_PENDING_W'(np_arrived_q);
-  assign tracker_room = {1'b0, tracker_free_count} - 10'(tracker_alloc_q);
-  assign np_open = !TRACKED || (!tracker_room[9] && tracker_room > 10'(np_pending_next) + 10'd1);
+  assign tracker_room = {1'b0, tracker_free_count} - 10'(tracker_alloc) - 10'(tracker_alloc_q);
+  assign np_claimed = 10'(np_pending_next) + 10'(class_open_q[CLASS_NP]);
+  assign np_open = !TRACKED || (!tracker_room[9] && tracker_room > np_claimed);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

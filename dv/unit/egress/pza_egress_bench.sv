@@ -10,6 +10,8 @@ module pza_egress_bench
     parameter int unsigned SEED = 1,
     parameter bit DOWN = 1'b0,
     parameter bit BACK_TO_BACK = 1'b0,
+    parameter bit FILL = 1'b0,
+    parameter int unsigned FILL_EXTRA = 4,
     parameter int unsigned RESET_AT = 0
 ) (
     input  logic clk,
@@ -287,6 +289,25 @@ module pza_egress_bench
   int present_beats;
   bit generation_done;
 
+  // Fill phase: completions are held while the reads fill every tracker
+  // entry, then entries are freed one at a time
+  typedef enum int {
+    FILL_RUN,
+    FILL_FULL,
+    FILL_REFILL,
+    FILL_OVER
+  } fill_phase_e;
+  localparam int FillLimit = 4000;
+  localparam int FillSettle = 64;
+  localparam int RefillLimit = 32;
+  fill_phase_e fill_phase;
+  logic fill_running;
+  int fill_wait;
+  int fill_steps;
+  int refill_cycles[$];
+
+  assign fill_running = FILL && fill_phase != FILL_OVER;
+
   function automatic void fail(string message);
     error_count++;
     if (error_count <= 10) begin
@@ -499,6 +520,20 @@ module pza_egress_bench
         to_book.push_back(packet);
       end
     end
+    // A run of one-DW reads, more than the tracker holds
+    if (FILL) begin
+      for (int index = 0; index < int'(TRACKER_SIZE + FILL_EXTRA); index++) begin
+        packet = new();
+        packet.tlp_class = CLASS_NP;
+        packet.hdr = make_header(3'b000, 5'b00000, 1, 16'h0001, 10'(index + 1));
+        packet.hdr[1][7:0] = 8'h0F;
+        packet.payload_dw = 0;
+        packet.payload = new[0];
+        packet.data_credits = 0;
+        packet.intx_op = INTX_NONE;
+        to_book.push_back(packet);
+      end
+    end
     // Back to back, a run of 256-byte writes and one of 128-byte writes that the
     // egress can pack. The 128-byte writes take no random values, which keeps
     // the traffic of the other benches as it was.
@@ -653,8 +688,8 @@ module pza_egress_bench
       link_egress_fc_valid <= 1'b0;
       for (int index = 0; index < NUM_CLASSES; index++) begin
         infinite[index]   = (SEED % 3 == 0) && index == CLASS_CPL;
-        limit_hdr[index]  = BACK_TO_BACK ? 12'd64 : 12'(4 + $urandom % 12);
-        limit_data[index] = BACK_TO_BACK ? 16'd1024 : 16'(32 + $urandom % 96);
+        limit_hdr[index]  = (BACK_TO_BACK || FILL) ? 12'd64 : 12'(4 + $urandom % 12);
+        limit_data[index] = (BACK_TO_BACK || FILL) ? 16'd1024 : 16'(32 + $urandom % 96);
       end
     end else begin
       cycle <= cycle + 1;
@@ -765,7 +800,7 @@ module pza_egress_bench
           end
         end
         booked++;
-      end else if (to_book.size() != 0 && (BACK_TO_BACK || $urandom % 4 != 0) && fits(
+      end else if (to_book.size() != 0 && (BACK_TO_BACK || fill_running || $urandom % 4 != 0) && fits(
               to_book[0].tlp_class, to_book[0].data_credits
           )) begin
         packet = to_book.pop_front();
@@ -778,7 +813,7 @@ module pza_egress_bench
             intx_op: packet.intx_op,
             intx_pin: packet.intx_pin
         };
-        packet.ready_cycle = cycle + 3 + (BACK_TO_BACK ? 0 : $urandom % 6);
+        packet.ready_cycle = cycle + 3 + ((BACK_TO_BACK || fill_running) ? 0 : $urandom % 6);
         crossing.push_back(packet);
         last_hdr  = 1;
         last_data = packet.data_credits;
@@ -814,7 +849,7 @@ module pza_egress_bench
         if (present_beat == present_beats) presenting = null;
       end
       if (presenting == null && crossing.size() != 0 && crossing[0].ready_cycle <= cycle &&
-          (BACK_TO_BACK || $urandom % 3 != 0)) begin
+          (BACK_TO_BACK || fill_running || $urandom % 3 != 0)) begin
         presenting = crossing.pop_front();
         present_beat = 0;
         present_beats = (presenting.payload_dw + W - 1) / W;
@@ -828,7 +863,8 @@ module pza_egress_bench
         presenting = null;
       end
       // Stall after the first beat, as a cut-through source does between its receive beats
-      stalled = presenting != null && present_beat != 0 && !BACK_TO_BACK && $urandom % 8 == 0;
+      stalled = presenting != null && present_beat != 0 && !BACK_TO_BACK && !fill_running &&
+          $urandom % 8 == 0;
       if (stalled) source_stalls++;
       xbar_egress_valid <= presenting != null && !stalled;
       if (presenting != null) begin
@@ -1046,7 +1082,7 @@ module pza_egress_bench
     end else begin
       // Take beats only in DL_Active, as the link layer does
       link_egress_ready <= ($urandom % 13) != 0 &&
-          (BACK_TO_BACK || $urandom % 4 != 0 || SEED % 2 == 0) && link_at(
+          (BACK_TO_BACK || fill_running || $urandom % 4 != 0 || SEED % 2 == 0) && link_at(
           cycle + 1
       );
       if (BACK_TO_BACK) link_egress_pack <= 1'b1;
@@ -1207,14 +1243,83 @@ module pza_egress_bench
     return info;
   endfunction
 
+  // Check a full tracker: every entry held, nothing booked without an entry
+  function automatic void check_full();
+    if (allocated != int'(TRACKER_SIZE)) begin
+      fail($sformatf("%0d of %0d tracker entries held while full", allocated, TRACKER_SIZE));
+    end
+    if (np_expected.size() != 0) begin
+      fail($sformatf("%0d reads booked with every tracker entry in use", np_expected.size()));
+    end
+    if (fill_steps < int'(FILL_EXTRA) && (to_book.size() == 0 || to_book[0].tlp_class != CLASS_NP))
+    begin
+      fail("no read waits for a tracker entry");
+    end
+  endfunction
+
+  // Step the fill phase after the allocations of the cycle
+  function automatic void fill_step();
+    fill_wait++;
+    case (fill_phase)
+      FILL_RUN: begin
+        if (allocated == int'(TRACKER_SIZE)) begin
+          $display("[egress slot %0d] tracker full, %0d entries, at cycle %0d", SLOT, allocated,
+                   cycle);
+          fill_phase = FILL_FULL;
+          fill_wait  = 0;
+        end else if (fill_wait > FillLimit) begin
+          fail($sformatf("tracker filled to only %0d of %0d entries", allocated, TRACKER_SIZE));
+          fill_phase = FILL_OVER;
+        end
+      end
+      FILL_FULL: begin
+        if (fill_wait == FillSettle) begin
+          check_full();
+          if (fill_steps == int'(FILL_EXTRA)) begin
+            $display("[egress slot %0d] one entry freed %0d times, refilled after %p cycles", SLOT,
+                     fill_steps, refill_cycles);
+            fill_phase = FILL_OVER;
+          end else begin
+            // Free the oldest entry alone, as one completion does
+            void'(frees_due.pop_front());
+            allocated--;
+            answered++;
+            fill_phase = FILL_REFILL;
+            fill_wait  = 0;
+          end
+        end
+      end
+      FILL_REFILL: begin
+        if (allocated == int'(TRACKER_SIZE)) begin
+          refill_cycles.push_back(fill_wait);
+          fill_steps++;
+          fill_phase = FILL_FULL;
+          fill_wait  = 0;
+        end else if (fill_wait > RefillLimit) begin
+          fail($sformatf(
+               "read refused for %0d cycles with %0d of %0d tracker entries in use",
+               fill_wait,
+               allocated,
+               TRACKER_SIZE
+               ));
+          fill_phase = FILL_OVER;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
   // Tracker model: entries allocated at the egress and freed by completions later
   always @(posedge clk or negedge rst_n) begin
     tb_packet request;
     bit found;
     if (!rst_n) begin
-      releases  = 0;
-      allocated = 0;
-      answered  = 0;
+      releases   = 0;
+      allocated  = 0;
+      answered   = 0;
+      fill_phase = FILL ? FILL_RUN : FILL_OVER;
+      fill_wait  = 0;
+      fill_steps = 0;
       tracker_free_count_q <= 9'(TRACKER_SIZE);
       tracker_egress_free_count <= 9'(TRACKER_SIZE);
     end else begin
@@ -1238,11 +1343,12 @@ module pza_egress_bench
         allocated--;
         releases++;
       end
-      while (frees_due.size() != 0 && frees_due[0] <= cycle) begin
+      while (!fill_running && frees_due.size() != 0 && frees_due[0] <= cycle) begin
         void'(frees_due.pop_front());
         allocated--;
         answered++;
       end
+      if (fill_running) fill_step();
       if (reset_starts(cycle + 1)) begin
         np_expected.delete();
         frees_due.delete();
@@ -1316,6 +1422,9 @@ module pza_egress_bench
     if (SLOT == 0 && !DOWN && multi_intx == 0) fail("no clear marker lowered two wires");
     if (SLOT != 0 && bad_requests == 0) fail("no non-posted request ended bad");
     if (SLOT != 0 && W < 32 && releases == 0) fail("no tracker entry was released");
+    if (FILL && fill_steps != int'(FILL_EXTRA)) begin
+      fail($sformatf("the tracker refilled %0d of %0d times", fill_steps, FILL_EXTRA));
+    end
     if (BACK_TO_BACK && packed_starts < 20) begin
       fail($sformatf("only %0d of %0d TLPs were packed behind another", packed_starts, received));
     end

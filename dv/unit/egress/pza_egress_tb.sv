@@ -6,7 +6,7 @@ module pza_egress_tb
     parameter int NETLIST_SLOT = -1
 );
 
-  localparam int Benches = 10;
+  localparam int Benches = 11;
   localparam int WatchdogCycles = 200000;
 
   // On a gate-level netlist, which has no SLOT parameter, run only the benches
@@ -214,10 +214,30 @@ module pza_egress_tb
     assign bench_errors[9] = 0;
   end
 
+  if (runs_on_netlist(1)) begin : g_down_x16_fill
+    assign bench_runs[10] = 1'b1;
+    pza_egress_bench #(
+        .SLOT(1),
+        .MODE(LANE_MODE_X16),
+        .SEED(11),
+        .TRACKER_SIZE(256),
+        .FILL(1'b1)
+    ) u_down_x16_fill (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .done       (bench_done[10]),
+        .error_count(bench_errors[10])
+    );
+  end else begin : g_down_x16_fill_skipped
+    assign bench_runs[10]   = 1'b0;
+    assign bench_done[10]   = 1'b1;
+    assign bench_errors[10] = 0;
+  end
+
   // Reset, run every slot, report
   initial begin
     $display(
-        "pza_egress_tb: upstream x16, downstream x16, x8, x4 and x4 in a wide slot, port-down, packed");
+        "pza_egress_tb: upstream x16, downstream x16, x8, x4 and x4 in a wide slot, port-down, packed, tracker fill");
     repeat (4) @(posedge clk);
     if (NETLIST_SLOT >= 0) begin
       $display("pza_egress_tb: netlist of slot %0d, running benches %b", NETLIST_SLOT, bench_runs);
