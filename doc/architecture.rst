@@ -503,11 +503,21 @@ ends it bad with inverted LCRC when its source ends bad.
 
 On a downstream slot the egress allocates the tracker entry of a non-posted
 request when its header arrives, whether or not the port is down, and releases
-it if it ends the request bad. While the port is down it discards what arrives
-and reports stopped once nothing is booked and its staging is empty. While the
-link is also down, the output stage drops the beat it holds, because the link
-layer takes nothing outside DL_Active and the stop must not wait for the link
-to return. A dropped beat is not counted in ``TLP_OUT``.
+it if it ends the request bad. The non-posted class is open to the scheduler
+only while the tracker can take every request already committed to it. The
+egress counts a request as pending from its booking until the cycle after its
+header arrives, and then as an allocation in flight until the tracker's free
+count shows it two cycles later. Because the scheduler books on the
+eligibility of the last cycle, one more request is counted whenever the class
+was open in that cycle. The count is exact, so a request waits only when all
+256 entries are taken, and with one entry left the class opens every other
+cycle.
+
+While the port is down the egress discards what arrives and reports stopped
+once nothing is booked and its staging is empty. While the link is also down,
+the output stage drops the beat it holds, because the link layer takes nothing
+outside DL_Active and the stop must not wait for the link to return. A dropped
+beat is not counted in ``TLP_OUT``.
 
 The egress also reports each poisoned request it sends on its link with a good
 end, so that the configuration unit can set Master Data Parity Error.
