@@ -12,6 +12,9 @@ module pza_egress_credit_checker
     input logic [NP_PENDING_W-1:0] np_pending_q,
     input logic np_booked,
     input logic np_arrived,
+    input logic tracker_alloc,
+    input logic tracker_alloc_q,
+    input logic [8:0] tracker_free_count,
     input logic return_valid,
     input logic return_epoch,
     input logic epoch_q
@@ -44,6 +47,11 @@ module pza_egress_credit_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       np_booked && !np_arrived |-> np_pending_q != '1);
 
+  // An allocation finds a free entry once the one before it is taken
+  a_tracker_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracker_alloc |-> tracker_free_count > 9'(tracker_alloc_q));
+
   // Returns of an old link session are ignored, never applied
   a_epoch_known :
   assert property (@(posedge clk) disable iff (!rst_n) return_valid |-> !$isunknown(
@@ -55,15 +63,18 @@ module pza_egress_credit_checker
 endmodule
 
 bind pza_egress_credit pza_egress_credit_checker u_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .fc_limit    (fc_limit),
-    .fc_valid    (fc_valid),
-    .consumed_q  (consumed_q),
-    .np_pending_q(np_pending_q),
-    .np_booked   (np_booked),
-    .np_arrived  (np_arrived_q),
-    .return_valid(return_valid_q),
-    .return_epoch(return_epoch_q),
-    .epoch_q     (epoch_q)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .fc_limit          (fc_limit),
+    .fc_valid          (fc_valid),
+    .consumed_q        (consumed_q),
+    .np_pending_q      (np_pending_q),
+    .np_booked         (np_booked),
+    .np_arrived        (np_arrived_q),
+    .tracker_alloc     (tracker_alloc),
+    .tracker_alloc_q   (tracker_alloc_q),
+    .tracker_free_count(tracker_free_count),
+    .return_valid      (return_valid_q),
+    .return_epoch      (return_epoch_q),
+    .epoch_q           (epoch_q)
 );

@@ -209,8 +209,8 @@ module pza_egress_bench
     int at;
     at = 300;
     for (int index = 0; index < Windows; index++) begin
-      down_start[index] = at + $urandom % 200;
-      down_end[index]   = down_start[index] + 150 + $urandom % 200;
+      down_start[index] = at + draw() % 200;
+      down_end[index]   = down_start[index] + 150 + draw() % 200;
       if ((SEED + index) % 2 == 0) begin
         link_off_start[index] = down_start[index];
         link_off_end[index]   = down_end[index] - 20;
@@ -300,6 +300,9 @@ module pza_egress_bench
   localparam int FillLimit = 4000;
   localparam int FillSettle = 64;
   localparam int RefillLimit = 32;
+  // Hold bookings of the fill bench to what the staging rows would take,
+  // because its partner credits never run short
+  localparam int FillStaged = 12;
   fill_phase_e fill_phase;
   logic fill_running;
   int fill_wait;
@@ -307,6 +310,18 @@ module pza_egress_bench
   int refill_cycles[$];
 
   assign fill_running = FILL && fill_phase != FILL_OVER;
+
+  // The simulator keeps one random stream for every bench. The fill bench
+  // draws from its own, so its run stays the same whatever the others draw.
+  int unsigned fill_random = 32'h2545_F491 ^ SEED;
+
+  function automatic int unsigned draw();
+    if (!FILL) return $urandom;
+    fill_random ^= fill_random << 13;
+    fill_random ^= fill_random >> 17;
+    fill_random ^= fill_random << 5;
+    return fill_random;
+  endfunction
 
   function automatic void fail(string message);
     error_count++;
@@ -322,8 +337,8 @@ module pza_egress_bench
     hdr = '0;
     hdr[0] = {fmt, kind, tag[9], 3'b000, tag[8], 9'd0, 10'(length)};
     hdr[1] = {requester, tag[7:0], 8'hFF};
-    hdr[2] = $urandom;
-    hdr[3] = $urandom;
+    hdr[2] = draw();
+    hdr[3] = draw();
     hdr[2][1:0] = 2'b00;
     hdr[3][1:0] = 2'b00;
     return hdr;
@@ -360,35 +375,35 @@ module pza_egress_bench
     logic [9:0] tag;
     int length;
     packet = new();
-    packet.source = (SLOT == 0) ? 1 + ($urandom % 8) : 0;
-    tag = 10'($urandom);
-    length = 1 + ($urandom % 128);
+    packet.source = (SLOT == 0) ? 1 + (draw() % 8) : 0;
+    tag = 10'(draw());
+    length = 1 + (draw() % 128);
     packet.intx_op = INTX_NONE;
     packet.intx_pin = '0;
     case (pick % 7)
       0, 1: begin
         packet.tlp_class = CLASS_P;
         packet.hdr =
-            make_header(($urandom % 2) ? 3'b011 : 3'b010, 5'b00000, length, 16'($urandom), tag);
+            make_header((draw() % 2) ? 3'b011 : 3'b010, 5'b00000, length, 16'(draw()), tag);
         packet.payload_dw = length;
       end
       2: begin
         packet.tlp_class = CLASS_NP;
         packet.hdr =
-            make_header(($urandom % 2) ? 3'b001 : 3'b000, 5'b00000, length, 16'($urandom), tag);
-        packet.hdr[1][3:0] = (length == 1) ? 4'($urandom) : 4'(1 + $urandom % 15);
-        packet.hdr[1][7:4] = (length == 1) ? 4'd0 : 4'(1 + $urandom % 15);
+            make_header((draw() % 2) ? 3'b001 : 3'b000, 5'b00000, length, 16'(draw()), tag);
+        packet.hdr[1][3:0] = (length == 1) ? 4'(draw()) : 4'(1 + draw() % 15);
+        packet.hdr[1][7:4] = (length == 1) ? 4'd0 : 4'(1 + draw() % 15);
         packet.payload_dw = 0;
       end
       3: begin
         // Mostly configuration writes, sometimes a non-posted write of several
         // beats, so that a bad end after the header releases its tracker entry
         packet.tlp_class = CLASS_NP;
-        if ($urandom % 4 == 0) begin
-          packet.hdr = make_header(3'b010, 5'b00010, 9 + $urandom % 24, 16'($urandom), tag);
+        if (draw() % 4 == 0) begin
+          packet.hdr = make_header(3'b010, 5'b00010, 9 + draw() % 24, 16'(draw()), tag);
           packet.payload_dw = int'(packet.hdr[0][9:0]);
         end else begin
-          packet.hdr = make_header(3'b010, 5'b00101, 1, 16'($urandom), tag);
+          packet.hdr = make_header(3'b010, 5'b00101, 1, 16'(draw()), tag);
           packet.payload_dw = 1;
           packet.convert = (SLOT != 0);
         end
@@ -396,28 +411,27 @@ module pza_egress_bench
       end
       4: begin
         packet.tlp_class = CLASS_CPL;
-        packet.hdr = make_completion(1'b1, length, 16'($urandom), 16'($urandom), tag, 3'b000,
-                                     12'(length * 4), 7'($urandom));
+        packet.hdr = make_completion(1'b1, length, 16'(draw()), 16'(draw()), tag, 3'b000,
+                                     12'(length * 4), 7'(draw()));
         packet.payload_dw = length;
       end
       5: begin
         packet.tlp_class = CLASS_CPL;
-        packet.hdr =
-            make_completion(1'b0, 0, 16'($urandom), 16'($urandom), tag, 3'b001, 12'd4, 7'd0);
+        packet.hdr = make_completion(1'b0, 0, 16'(draw()), 16'(draw()), tag, 3'b001, 12'd4, 7'd0);
         packet.payload_dw = 0;
       end
       default: begin
         packet.tlp_class = CLASS_P;
-        packet.hdr = make_header(3'b001, 5'b10011, 0, 16'($urandom), 10'd0);
-        packet.hdr[1][7:0] = ($urandom % 4 == 0) ? MSG_PME_TURN_OFF : 8'h7F;
+        packet.hdr = make_header(3'b001, 5'b10011, 0, 16'(draw()), 10'd0);
+        packet.hdr[1][7:0] = (draw() % 4 == 0) ? MSG_PME_TURN_OFF : 8'h7F;
         packet.payload_dw = 0;
       end
     endcase
     packet.data_credits = (packet.payload_dw + 3) / 4;
     packet.payload = new[packet.payload_dw];
-    foreach (packet.payload[index]) packet.payload[index] = $urandom;
-    packet.bad = ($urandom % 8 == 0) ||
-        (packet.tlp_class == CLASS_NP && packet.payload_dw > 8 && $urandom % 2 == 0);
+    foreach (packet.payload[index]) packet.payload[index] = draw();
+    packet.bad = (draw() % 8 == 0) ||
+        (packet.tlp_class == CLASS_NP && packet.payload_dw > 8 && draw() % 2 == 0);
     // Poison one TLP in eight, reusing the tag draw so the traffic stays the same
     packet.hdr[0][14] = tag[2:0] == 3'b101;
     return packet;
@@ -428,12 +442,12 @@ module pza_egress_bench
     tb_packet packet;
     int choice;
     packet = new();
-    packet.source = 1 + ($urandom % 4);
+    packet.source = 1 + (draw() % 4);
     packet.tlp_class = CLASS_P;
-    choice = $urandom % 5;
+    choice = draw() % 5;
     packet.intx_op = (choice < 2) ? INTX_ASSERT : ((choice < 4) ? INTX_DEASSERT : INTX_CLEAR);
-    packet.intx_pin = 2'($urandom);
-    packet.hdr = make_header(3'b001, 5'b10100, 0, 16'($urandom), 10'd0);
+    packet.intx_pin = 2'(draw());
+    packet.hdr = make_header(3'b001, 5'b10100, 0, 16'(draw()), 10'd0);
     packet.hdr[1][7:0] = (packet.intx_op == INTX_ASSERT ? 8'h20 : 8'h24) + 8'(packet.intx_pin);
     packet.payload_dw = 0;
     packet.payload = new[0];
@@ -477,7 +491,7 @@ module pza_egress_bench
   initial begin
     tb_packet packet;
     logic [9:0] tag;
-    void'($urandom(SEED * 97 + SLOT));
+    if (!FILL) void'($urandom(SEED * 97 + SLOT));
     generation_done = 1'b0;
     if (SLOT == 0) begin
       packet = new();
@@ -541,10 +555,10 @@ module pza_egress_bench
       for (int index = 0; index < PACKETS / 2; index++) begin
         packet = new();
         packet.tlp_class = CLASS_P;
-        packet.hdr = make_header(3'b011, 5'b00000, 64, 16'($urandom), 10'd0);
+        packet.hdr = make_header(3'b011, 5'b00000, 64, 16'(draw()), 10'd0);
         packet.payload_dw = 64;
         packet.payload = new[64];
-        foreach (packet.payload[dw]) packet.payload[dw] = $urandom;
+        foreach (packet.payload[dw]) packet.payload[dw] = draw();
         packet.data_credits = 16;
         packet.intx_op = INTX_NONE;
         to_book.push_back(packet);
@@ -563,10 +577,10 @@ module pza_egress_bench
       end
     end
     for (int index = 0; index < PACKETS; index++) begin
-      if (SLOT == 0 && $urandom % 4 == 0) begin
+      if (SLOT == 0 && draw() % 4 == 0) begin
         to_book.push_back(intx_packet());
       end else begin
-        to_book.push_back(random_packet($urandom));
+        to_book.push_back(random_packet(draw()));
       end
     end
     generation_done = 1'b1;
@@ -583,12 +597,12 @@ module pza_egress_bench
       answer.egress = port_t'(SLOT);
       answer.status = CPL_UR;
       answer.completer_id = 16'hDEAD;
-      answer.info.requester_id = 16'($urandom);
-      answer.info.tag = 10'($urandom);
-      answer.info.tc = 3'($urandom);
-      answer.info.attr = 3'($urandom);
-      answer.info.lower_address = 7'($urandom);
-      answer.info.byte_count = 12'($urandom);
+      answer.info.requester_id = 16'(draw());
+      answer.info.tag = 10'(draw());
+      answer.info.tc = 3'(draw());
+      answer.info.attr = 3'(draw());
+      answer.info.lower_address = 7'(draw());
+      answer.info.byte_count = 12'(draw());
       ur_pending.push_back(answer);
       entry = new();
       entry.local_tlp = 1'b1;
@@ -610,10 +624,10 @@ module pza_egress_bench
       ur_by_order.push_back(entry);
 
       tlp = '0;
-      length = $urandom % 3;
-      if (SLOT == 0 && $urandom % 3 == 0) begin
+      length = draw() % 3;
+      if (SLOT == 0 && draw() % 3 == 0) begin
         tlp.hdr = make_header(3'b001, 5'b10100, 0, COMPLETER_ID, 10'd0);
-        tlp.hdr[1][7:0] = (($urandom % 2) ? 8'h20 : 8'h24) + 8'($urandom % 4);
+        tlp.hdr[1][7:0] = ((draw() % 2) ? 8'h20 : 8'h24) + 8'(draw() % 4);
         tlp.hdr[2] = '0;
         tlp.hdr[3] = '0;
         cfg_pending.push_back(tlp);
@@ -625,15 +639,15 @@ module pza_egress_bench
         continue;
       end
       if (length == 0) begin
-        tlp.hdr = make_completion(1'b1, 1, COMPLETER_ID, 16'($urandom), 10'($urandom), 3'b000,
-                                  12'd4, 7'd0);
+        tlp.hdr =
+            make_completion(1'b1, 1, COMPLETER_ID, 16'(draw()), 10'(draw()), 3'b000, 12'd4, 7'd0);
       end else if (length == 1) begin
-        tlp.hdr = make_completion(1'b0, 0, COMPLETER_ID, 16'($urandom), 10'($urandom), 3'b000,
-                                  12'd4, 7'd0);
+        tlp.hdr =
+            make_completion(1'b0, 0, COMPLETER_ID, 16'(draw()), 10'(draw()), 3'b000, 12'd4, 7'd0);
       end else begin
         tlp.hdr = make_header(3'b011, 5'b00000, 1, COMPLETER_ID, 10'd0);
       end
-      tlp.data = $urandom;
+      tlp.data = draw();
       cfg_pending.push_back(tlp);
       entry = new();
       entry.local_tlp = 1'b1;
@@ -674,10 +688,10 @@ module pza_egress_bench
   always @(posedge clk) begin
     if (rst_n && cycle > 20) begin
       queue_egress_ur_valid <= (ur_pending.size() > (queue_egress_ur_valid && egress_queue_ur_ready))
-          && ($urandom % 16 == 0 || queue_egress_ur_valid ||
+          && (draw() % 16 == 0 || queue_egress_ur_valid ||
               cycle + 1 == reset_start + ResetCycles);
       cfg_egress_valid <= (cfg_pending.size() > (cfg_egress_valid && egress_cfg_ready))
-          && ($urandom % 16 == 0 || cfg_egress_valid);
+          && (draw() % 16 == 0 || cfg_egress_valid);
     end
   end
 
@@ -688,8 +702,8 @@ module pza_egress_bench
       link_egress_fc_valid <= 1'b0;
       for (int index = 0; index < NUM_CLASSES; index++) begin
         infinite[index]   = (SEED % 3 == 0) && index == CLASS_CPL;
-        limit_hdr[index]  = (BACK_TO_BACK || FILL) ? 12'd64 : 12'(4 + $urandom % 12);
-        limit_data[index] = (BACK_TO_BACK || FILL) ? 16'd1024 : 16'(32 + $urandom % 96);
+        limit_hdr[index]  = (BACK_TO_BACK || FILL) ? 12'd64 : 12'(4 + draw() % 12);
+        limit_data[index] = (BACK_TO_BACK || FILL) ? 16'd1024 : 16'(32 + draw() % 96);
       end
     end else begin
       cycle <= cycle + 1;
@@ -699,8 +713,8 @@ module pza_egress_bench
         return_class.delete();
         return_data.delete();
         for (int index = 0; index < NUM_CLASSES; index++) begin
-          limit_hdr[index]  = 12'(4 + $urandom % 12);
-          limit_data[index] = 16'(32 + $urandom % 96);
+          limit_hdr[index]  = FILL ? 12'd64 : 12'(4 + draw() % 12);
+          limit_data[index] = FILL ? 16'd1024 : 16'(32 + draw() % 96);
         end
       end
       while (returns_due.size() != 0 && returns_due[0] <= cycle) begin
@@ -752,7 +766,8 @@ module pza_egress_bench
       sched_egress_local_accept <= 1'b0;
       if (in_reset(cycle + 1)) begin
         // Book nothing into the reset
-      end else if (egress_sched_local_req.valid && !sched_egress_local_accept && $urandom % 3 == 0 &&
+      end else if (egress_sched_local_req.valid && !sched_egress_local_accept && !fill_running &&
+                   draw() % 3 == 0 &&
                    (!BACK_TO_BACK || to_book.size() == 0) && fits(
               egress_sched_local_req.tlp_class, int'(egress_sched_local_req.data_credits)
           )) begin
@@ -800,7 +815,8 @@ module pza_egress_bench
           end
         end
         booked++;
-      end else if (to_book.size() != 0 && (BACK_TO_BACK || fill_running || $urandom % 4 != 0) && fits(
+      end else if (to_book.size() != 0 && (!FILL || crossing.size() < FillStaged) &&
+                   (BACK_TO_BACK || fill_running || draw() % 4 != 0) && fits(
               to_book[0].tlp_class, to_book[0].data_credits
           )) begin
         packet = to_book.pop_front();
@@ -813,7 +829,7 @@ module pza_egress_bench
             intx_op: packet.intx_op,
             intx_pin: packet.intx_pin
         };
-        packet.ready_cycle = cycle + 3 + ((BACK_TO_BACK || fill_running) ? 0 : $urandom % 6);
+        packet.ready_cycle = cycle + 3 + ((BACK_TO_BACK || fill_running) ? 0 : draw() % 6);
         crossing.push_back(packet);
         last_hdr  = 1;
         last_data = packet.data_credits;
@@ -849,13 +865,13 @@ module pza_egress_bench
         if (present_beat == present_beats) presenting = null;
       end
       if (presenting == null && crossing.size() != 0 && crossing[0].ready_cycle <= cycle &&
-          (BACK_TO_BACK || fill_running || $urandom % 3 != 0)) begin
+          (BACK_TO_BACK || fill_running || draw() % 3 != 0)) begin
         presenting = crossing.pop_front();
         present_beat = 0;
         present_beats = (presenting.payload_dw + W - 1) / W;
         if (present_beats == 0) present_beats = 1;
         // A bad packet may end early, as when its ingress link drops
-        if (presenting.bad && $urandom % 2 == 0) present_beats = 1 + $urandom % present_beats;
+        if (presenting.bad && draw() % 2 == 0) present_beats = 1 + draw() % present_beats;
       end
       if (reset_starts(cycle + 1)) begin
         lost += crossing.size() + (presenting != null);
@@ -864,7 +880,7 @@ module pza_egress_bench
       end
       // Stall after the first beat, as a cut-through source does between its receive beats
       stalled = presenting != null && present_beat != 0 && !BACK_TO_BACK && !fill_running &&
-          $urandom % 8 == 0;
+          draw() % 8 == 0;
       if (stalled) source_stalls++;
       xbar_egress_valid <= presenting != null && !stalled;
       if (presenting != null) begin
@@ -1081,12 +1097,12 @@ module pza_egress_bench
       poisoned_expected = 0;
     end else begin
       // Take beats only in DL_Active, as the link layer does
-      link_egress_ready <= ($urandom % 13) != 0 &&
-          (BACK_TO_BACK || fill_running || $urandom % 4 != 0 || SEED % 2 == 0) && link_at(
+      link_egress_ready <= (fill_running || draw() % 13 != 0) &&
+          (BACK_TO_BACK || fill_running || draw() % 4 != 0 || SEED % 2 == 0) && link_at(
           cycle + 1
       );
       if (BACK_TO_BACK) link_egress_pack <= 1'b1;
-      else if ($urandom % 16 == 0) link_egress_pack <= !link_egress_pack;
+      else if (draw() % 16 == 0) link_egress_pack <= !link_egress_pack;
 
       // Discard a TLP cut off by the link leaving DL_Active, so its rest must never follow
       if (receiving != null && link_dl_state != DL_ACTIVE) begin
@@ -1191,7 +1207,7 @@ module pza_egress_bench
       poisoned_expected++;
     end
     if (!receiving.bad) begin
-      returns_due.push_back(cycle + 5 + $urandom % 30);
+      returns_due.push_back(cycle + 5 + draw() % 30);
       return_class.push_back(header_class_of(receiving.dws[0]));
       return_data.push_back(
           receiving.dws[0][30] ?
@@ -1331,7 +1347,7 @@ module pza_egress_bench
                   request.hdr
               ) && egress_tracker_source == port_t'(request.source)) begin
             found = 1'b1;
-            if (!request.bad) frees_due.push_back(cycle + 10 + $urandom % 40);
+            if (!request.bad) frees_due.push_back(cycle + 10 + draw() % 40);
           end else if (!request.bad) begin
             fail("good request skipped by the tracker");
           end
