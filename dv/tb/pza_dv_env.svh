@@ -468,6 +468,10 @@ class pza_env;
     cover_down_e cause = DOWN_LINK_LOST;
     foreach (scoreboard.delivered_np[key])
     if (scoreboard.delivered_np[key].egress == p) tracked = 1;
+
+    // Count requests already handed to the tracker answers too, because a test hands them over
+    // before its containment trigger reaches the switch
+    if (scoreboard.port_uncertain[p] && scoreboard.tracker_holds(p)) tracked = 1;
     if (hot_reset_requested[p]) cause = DOWN_SECONDARY_BUS_RESET;
     else if (link_disable_requested[p])
       cause = model.bridge[p].link_disable() ? DOWN_LINK_DISABLE : DOWN_CONTAINMENT;
@@ -568,6 +572,7 @@ class pza_env;
   function void port_settled(int p);
     if (p == 0) upstream_reset();
     scoreboard.port_uncertain[p] = 0;
+    scoreboard.forget_tracker(p);
     model.port_down[p] = 0;
   endfunction
 

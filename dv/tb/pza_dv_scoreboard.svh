@@ -16,6 +16,7 @@ class pza_expect;
   bit optional;  // may be lost because its port went down
   pza_expect alternative;  // the other acceptable outcome of a request to a port going down
   bit [15:0] alternative_ids[$];  // completer IDs allowed for the alternative answer
+  int tracker_port = -1;  // downstream port whose tracker may answer the request
 endclass
 
 class pza_scoreboard;
@@ -275,6 +276,7 @@ class pza_scoreboard;
     answer.is_answer = 1;
     answer.optional = 1;
     answer.reason = $sformatf("tracker of port %0d", p);
+    answer.tracker_port = p;
     answer.alternative_ids.push_back(model.bridge_id(item.ingress));
     answer.alternative_ids.push_back(model.bridge_id(p));
     answers[answer_at] = answer;
@@ -282,6 +284,17 @@ class pza_scoreboard;
 
   function bit stale_root_request(pza_expect item);
     return item.ingress == 0 && item.order < upstream_reset_order;
+  endfunction
+
+  // Requests that a test or a link drop has already handed to the tracker of port p and that are
+  // still unanswered
+  function bit tracker_holds(int p);
+    foreach (answers[key]) if (answers[key].tracker_port == p) return 1;
+    return 0;
+  endfunction
+
+  function void forget_tracker(int p);
+    foreach (answers[key]) if (answers[key].tracker_port == p) answers[key].tracker_port = -1;
   endfunction
 
   // Called after a DL_Down or hot reset of the upstream port. Nothing from before it may reach

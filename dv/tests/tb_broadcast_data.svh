@@ -1,10 +1,11 @@
 // Broadcast messages with data among posted writes
 
 // The root sends a 32-byte Vendor_Defined broadcast every other round and 16 writes of 4 to 128
-// bytes spread over the downstream ports. In one phase port 1 withholds its posted credits, so its
-// copy of one broadcast stays stored in the upstream ingress while the writes to the other ports
-// turn the receive buffer over at least once. In another phase the last port's link is down, so
-// its copies are released instead of read. Every copy and every write is checked for its data.
+// bytes spread over the downstream ports. In one phase port 1 catches up and then withholds its
+// posted credits, so its copy of one broadcast stays stored in the upstream ingress while the
+// writes to the other ports turn the receive buffer over at least once. In another phase the last
+// port's link is down, so its copies are released instead of read. Every copy and every write is
+// checked for its data.
 class tb_broadcast_data extends pza_test_base;
   localparam bit [7:0] VENDOR_DEFINED_TYPE1 = 8'h7F;
   localparam bit [15:0] MESSAGE_VENDOR = 16'h1AB4;
@@ -16,6 +17,7 @@ class tb_broadcast_data extends pza_test_base;
   int hold_round = 50;
   int release_round = 150;
   int hold_limit = 12000;  // cycles, in case the stream stalls behind the held copies
+  int catch_up_limit = 20000;
   int down_round = 150;
   int up_round = 250;
   int victim;
@@ -24,6 +26,7 @@ class tb_broadcast_data extends pza_test_base;
   pza_tlp writes[$];
   int write_targets[$];
   longint write_index[9];
+  int received_before[9];  // writes each endpoint had taken before the stream
   longint write_bytes;
   longint settled_cycle = -1;  // the victim is certain again from here
   int received_at_hold;
@@ -85,6 +88,47 @@ class tb_broadcast_data extends pza_test_base;
     if (p != SLOW_PORT) sum += env.agents[p].writes_received;
     return sum;
   endfunction
+
+  function int broadcasts_taken(int p);
+    int seen = 0;
+    foreach (env.agents[p].messages[i])
+    if (env.agents[p].messages[i].msg_code == VENDOR_DEFINED_TYPE1) seen++;
+    return seen;
+  endfunction
+
+  function int writes_behind(int p);
+    return int'(write_index[p]) - (env.agents[p].writes_received - received_before[p]);
+  endfunction
+
+  // Let the slow port take everything sent to it before the hold. At x16 it gets half of the
+  // writes, more than its 8 posted headers carry per credit return, so it falls behind. Whatever
+  // is queued for it when the hold starts keeps its posted headers at the upstream ingress, and
+  // without Scaled Flow Control the root has only 127 of them for every port together.
+  task catch_up_slow_port();
+    longint start = env.cycle;
+    int writes_left = writes_behind(SLOW_PORT);
+    int copies_left = broadcasts.size() - broadcasts_taken(SLOW_PORT);
+    progress($sformatf(
+             "port %0d is %0d writes and %0d broadcasts behind, and the root pauses until it catches up",
+             SLOW_PORT,
+             writes_left,
+             copies_left
+             ));
+    while ((writes_left > 0 || copies_left > 0) && env.cycle - start < catch_up_limit) begin
+      env.wait_cycles(1);
+      writes_left = writes_behind(SLOW_PORT);
+      copies_left = broadcasts.size() - broadcasts_taken(SLOW_PORT);
+    end
+    if (writes_left > 0 || copies_left > 0)
+      env.fail($sformatf(
+               "port %0d still lacks %0d writes and %0d broadcasts %0d cycles after the root paused",
+               SLOW_PORT,
+               writes_left,
+               copies_left,
+               catch_up_limit
+               ));
+    else progress($sformatf("port %0d caught up in %0d cycles", SLOW_PORT, env.cycle - start));
+  endtask
 
   // Withhold the slow port's posted credits, so its broadcast copies stay stored. Return them
   // at the release round, or after the cycle limit when the stream has stalled before it.
@@ -184,9 +228,7 @@ class tb_broadcast_data extends pza_test_base;
   // Every port that stayed up must have taken every broadcast; the scoreboard compares the data
   function void count_broadcasts();
     for (int p = 1; p < env.model.num_active(); p++) begin
-      int seen = 0;
-      foreach (env.agents[p].messages[i])
-      if (env.agents[p].messages[i].msg_code == VENDOR_DEFINED_TYPE1) seen++;
+      int seen = broadcasts_taken(p);
       progress($sformatf("port %0d took %0d of %0d broadcasts", p, seen, broadcasts.size()));
       if (p != victim && seen != broadcasts.size())
         env.fail($sformatf("port %0d took %0d broadcasts, %0d were sent", p, seen, broadcasts.size()
@@ -208,6 +250,7 @@ class tb_broadcast_data extends pza_test_base;
     enumerate();
     if (!enumerated) return;
     env.drain(20000);
+    for (int p = 0; p < 9; p++) received_before[p] = env.agents[p].writes_received;
 
     begin_case($sformatf(
                "%0d rounds of %0d writes, with a %0d-byte broadcast every other round",
@@ -217,6 +260,8 @@ class tb_broadcast_data extends pza_test_base;
                ));
     for (int round = 0; round < rounds; round++) begin
       if (round == hold_round) begin
+        begin_case($sformatf("round %0d: port %0d catches up", round, SLOW_PORT));
+        catch_up_slow_port();
         begin_case($sformatf("round %0d: port %0d withholds its posted credits", round, SLOW_PORT));
         hold_slow_port();
       end

@@ -184,6 +184,7 @@ class tb_containment extends pza_test_base;
     real rate_before, rate_after, dip;
     pza_tlp tracked[$];
     int pending;
+    int tracked_downs;
 
     begin_case($sformatf("containment of port %0d by software under 95%% load", victim));
     progress(
@@ -217,6 +218,7 @@ class tb_containment extends pza_test_base;
         "%0d reads held at port %0d; containment by software under load", tracked.size(), victim));
     if (tracked.size() == 0) env.fail("no request was tracked at the victim when it was contained");
     answer_cycles = -1;
+    tracked_downs = env.down_tracked[victim];
     fork
       trigger_and_wait(trigger_cycle, quiet_cycles);
       begin
@@ -234,6 +236,11 @@ class tb_containment extends pza_test_base;
         count_end = delivered_between();
       end
     join
+    progress($sformatf(
+             "%0d port-down samples of port %0d with requests tracked",
+             env.down_tracked[victim] - tracked_downs,
+             victim
+             ));
     pending = unanswered(tracked);
     progress($sformatf(
              "%0d of %0d tracked reads unanswered %0d cycles after the trigger",

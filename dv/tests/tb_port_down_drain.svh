@@ -3,7 +3,9 @@
 // Port 1 offers 256-byte writes at 95% of its link rate, alternating between the down port (port
 // 2) and a third port that stays up (port 3, or the root at the x16 strap), and then to the down
 // port alone. Writes to the down port are dropped by the switch, and the link of port 1 must keep
-// accepting them as fast as they are offered while the third port gets its half.
+// accepting them as fast as they are offered while the third port gets its half. With
+// +granule_offset the alternating phase runs again after one 4-byte write, so in one of the two
+// phases every 256-byte write starts inside a group row and spans three of them.
 class tb_port_down_drain extends pza_test_base;
   localparam int SOURCE = 1;
   localparam int DOWN_PORT = 2;
@@ -15,6 +17,8 @@ class tb_port_down_drain extends pza_test_base;
   real floor_share = 0.97;  // of the offered rate, for the edges of the window
   bit feeding;
   bit only_down;  // every write goes to the down port
+  bit granule_offset = $test$plusargs("granule_offset");
+  bit short_write_due;
   int writes_sent;
   longint address_index[9];
 
@@ -42,7 +46,14 @@ class tb_port_down_drain extends pza_test_base;
       env.wait_cycles(1);
       tokens += offered_rate();
       while (tokens >= 1.0 && env.partners[SOURCE].tx_queue.size() < 4) begin
-        int target = only_down || writes_sent % 2 == 0 ? DOWN_PORT : third;
+        int target;
+
+        // Shift the granules of every later write by one with a single 4-byte write
+        if (short_write_due) begin
+          void'(env.agents[SOURCE].write(next_address(third), 1));
+          short_write_due = 0;
+        end
+        target = only_down || writes_sent % 2 == 0 ? DOWN_PORT : third;
         void'(env.agents[SOURCE].write(next_address(target), WRITE_DWS));
         writes_sent++;
         tokens -= 1.0;
@@ -75,6 +86,24 @@ class tb_port_down_drain extends pza_test_base;
              100.0 * third_share
              ));
   endtask
+
+  function void check_shares(real accepted_share, real third_share);
+    if (accepted_share < floor_share)
+      env.fail($sformatf(
+               "port %0d drains writes to the down port at %0.1f%% of the offered rate, below %0.0f%%",
+               SOURCE,
+               100.0 * accepted_share,
+               100.0 * floor_share
+               ));
+    if (third_share < floor_share)
+      env.fail($sformatf(
+               "port %0d gets %0.1f%% of its share of the writes while port %0d is down, below %0.0f%%",
+               third,
+               100.0 * third_share,
+               DOWN_PORT,
+               100.0 * floor_share
+               ));
+  endfunction
 
   task run();
     bit up;
@@ -118,21 +147,17 @@ class tb_port_down_drain extends pza_test_base;
     env.model.port_down[DOWN_PORT] = 1;
     env.wait_cycles(warmup_cycles);
     measure("port down", accepted_share, third_share);
-    if (accepted_share < floor_share)
-      env.fail($sformatf(
-               "port %0d drains writes to the down port at %0.1f%% of the offered rate, below %0.0f%%",
-               SOURCE,
-               100.0 * accepted_share,
-               100.0 * floor_share
-               ));
-    if (third_share < floor_share)
-      env.fail($sformatf(
-               "port %0d gets %0.1f%% of its share of the writes while port %0d is down, below %0.0f%%",
-               third,
-               100.0 * third_share,
-               DOWN_PORT,
-               100.0 * floor_share
-               ));
+    check_shares(accepted_share, third_share);
+
+    // Repeat with every write one granule further on
+    if (granule_offset) begin
+      begin_case($sformatf(
+                 "port %0d down, writes from port %0d shifted by one granule", DOWN_PORT, SOURCE));
+      short_write_due = 1;
+      env.wait_cycles(warmup_cycles);
+      measure("port down, shifted", accepted_share, third_share);
+      check_shares(accepted_share, third_share);
+    end
 
     begin_case($sformatf("port %0d down, every write from port %0d goes to it", DOWN_PORT, SOURCE));
     only_down = 1;
