@@ -136,7 +136,7 @@ TESTS += tb_port_down_drain_granule:pza_tb:dv/pza_tb.f
 tb_port_down_drain_granule_ARGS := +test=tb_port_down_drain +lane_mode=0 +granule_offset
 
 TESTS += tb_port_down_drain_x4:pza_tb:dv/pza_tb.f
-tb_port_down_drain_x4_ARGS := +test=tb_port_down_drain +lane_mode=2 +granule_offset
+tb_port_down_drain_x4_ARGS := +test=tb_port_down_drain +lane_mode=2 +granule_offset +measure_cycles=4000
 
 TESTS += tb_rate_128:pza_tb:dv/pza_tb.f
 tb_rate_128_ARGS := +test=tb_rate_128 +lane_mode=0
