@@ -101,7 +101,7 @@ first_test_of = $(firstword $(foreach name,$(ALL_TEST_NAMES),$(if $(filter $1,$(
 # Start the longest runs first. They set the critical path of make test and
 # make ci, so each begins as soon as its model is built. Run times in seconds
 # from make ci on 8 cores: 310, 305, 305, 165, 90, 80, 70, 50, 40.
-LONG_TESTS := tb_containment tb_resets tb_resets_x8 tb_resets_x4 tb_cover_replay tb_fabric_x8 tb_fabric_x4 tb_routing tb_intx \
+LONG_TESTS := tb_containment tb_port_down_drain_x4 tb_port_down_drain_granule tb_resets tb_resets_x8 tb_resets_x4 tb_cover_replay tb_fabric_x8 tb_fabric_x4 tb_routing tb_intx \
               tb_throughput tb_config tb_link_faults
 longest_first = $(foreach name,$(LONG_TESTS),$(filter $(name),$1)) $(filter-out $(LONG_TESTS),$1)
 
