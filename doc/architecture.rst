@@ -190,9 +190,10 @@ the count arrives with its walk entry and releases walk at one step a cycle.
 When a transfer and a release both wait, the reader takes them in turn, and it
 alternates drains with drops in the same way.
 
-The reader holds up to ``slot_bookings(SLOT) - 3`` transfers that it has taken
-and not yet crossed (9 at slots 0 to 2, 5 at slots 3 and 4, 2 at slots 5 to 8),
-and the ordering queue holds the other three bookings of ``slot_bookings``.
+The reader holds up to ``slot_bookings(SLOT) - handover_bookings(SLOT)``
+transfers that it has taken and not yet crossed (8 at slots 0 to 2 and 7 at
+slots 3 to 8), and the ordering queue holds the other four at slots 0 to 2 and
+three elsewhere.
 Its walk queue has two entries more than its bookings, so releases still enter
 while transfers fill their share. ``ingress_queue_xfer_lead`` is high while the
 newest transfer taken is stored and no transfer waits untaken. It counts no

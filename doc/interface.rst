@@ -1078,7 +1078,12 @@ Broadcast TLPs of the upstream port wait in a ring of eight entries, in which
 every egress keeps its own place. Each copy keeps its place among the posted
 TLPs of port 0 to that egress, in both directions, by enqueue stamps. It has no
 order against the copies and TLPs of the other egresses, so a copy that waits
-for the posted credits of one egress never delays another egress. A broadcast
+for the posted credits of one egress never delays another egress in order.
+Credits are another matter, because the credits that an ingress advertises for
+a class are shared by every egress it feeds. A TLP that waits for a stalled
+egress keeps its header and data credits until it leaves, so enough of them
+can hold every posted credit of the port, and then its partner can send no
+posted TLP to any egress. A broadcast
 leaves the ring once every active downstream egress has sent its copy or
 skipped it while down. While eight broadcasts wait, the next broadcast of port
 0 waits at the queue input, and the later TLPs of port 0 wait behind it. INTx
@@ -1273,8 +1278,9 @@ The reader is budgeted one cycle for each crossbar row, each header-only TLP
 and each release step of eight granules, and the cycles it takes today are
 given under Ingress transaction layer in the architecture description. When
 transfers and releases both wait, it takes them in turn. An ingress holds ``slot_bookings(SLOT)`` bookings at most, of
-which up to three wait in the ordering queue and the rest are taken by the
-reader and not yet crossed.
+which up to ``handover_bookings(SLOT)`` (four at slots 0 to 2 and three
+elsewhere) wait in the ordering queue and the rest are taken by the reader and
+not yet crossed.
 
 Partner credits
 ---------------
