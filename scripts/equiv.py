@@ -140,7 +140,7 @@ def parse(argv):
                         "'source=0:9,entry=0:4', each named $source and $entry")
     parser.add_argument("--engine", default="abc pdr")
     parser.add_argument("--depth", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=600)
     return parser.parse_args(argv)
 
 
@@ -274,16 +274,26 @@ def prove(arguments):
     elapsed = time.time() - start
     status_file = os.path.join(folder, "equiv", "status")
     status = open(status_file).read().split()[0] if os.path.exists(status_file) else "ERROR"
+    log = open(os.path.join(folder, "sby.log")).read()
+    cpu = re.search(r"Elapsed process time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", log)
+    spent = f"{elapsed:.0f} s ({cpu.group(1) if cpu else 'unknown'} s of CPU)"
     if status != "PASS":
-        print(f"equiv: FAIL row {arguments.id}, the proof ended {status} after {elapsed:.0f} s, "
-              f"log in {folder}/sby.log")
+        # Tell a difference from reset apart from an invariant too weak to induct
+        if "returned FAIL for basecase" in log or "for basecase: FAIL" in log:
+            found = f"the copies differ from reset, trace in {folder}/equiv/engine_0/trace.vcd"
+        elif "Temporal induction failed" in log:
+            found = ("the induction failed, counterexample in "
+                     f"{folder}/equiv/engine_0/trace_induct.vcd")
+        else:
+            found = f"log in {folder}/sby.log"
+        print(f"equiv: FAIL row {arguments.id}, the proof ended {status} after {spent}, {found}")
         return False
     how = ("by PDR, unbounded" if "pdr" in arguments.engine
            else f"by k-induction of depth {arguments.depth}")
     inverted = f", with {' and '.join(arguments.invert)} inverted" if arguments.invert else ""
     sized = f" ({', '.join(arguments.parameter)})" if arguments.parameter else ""
     print(f"equiv: PASS row {arguments.id} is equivalent to {arguments.top}{sized} from reset"
-          f"{inverted}, proved {how} in {elapsed:.0f} s")
+          f"{inverted}, proved {how} in {spent}")
     return True
 
 
