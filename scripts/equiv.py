@@ -73,18 +73,22 @@ def plain(name):
     return re.sub(r"\W+", "_", name).strip("_")
 
 
-def read_design(sources, top, name, arguments):
+def read_design(sources, top, name, arguments, exposed=True):
     """Yosys commands that read one copy, flatten it and stash it under name"""
     hierarchy = " --keep-hierarchy" if arguments.cut else ""
     lines = [f"read_slang {' '.join(sources)} --top {top}{hierarchy} "
-             + " ".join(f"-G {parameter}" for parameter in arguments.parameter),
-             f"prep -top {top}"]
+             + " ".join(f"-G {parameter}" for parameter in arguments.parameter)]
+
+    # Empty the cut modules before prep, which would spend minutes on their logic
+    if arguments.cut:
+        lines.append("blackbox " + " ".join(f"{module}*" for module in arguments.cut))
+    lines.append(f"prep -top {top}")
 
     # Turn each cut instance into ports, so both copies share what it returns
-    for module in arguments.cut:
-        lines += [f"setattr -mod -set keep_hierarchy 1 {module}*", "flatten",
-                  f"expose -evert -sep __ {top}/t:{module}*", f"delete {module}*",
-                  f"hierarchy -top {top}"]
+    if arguments.cut and exposed:
+        lines.append("flatten")
+        lines += [f"expose -evert -sep __ {top}/t:{module}*" for module in arguments.cut]
+        lines.append(f"hierarchy -top {top}")
     lines.append("flatten")
 
     # Let an undefined value take any value in each copy apart, for a mutant that
@@ -96,16 +100,16 @@ def read_design(sources, top, name, arguments):
     lines += ["memory_map", "opt_clean"]
 
     # Bits of a flop word that no flop drives read as zero in both copies
-    if arguments.same_state:
+    if arguments.same_state and exposed:
         lines += ["setundef -undriven -zero", f"expose -dff {top}"]
     lines += [f"rename {top} {name}", f"design -stash {name}"]
     return lines
 
 
-def read_ports(folder, sources, arguments, stem):
-    """Ports of one copy as read by read_design, before and after the cuts and exposed flops"""
+def read_ports(folder, sources, arguments, stem, exposed=True):
+    """Ports of one copy as read by read_design, before or after the cuts and exposed flops"""
     json_file = os.path.join(folder, f"{stem}.json")
-    script = read_design(sources, arguments.top, "equiv_ports", arguments)[:-2]
+    script = read_design(sources, arguments.top, "equiv_ports", arguments, exposed)[:-2]
     result = subprocess.run(["yosys", "-q", "-l", os.path.join(folder, f"{stem}.log"), "-p",
                              "; ".join(script + [f"write_json {json_file}"])])
     if result.returncode != 0:
@@ -169,8 +173,7 @@ def prove(arguments):
                     for source in arguments.sources]
 
     # Sort the ports into design ports, shared cut outputs and flops to match
-    plain_arguments = argparse.Namespace(**{**vars(arguments), "cut": [], "same_state": False})
-    design_ports = read_ports(folder, gold_sources, plain_arguments, "ports")
+    design_ports = read_ports(folder, gold_sources, arguments, "ports", exposed=False)
     ports = read_ports(folder, gold_sources, arguments, "ports_exposed")
     gate_ports = read_ports(folder, gate_sources, arguments, "ports_gate")
     if None in (design_ports, ports, gate_ports):
