@@ -32,10 +32,13 @@ module equiv_top (
 {gate}
   );
 
+  // Check the matched flops and invariants in the reset cycle too, so that an induction
+  // starting there cannot give the copies different unreset flops
   always @* begin
     if (started) begin
 {asserts}
     end
+{state_asserts}
   end
 endmodule
 """
@@ -230,6 +233,7 @@ def prove(arguments):
     gold_lines = []
     gate_lines = []
     assert_lines = []
+    state_lines = []
     for name in inputs:
         source = "rst_n_run" if name == "rst_n" else plain(name)
         gold_lines.append(f"    .{escaped(name)}({source})")
@@ -242,13 +246,17 @@ def prove(arguments):
         if name in differ:
             continue
         flip = "~" if name in arguments.invert else ""
-        assert_lines.append(f"      assert (gold_{plain(name)} == {flip}gate_{plain(name)});")
+        check = f"assert (gold_{plain(name)} == {flip}gate_{plain(name)});"
+        if name in flops:
+            state_lines.append(f"    {check}")
+        else:
+            assert_lines.append(f"      {check}")
     for invariant in invariants:
-        assert_lines.append(f"      assert ({invariant});")
+        state_lines.append(f"    assert ({invariant});")
     open(os.path.join(folder, "harness.sv"), "w").write(HARNESS.format(
         ports=",\n".join(port_lines), wires="\n".join(wire_lines),
         gold=",\n".join(gold_lines), gate=",\n".join(gate_lines),
-        asserts="\n".join(assert_lines)))
+        asserts="\n".join(assert_lines), state_asserts="\n".join(state_lines)))
 
     # Prove it unbounded; anything but PASS fails
     script = (read_design(gold_sources, arguments.top, "equiv_gold", arguments)
