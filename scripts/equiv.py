@@ -32,10 +32,13 @@ module equiv_top (
 {gate}
   );
 
+  // Check the matched flops and invariants in the reset cycle too, so that an induction
+  // starting there cannot give the copies different unreset flops
   always @* begin
     if (started) begin
 {asserts}
     end
+{state_asserts}
   end
 endmodule
 """
@@ -73,18 +76,22 @@ def plain(name):
     return re.sub(r"\W+", "_", name).strip("_")
 
 
-def read_design(sources, top, name, arguments):
+def read_design(sources, top, name, arguments, exposed=True):
     """Yosys commands that read one copy, flatten it and stash it under name"""
     hierarchy = " --keep-hierarchy" if arguments.cut else ""
     lines = [f"read_slang {' '.join(sources)} --top {top}{hierarchy} "
-             + " ".join(f"-G {parameter}" for parameter in arguments.parameter),
-             f"prep -top {top}"]
+             + " ".join(f"-G {parameter}" for parameter in arguments.parameter)]
+
+    # Empty the cut modules before prep, which would spend minutes on their logic
+    if arguments.cut:
+        lines.append("blackbox " + " ".join(f"{module}*" for module in arguments.cut))
+    lines.append(f"prep -top {top}")
 
     # Turn each cut instance into ports, so both copies share what it returns
-    for module in arguments.cut:
-        lines += [f"setattr -mod -set keep_hierarchy 1 {module}*", "flatten",
-                  f"expose -evert -sep __ {top}/t:{module}*", f"delete {module}*",
-                  f"hierarchy -top {top}"]
+    if arguments.cut and exposed:
+        lines.append("flatten")
+        lines += [f"expose -evert -sep __ {top}/t:{module}*" for module in arguments.cut]
+        lines.append(f"hierarchy -top {top}")
     lines.append("flatten")
 
     # Let an undefined value take any value in each copy apart, for a mutant that
@@ -96,16 +103,16 @@ def read_design(sources, top, name, arguments):
     lines += ["memory_map", "opt_clean"]
 
     # Bits of a flop word that no flop drives read as zero in both copies
-    if arguments.same_state:
+    if arguments.same_state and exposed:
         lines += ["setundef -undriven -zero", f"expose -dff {top}"]
     lines += [f"rename {top} {name}", f"design -stash {name}"]
     return lines
 
 
-def read_ports(folder, sources, arguments, stem):
-    """Ports of one copy as read by read_design, before and after the cuts and exposed flops"""
+def read_ports(folder, sources, arguments, stem, exposed=True):
+    """Ports of one copy as read by read_design, before or after the cuts and exposed flops"""
     json_file = os.path.join(folder, f"{stem}.json")
-    script = read_design(sources, arguments.top, "equiv_ports", arguments)[:-2]
+    script = read_design(sources, arguments.top, "equiv_ports", arguments, exposed)[:-2]
     result = subprocess.run(["yosys", "-q", "-l", os.path.join(folder, f"{stem}.log"), "-p",
                              "; ".join(script + [f"write_json {json_file}"])])
     if result.returncode != 0:
@@ -140,7 +147,7 @@ def parse(argv):
                         "'source=0:9,entry=0:4', each named $source and $entry")
     parser.add_argument("--engine", default="abc pdr")
     parser.add_argument("--depth", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=600)
     return parser.parse_args(argv)
 
 
@@ -169,8 +176,7 @@ def prove(arguments):
                     for source in arguments.sources]
 
     # Sort the ports into design ports, shared cut outputs and flops to match
-    plain_arguments = argparse.Namespace(**{**vars(arguments), "cut": [], "same_state": False})
-    design_ports = read_ports(folder, gold_sources, plain_arguments, "ports")
+    design_ports = read_ports(folder, gold_sources, arguments, "ports", exposed=False)
     ports = read_ports(folder, gold_sources, arguments, "ports_exposed")
     gate_ports = read_ports(folder, gate_sources, arguments, "ports_gate")
     if None in (design_ports, ports, gate_ports):
@@ -227,6 +233,7 @@ def prove(arguments):
     gold_lines = []
     gate_lines = []
     assert_lines = []
+    state_lines = []
     for name in inputs:
         source = "rst_n_run" if name == "rst_n" else plain(name)
         gold_lines.append(f"    .{escaped(name)}({source})")
@@ -239,13 +246,17 @@ def prove(arguments):
         if name in differ:
             continue
         flip = "~" if name in arguments.invert else ""
-        assert_lines.append(f"      assert (gold_{plain(name)} == {flip}gate_{plain(name)});")
+        check = f"assert (gold_{plain(name)} == {flip}gate_{plain(name)});"
+        if name in flops:
+            state_lines.append(f"    {check}")
+        else:
+            assert_lines.append(f"      {check}")
     for invariant in invariants:
-        assert_lines.append(f"      assert ({invariant});")
+        state_lines.append(f"    assert ({invariant});")
     open(os.path.join(folder, "harness.sv"), "w").write(HARNESS.format(
         ports=",\n".join(port_lines), wires="\n".join(wire_lines),
         gold=",\n".join(gold_lines), gate=",\n".join(gate_lines),
-        asserts="\n".join(assert_lines)))
+        asserts="\n".join(assert_lines), state_asserts="\n".join(state_lines)))
 
     # Prove it unbounded; anything but PASS fails
     script = (read_design(gold_sources, arguments.top, "equiv_gold", arguments)
@@ -274,16 +285,26 @@ def prove(arguments):
     elapsed = time.time() - start
     status_file = os.path.join(folder, "equiv", "status")
     status = open(status_file).read().split()[0] if os.path.exists(status_file) else "ERROR"
+    log = open(os.path.join(folder, "sby.log")).read()
+    cpu = re.search(r"Elapsed process time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", log)
+    spent = f"{elapsed:.0f} s ({cpu.group(1) if cpu else 'unknown'} s of CPU)"
     if status != "PASS":
-        print(f"equiv: FAIL row {arguments.id}, the proof ended {status} after {elapsed:.0f} s, "
-              f"log in {folder}/sby.log")
+        # Tell a difference from reset apart from an invariant too weak to induct
+        if "returned FAIL for basecase" in log or "for basecase: FAIL" in log:
+            found = f"the copies differ from reset, trace in {folder}/equiv/engine_0/trace.vcd"
+        elif "Temporal induction failed" in log:
+            found = ("the induction failed, counterexample in "
+                     f"{folder}/equiv/engine_0/trace_induct.vcd")
+        else:
+            found = f"log in {folder}/sby.log"
+        print(f"equiv: FAIL row {arguments.id}, the proof ended {status} after {spent}, {found}")
         return False
     how = ("by PDR, unbounded" if "pdr" in arguments.engine
            else f"by k-induction of depth {arguments.depth}")
     inverted = f", with {' and '.join(arguments.invert)} inverted" if arguments.invert else ""
     sized = f" ({', '.join(arguments.parameter)})" if arguments.parameter else ""
     print(f"equiv: PASS row {arguments.id} is equivalent to {arguments.top}{sized} from reset"
-          f"{inverted}, proved {how} in {elapsed:.0f} s")
+          f"{inverted}, proved {how} in {spent}")
     return True
 
 
