@@ -81,19 +81,26 @@ puts "route check: $routable routable nets, [llength $unrouted] without wires"
 # Read the markers of a rule check report, one key per marker
 proc read_markers {path} {
   set markers {}
+  set kinds 0
   set kind none
   set sources {}
   set file [open $path]
   while {[gets $file line] >= 0} {
     if {[regexp {^violation type: (.*)$} $line -> kind]} {
+      incr kinds
       set sources {}
     } elseif {[regexp {^\s*srcs: (.*)$} $line -> sources]} {
       set sources [lsort $sources]
     } elseif {[regexp {bbox = (.*) on Layer (\S+)} $line -> box layer]} {
       lappend markers [list $kind $sources $box $layer]
+    } elseif {[string trim $line] != ""} {
+      error "route check: unparsed line in $path: $line"
     }
   }
   close $file
+  if {$kinds != [llength $markers]} {
+    error "route check: $path has $kinds violations but [llength $markers] boxes"
+  }
   return [lsort -unique $markers]
 }
 
