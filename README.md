@@ -333,9 +333,8 @@ spacing, 2 end-of-line spacing and 1 minimum width) all lie within 30 nm of
 an edge of its 3,990 nm tiles. With one more grid step of
 540, 600 or 630 nm the checker reports 0, 6 and 4 markers, each at a place
 that no other grid reports. The router's own report after its last pass
-(`5_route_drc.rpt`) is empty. The three checks take 4.9 GB at their peak, so
-you should expect the check of a larger block to need more memory than its
-router. The block still fails `make pnr` on timing only.
+(`5_route_drc.rpt`) is empty. The three checks take 4.9 GB at their peak, more
+than the 2.0 GB of its detailed route. The block still fails `make pnr` on timing only.
 Setup fails by 437.0 ps at WC on the input to output path from
 `request_bridge_read_index` to `bridge_request_read_data`, and hold fails by
 14.8 ps at BC from registers to the `bridge_msi_address` and `bridge_route`
