@@ -303,7 +303,7 @@ The results of the layout runs made so far are listed below.
 
 | Block and command | Cells | Utilization | Routed | Router violations | Rule check | Setup slack WC / BC | Hold slack WC / BC | Run time |
 |---|---|---|---|---|---|---|---|---|
-| `pza_egress` slot 5, `make pnr DESIGN=pza_egress SLOT=5`, with padding and the insertion delay in the port delays | 19,271 | 42% placed, 44% after the clock tree | not yet, in the second detailed-route pass at 17:30 UTC | 3,867 at 50% of the second pass (5,024 after the first), 5.5 GB | not run | not timed | not timed | 75 min to the second pass |
+| `pza_egress` slot 5, `make pnr DESIGN=pza_egress SLOT=5`, with padding and the insertion delay in the port delays | 19,271 | 42% placed, 44% after the clock tree | not yet, in the third detailed-route pass when this table was written | 754 at 30% of the third pass (5,024 and 738 after the first two), 5.5 GB | not run | not timed | not timed | 90 min to the third pass |
 | `pza_egress` slot 5, the same command, earlier run with padding | 19,297 | 42% placed, 44% after the clock tree | no, stopped at the end of its session in the third detailed-route pass | 591 at 80% of the third pass (5,248 and 871 after the first two) | not run | not timed | not timed | 70 min to the stop |
 | `pza_egress` slot 5, `SYN_CORES=4 make pnr DESIGN=pza_egress SLOT=5`, without padding | 19,271 | 41% placed, 48% after the clock tree | no, killed for memory in the fourth detailed-route pass | 512 at 30% of the fourth pass (5,962, 967 and 682 after the first three) | not run | not timed | not timed | 105 min to the stop |
 | `pza_egress` slot 5, earlier run, without padding | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
@@ -373,9 +373,11 @@ been checked under other grids. Its hold fails by up to 15.7 ps at BC on
 the `book_q` outputs, and it was synthesized before the port delays carried the
 insertion delay.
 
-All three runs of the egress stopped because the kernel killed the router for
-want of memory (7.0 GB twice, then 7.3 GB) while other jobs held the rest of
-the shared 23 GB, and not because the violations failed to come down. You
+The first three runs of the egress stopped because the kernel killed the router
+for want of memory (7.0 GB twice, then 7.3 GB) while other jobs held the rest
+of the shared 23 GB, and not because the violations failed to come down. The
+two runs with the padding were stopped by the time available, and the later one
+left 738 violations after the second pass, against 967 without the padding. You
 should run this block only when about 8 GB are free, with `SYN_CORES` at no
 more than 4.
 
