@@ -381,15 +381,15 @@ left 738 violations after the second pass, against 967 without the padding. You
 should run this block only when about 8 GB are free, with `SYN_CORES` at no
 more than 4.
 
-Two more figures of the egress runs matter for the next one. The hold repair
-after the clock tree added 533 buffers in the earlier run (16% of the area, 51%
-utilization after it) and 206 in the last one (48% after it), because every
-input had a minimum delay of 0 ps against a clock tree latency of about 200 ps.
-The worst setup slack after global route was -706.9 ps at WC, on the recovery
-path from `rst_n`, which had half the cycle as its input delay although the
-reset synchronizer of `pza_top` drives it straight from a flop. The
-constraints now carry the clock insertion delay in every port delay, and no
-egress layout has run with them yet.
+The hold repair after the clock tree of the egress added 533 buffers in the
+first run without padding (16% of the area, 51% utilization after it) and 206 in
+the second (48% after it), because every input had a minimum delay of 0 ps
+against a clock tree latency of about 200 ps. With the clock insertion delay in
+every port delay, the latest run needs one hold buffer and is at 44% after the
+clock tree. The worst setup slack after global route was -706.9 ps at WC in the
+first run, on the recovery path from `rst_n`, which had half the cycle as its
+input delay although the reset synchronizer of `pza_top` drives it straight
+from a flop.
 
 The synthesized egress netlist is simulated as well. `make gate-unit` runs the
 egress unit test (`dv/unit/egress/pza_egress_tb.sv`) on the netlist in
