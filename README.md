@@ -303,7 +303,7 @@ The results of the layout runs made so far are listed below.
 
 | Block and command | Cells | Utilization | Routed | Router violations | Rule check | Setup slack WC / BC | Hold slack WC / BC | Run time |
 |---|---|---|---|---|---|---|---|---|
-| `pza_egress` slot 5, `make pnr DESIGN=pza_egress SLOT=5`, with padding and the insertion delay in the port delays | 19,271 | 42% placed, 44% after the clock tree | not yet, in the third detailed-route pass when this table was written | 754 at 30% of the third pass (5,024 and 738 after the first two), 5.5 GB | not run | not timed | not timed | 90 min to the third pass |
+| `pza_egress` slot 5, `make pnr DESIGN=pza_egress SLOT=5`, with padding and the insertion delay in the port delays | 19,271 | 42% placed, 44% after the clock tree | yes, every net | 0 after the fifth pass (5,024, 738, 625 and 13 after the first four), 6.2 GB at peak | not run, the checks were killed for memory above 12.6 GB in the rule check | not timed | not timed | 98 min to the end of detailed route |
 | `pza_egress` slot 5, the same command, earlier run with padding | 19,297 | 42% placed, 44% after the clock tree | no, stopped at the end of its session in the third detailed-route pass | 591 at 80% of the third pass (5,248 and 871 after the first two) | not run | not timed | not timed | 70 min to the stop |
 | `pza_egress` slot 5, `SYN_CORES=4 make pnr DESIGN=pza_egress SLOT=5`, without padding | 19,271 | 41% placed, 48% after the clock tree | no, killed for memory in the fourth detailed-route pass | 512 at 30% of the fourth pass (5,962, 967 and 682 after the first three) | not run | not timed | not timed | 105 min to the stop |
 | `pza_egress` slot 5, earlier run, without padding | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
@@ -354,8 +354,8 @@ found 33 markers on that layout, and its worst setup slack is -434.9 ps at WC, f
 output path under the half-cycle split of a module without a budget. Hold
 fails by 14.9 ps at BC.
 
-The egress at slot 5 has not finished detailed route. In the last run its first
-pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
+The egress at slot 5 did not finish detailed route before the padding. In the
+last run without it the first pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
 keep-out, 863 recheck, 481 end-of-line and 450 shorts), and the second and
 third passes brought them down to 967 and 682. The kernel killed the router for
 want of memory at 7.3 GB in the fourth pass, at 512 violations. Global route
@@ -376,8 +376,12 @@ insertion delay.
 The first three runs of the egress stopped because the kernel killed the router
 for want of memory (7.0 GB twice, then 7.3 GB) while other jobs held the rest
 of the shared 23 GB, and not because the violations failed to come down. The
-two runs with the padding were stopped by the time available, and the later one
-left 738 violations after the second pass, against 967 without the padding. You
+first run with the padding was stopped by the time available. The second one
+routes every net, and its router reaches no violation after the fifth pass
+(738 after the second, against 967 without the padding) with a peak of 6.2 GB.
+Its checks were then killed for memory, because the rule check alone grew past
+12.6 GB on the 78 um square block, so the layout has not been checked or timed.
+You should give the checks of the egress about 16 GB. You
 should run this block only when about 8 GB are free, with `SYN_CORES` at no
 more than 4.
 
@@ -400,8 +404,10 @@ same logic, which are the slot 0 benches for a slot 0 netlist and the x4 slots
 state in Icarus, holds reset for 8 cycles and requires every control output to
 be known in reset and for the 32 idle cycles after it. Data buses and the
 fields that a valid qualifies are not checked. Both pass on the synthesized
-slot 5 netlist. The routed netlist (`GATE_STAGE=route`) has not been simulated,
-because no egress layout has finished.
+slot 5 netlist. On the routed slot 5 netlist of the layout above,
+`make gate-reset SLOT=5 GATE_STAGE=route` passes. The checks that write that
+netlist were killed, so it was written from the routed database (`5_route.odb`)
+with the same `write_verilog` command.
 
 ## Size
 
