@@ -381,7 +381,7 @@ routes every net, and its router reaches no violation after the fifth pass
 (738 after the second, against 967 without the padding) with a peak of 6.2 GB.
 Its checks were then killed for memory, because the rule check alone grew past
 12.6 GB on the 78 um square block, so the layout has not been checked or timed.
-You should give the checks of the egress about 16 GB. You
+You should run the checks of the egress only when well over 12.6 GB are free. You
 should run this block only when about 8 GB are free, with `SYN_CORES` at no
 more than 4.
 
