@@ -405,7 +405,9 @@ state in Icarus, holds reset for 8 cycles and requires every control output to
 be known in reset and for the 32 idle cycles after it. Data buses and the
 fields that a valid qualifies are not checked. Both pass on the synthesized
 slot 5 netlist. On the routed slot 5 netlist of the layout above,
-`make gate-reset SLOT=5 GATE_STAGE=route` passes. The checks that write that
+`make gate-reset SLOT=5 GATE_STAGE=route` passes, and
+`make gate-unit SLOT=5 GATE_STAGE=route` passes with the benches of slots 6
+and 8 (504 and 472 bookings, no error). The checks that write that
 netlist were killed, so it was written from the routed database (`5_route.odb`)
 with the same `write_verilog` command.
 
