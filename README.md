@@ -330,9 +330,9 @@ and rules. Its router reaches no violation after the fourth pass, and no rule
 check marker is reported under two grids. The 34 markers that the flow's grid
 alone reports (22 end-of-line keep-out on M2 to M4, 5 metal spacing, 4 corner
 spacing, 2 end-of-line spacing and 1 minimum width) all lie within 30 nm of
-an edge of its 3,990 nm tiles. With one more grid step of
-540, 600 or 630 nm the checker reports 0, 6 and 4 markers, each at a place
-that no other grid reports. The router's own report after its last pass
+an edge of its 3,990 nm tiles. Single checks of the same layout run outside
+`make pnr` under grid steps of 540, 600 and 630 nm reported 0, 6 and 4
+markers, each at a place that no other grid reports. The router's own report after its last pass
 (`5_route_drc.rpt`) is empty. The three checks take 4.9 GB at their peak, more
 than the 2.0 GB of its detailed route. The block still fails `make pnr` on timing only.
 Setup fails by 437.0 ps at WC on the input to output path from
