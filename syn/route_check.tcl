@@ -104,54 +104,11 @@ proc read_markers {path} {
   return [lsort -unique $markers]
 }
 
-# Run the router's own rule check on the finished layout under three gcell
-# grids. The check splits the block into tiles of 7 by 7 gcells and reports
-# end-of-line and spacing markers on wires next to a tile edge that move when
-# the tiles move, so a marker counts only when two of the three grids report
-# it. The flow's own grid comes first and is put back afterwards.
-set grid [$block getGCellGrid]
-set grid_x [$grid getGridX]
-set grid_y [$grid getGridY]
-set step [expr {[lindex $grid_x 1] - [lindex $grid_x 0]}]
-if {[lindex $grid_y 1] - [lindex $grid_y 0] != $step} {
-  error "route check: gcell grid is not square"
-}
-set die [$block getDieArea]
-set grid_steps [list $step [expr {round($step * 0.95)}] [expr {round($step * 1.05)}]]
-set seen [dict create]
-foreach grid_step $grid_steps {
-  $grid resetGrid
-  $grid addGridPatternX 0 [expr {[$die xMax] / $grid_step + 1}] $grid_step
-  $grid addGridPatternY 0 [expr {[$die yMax] / $grid_step + 1}] $grid_step
-  puts "route check: design rule check with a gcell step of $grid_step"
-  drt::check_drc -output_file $reports/route_drc_grid$grid_step.rpt
-  set markers [read_markers $reports/route_drc_grid$grid_step.rpt]
-  puts "route check: [llength $markers] markers with a gcell step of $grid_step"
-  foreach marker $markers {
-    dict incr seen $marker
-  }
-}
-
-# Restore the flow's grid
-$grid resetGrid
-$grid addGridPatternX [lindex $grid_x 0] [llength $grid_x] $step
-$grid addGridPatternY [lindex $grid_y 0] [llength $grid_y] $step
-
-# Keep the markers that two grids agree on
-set confirmed [open $reports/route_drc.rpt w]
-set count 0
-dict for {marker grids} $seen {
-  if {$grids < 2} {
-    continue
-  }
-  lassign $marker kind sources box layer
-  puts $confirmed "violation type: $kind"
-  puts $confirmed "\tsrcs: $sources"
-  puts $confirmed "\tbbox = $box on Layer $layer"
-  incr count
-}
-close $confirmed
-puts "route check: $count markers reported under two or more grids"
+# Run the router's own rule check on the finished layout under the flow's
+# gcell grid, and read back every marker it reports
+puts "route check: design rule check"
+drt::check_drc -output_file $reports/route_drc.rpt
+puts "route check: [llength [read_markers $reports/route_drc.rpt]] markers"
 puts $summary "drc_report $reports/route_drc.rpt"
 
 # Time the asynchronous reset pins

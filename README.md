@@ -283,17 +283,17 @@ reports a violation, when any slack is negative at either corner, or when a
 report that it reads is missing. `make pnr-report` prints the summary of the
 last run again.
 
-The rule check is the router's own checker (`check_drc`), run three times on
-the routed layout: under the flow's gcell grid and under grids 5% finer and 5%
-coarser. A marker counts as a violation only when two of the three grids
-report it. The checker splits the block into tiles of 7 by 7 gcells, and it
-reports end-of-line keep-out and spacing markers on legal shapes close to a
-tile edge. On the configuration bridge of
+The rule check is the router's own checker (`check_drc`), run once on the
+routed layout under the flow's gcell grid, and every marker it reports counts
+as a violation. The checker splits the block into tiles of 7 by 7 gcells, and
+most of the markers left on routed blocks so far are end-of-line keep-out and
+spacing markers on shapes close to a tile edge. On the configuration bridge of
 port 1, for example, an M2 wire joins two vias 36 nm apart, and the checker
 still reported the 8 nm between their M2 enclosures as a same-net spacing and
 keep-out violation, because the tile that held the marker did not see the wire.
-Such markers move with the tiles. Each report is kept as
-`route_drc_grid<step>.rpt`, and `route_drc.rpt` holds the markers that count.
+Such markers move with the tiles (see the bridge below), so they are likely
+false, but they still fail `make pnr` until the checker or the layout clears
+them.
 
 A block of up to 40,000 cells after synthesis is laid out whole. A larger unit
 is laid out module by module, with `DESIGN` naming a module in the unit's
@@ -328,7 +328,7 @@ The results of the layout runs made so far are listed below.
 | `pza_egress` slot 5, earlier run, without padding | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
 | `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0 SYN_CORES=2` | 4,992 | 42% placed, 47% after the clock tree | yes, every net | 0 after the fourth pass (1,201 after the first) | 63 | -632.8 ps / -300.9 ps (register to register +393.0 / +1,201.6 ps) | +10.2 ps / -15.7 ps | 54 min |
 | `pza_sched_egress` egress 0, earlier run, without padding | 5,594 | 41% placed, 51% after the clock tree | yes, every net | 0 | 69 | -733.5 ps / -338.0 ps (register to register +216.1 / +1,111.5 ps) | +28.5 ps / +8.7 ps | 24 min |
-| `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2`, rule check under three grids | 3,706 | 45% placed, 47% after the clock tree | yes, every net | 0 after the fourth pass (951 after the first) | 0 (34, 37 and 2 markers under the 570, 542 and 599 nm grids, none reported twice) | -437.0 ps / -213.4 ps (register to register +1,071.9 / +1,499.0 ps) | +51.2 ps / -14.8 ps | 31 min, and 7.5 min for the checks |
+| `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2` | 3,706 | 45% placed, 47% after the clock tree | yes, every net | 0 after the fourth pass (951 after the first) | 34 (37 and 2 under gcell grids of 542 and 599 nm, none at the same place) | -437.0 ps / -213.4 ps (register to register +1,071.9 / +1,499.0 ps) | +51.2 ps / -14.8 ps | 31 min, and 7.5 min for the checks |
 | `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2`, with the insertion delay in the port delays | 3,706 | 43% placed, 47% after the clock tree | yes, every net | 0 | 33 | -434.9 ps / -211.7 ps (register to register +1,068.5 / +1,493.7 ps) | +9.8 ps / -14.9 ps | 34 min |
 | `pza_cfg_bridge` port 1, earlier run, 0 ps minimum delays | 3,435 | 43% placed | no, stopped in the clock tree step | not run | not run | not timed | -93.3 ps after 973 hold buffers, at the buffer limit | 4 min to the stop |
 
@@ -338,22 +338,22 @@ routed every net, and the router ended its fifth pass with no violation after
 violations on M2 to M4 (44 end-of-line keep-out, 10 metal spacing, 6 corner
 spacing, 6 end-of-line spacing, 3 minimum width), so the block failed
 `make pnr`. The same 69 were found on the layout before the filler cells were
-placed, so they were not caused by the fill. That check ran under the flow's
-grid alone, and its markers have not been checked under other grids. Its failing setup
+placed, so they were not caused by the fill. Its failing setup
 paths all ran from `request` straight to `clear_to_send`, an input to output
 path with no time left under the half-cycle split that a module gets without a
 budget. Its register to register paths met timing at both corners.
 
-The configuration bridge of port 1 (`pza_cfg_bridge`) is now clean in wires
-and rules. Its router reaches no violation after the fourth pass, and no rule
-check marker is reported under two grids. The 34 markers that the flow's grid
-alone reports (22 end-of-line keep-out on M2 to M4, 5 metal spacing, 4 corner
+The configuration bridge of port 1 (`pza_cfg_bridge`) routes every net, and
+its router reaches no violation after the fourth pass. The 34 markers of its
+rule check (22 end-of-line keep-out on M2 to M4, 5 metal spacing, 4 corner
 spacing, 2 end-of-line spacing and 1 minimum width) all lie within 30 nm of
 an edge of its 3,990 nm tiles. Single checks of the same layout run outside
 `make pnr` under grid steps of 540, 600 and 630 nm reported 0, 6 and 4
 markers, each at a place that no other grid reports. The router's own report after its last pass
-(`5_route_drc.rpt`) is empty. The three checks take 4.9 GB at their peak, more
-than the 2.0 GB of its detailed route. The block still fails `make pnr` on timing only.
+(`5_route_drc.rpt`) is empty, and the metal rules of the ASAP7 KLayout deck
+(M1 to M4, V1 and V2), run on the merged layout outside `make pnr`, find no
+violation within 100 nm of any of the 34 markers. The block still fails `make
+pnr` on the 34 markers and on timing.
 Setup fails by 437.0 ps at WC on the input to output path from
 `request_bridge_read_index` to `bridge_request_read_data`, and hold fails by
 14.8 ps at BC from registers to the `bridge_msi_address` and `bridge_route`
@@ -386,9 +386,8 @@ the one-site padding addresses. That run was placed without the padding. With
 it, the first pass of the scheduler module of egress 0 leaves 1,201 violations,
 against 1,686 before (4,992 cells now against 5,594 then), so the padding
 removes about a fifth of them at equal size, and the router reaches none after
-the fourth pass instead of the fifth. The rule check of that layout under the
-flow's grid alone finds 63 markers (41 end-of-line keep-out), which have not
-been checked under other grids. Its hold fails by up to 15.7 ps at BC on
+the fourth pass instead of the fifth. The rule check of that layout finds 63
+markers (41 end-of-line keep-out). Its hold fails by up to 15.7 ps at BC on
 the `book_q` outputs, and it was synthesized before the port delays carried the
 insertion delay.
 
