@@ -15,6 +15,7 @@
 set reports $::env(REPORTS_DIR)
 file delete $reports/sta_ports.rpt
 set period [get_property [get_clocks clk] period]
+set started [clock seconds]
 
 # Group the bit ports by bus name
 proc bus_of {port} {
@@ -29,9 +30,6 @@ proc group_buses {ports} {
   return $buses
 }
 
-# Measure every core port from the ideal clock edge, with no delay outside and
-# without the insertion delay that the constraints add to both sides
-set_clock_latency 0 [get_clocks clk]
 set core_inputs {}
 foreach port [all_inputs -no_clocks] {
   if {![string match apb_* [get_full_name $port]] && [get_full_name $port] != "presetn"} {
@@ -44,92 +42,151 @@ foreach port [all_outputs] {
     lappend core_outputs $port
   }
 }
-set_input_delay -clock clk 0 $core_inputs
-set_output_delay -clock clk 0 $core_outputs
 set input_buses [group_buses $core_inputs]
-set launch_pins [all_registers -edge_triggered -clock_pins]
 set output_buses [group_buses $core_outputs]
 
-# Pick the worst slack, or the latest or earliest arrival, of a path list
-proc worst_slack {ends} {
-  set worst none
-  foreach end $ends {
-    set slack [$end slack]
-    if {$worst == "none" || $slack < $worst} {
-      set worst $slack
-    }
-  }
-  return $worst
+# Launch every input bus from a virtual clock of its own, so that one timing
+# update gives each output the arrival from every input bus and, under clk,
+# from registers alone. Path searches restricted with -from would each retime
+# the whole unit, once per bus and corner, which took hours on the large units.
+set_clock_latency 0 [get_clocks clk]
+set bus_clocks {}
+set index 0
+dict for {bus ports} $input_buses {
+  set clock port_bus_$index
+  create_clock -name $clock -period $period
+  dict set bus_clocks $clock $bus
+  set_input_delay -clock $clock 0 $ports
+  incr index
 }
-proc extreme_arrival {ends kind} {
-  set extreme none
-  foreach end $ends {
-    set arrival [$end data_arrival_time]
-    if {$extreme == "none" || ($kind == "max" && $arrival > $extreme)
-        || ($kind == "min" && $arrival < $extreme)} {
-      set extreme $arrival
-    }
+set_output_delay -clock clk 0 $core_outputs
+
+# Keep the input buses apart from pclk, as clk is
+if {[llength [get_clocks -quiet pclk]] > 0} {
+  set_clock_groups -asynchronous -name port_buses \
+    -group [concat [get_clocks clk] [get_clocks port_bus_*]] -group [get_clocks pclk]
+}
+puts "ports: [dict size $input_buses] input and [dict size $output_buses] output buses,\
+  [llength $core_inputs] and [llength $core_outputs] bits"
+
+# Read the min:max pairs of one pin report, by launching clock, in ps
+proc clock_pairs {kind pin corner} {
+  sta::redirect_string_begin
+  if {$kind == "slack"} {
+    report_slack -scene $corner -digits 3 $pin
+  } else {
+    report_arrival -scene $corner -digits 3 $pin
   }
-  return $extreme
+  set text [sta::redirect_string_end]
+  set pairs [dict create]
+  foreach line [split $text "\n"] {
+    if {[string trim $line] == ""} {
+      continue
+    }
+    if {![regexp {^\((\S+) [\^v]\)\s+r\s+(\S+):(\S+)\s+f\s+(\S+):(\S+)$} [string trim $line] \
+            -> clock rise_min rise_max fall_min fall_max]} {
+      error "ports: unparsed $kind line '$line' of [get_full_name $pin]"
+    }
+    set low none
+    set high none
+    foreach {min max} [list $rise_min $rise_max $fall_min $fall_max] {
+      set low [lowest $low [finite $min]]
+      set high [highest $high [finite $max]]
+    }
+    if {[dict exists $pairs $clock]} {
+      lassign [dict get $pairs $clock] old_low old_high
+      set low [lowest $old_low $low]
+      set high [highest $old_high $high]
+    }
+    dict set pairs $clock [list $low $high]
+  }
+  return $pairs
+}
+proc finite {value} {
+  if {[string is double -strict $value] && abs($value) < 1e20} {
+    return $value
+  }
+  return none
+}
+proc lowest {a b} {
+  if {$a == "none"} {
+    return $b
+  }
+  if {$b == "none"} {
+    return $a
+  }
+  return [expr {min($a, $b)}]
+}
+proc highest {a b} {
+  if {$a == "none"} {
+    return $b
+  }
+  if {$b == "none"} {
+    return $a
+  }
+  return [expr {max($a, $b)}]
 }
 proc ps {value} {
   if {$value == "none"} {
     return none
   }
-  return [format %.1f [expr {$value * 1e12}]]
+  return [format %.1f $value]
 }
 
 set report [open $reports/sta_ports.rpt.part w]
 puts $report "design $::env(DESIGN_NAME)"
 puts $report "period $period"
 foreach corner $::env(CORNERS) {
-  puts "ports: $::env(DESIGN_NAME) at $corner"
+  puts "ports: $::env(DESIGN_NAME) at $corner, [expr {[clock seconds] - $started}] s"
 
-  # Time each input bus forward and each output bus back
+  # Take the worst slack of each input bus from its pins
   dict for {bus ports} $input_buses {
-    set setup [worst_slack [find_timing_paths -from $ports -path_delay max -corner $corner \
-      -group_path_count 1 -endpoint_path_count 1]]
-    set hold [worst_slack [find_timing_paths -from $ports -path_delay min -corner $corner \
-      -group_path_count 1 -endpoint_path_count 1]]
+    set setup none
+    set hold none
+    foreach port $ports {
+      dict for {clock pair} [clock_pairs slack $port $corner] {
+        set hold [lowest $hold [lindex $pair 0]]
+        set setup [lowest $setup [lindex $pair 1]]
+      }
+    }
     puts $report "input $bus $corner [ps $setup] [ps $hold]"
   }
-  dict for {bus ports} $output_buses {
-    set latest [extreme_arrival [find_timing_paths -to $ports -path_delay max -corner $corner \
-      -group_path_count 1 -endpoint_path_count 1] max]
-    set earliest [extreme_arrival [find_timing_paths -from $launch_pins -to $ports \
-      -path_delay min -corner $corner -group_path_count 1 -endpoint_path_count 1] min]
-    puts $report "output $bus $corner [ps $latest] [ps $earliest]"
-  }
 
-  # Collect the paths from an input straight to an output, per pair of buses
+  # Split each output arrival into registers (clk) and input buses
   set longest [dict create]
   set shortest [dict create]
-  foreach end [find_timing_paths -from $core_inputs -to $core_outputs -path_delay max \
-                 -corner $corner -group_path_count 100000 -endpoint_path_count 20 \
-                 -unique_paths_to_endpoint] {
-    set pair [list [bus_of [lindex [[$end path] pins] end]] [bus_of [$end pin]]]
-    set arrival [$end data_arrival_time]
-    if {![dict exists $longest $pair] || $arrival > [dict get $longest $pair]} {
-      dict set longest $pair $arrival
+  dict for {bus ports} $output_buses {
+    set latest none
+    set earliest none
+    foreach port $ports {
+      dict for {clock pair} [clock_pairs arrival $port $corner] {
+        lassign $pair low high
+        set latest [highest $latest $high]
+        if {$clock == "clk"} {
+          set earliest [lowest $earliest $low]
+        } elseif {[dict exists $bus_clocks $clock]} {
+          set pair_key [list [dict get $bus_clocks $clock] $bus]
+          set old_high none
+          set old_low none
+          if {[dict exists $longest $pair_key]} {
+            set old_high [dict get $longest $pair_key]
+            set old_low [dict get $shortest $pair_key]
+          }
+          dict set longest $pair_key [highest $old_high $high]
+          dict set shortest $pair_key [lowest $old_low $low]
+        } else {
+          error "ports: output $bus has an arrival from clock $clock"
+        }
+      }
     }
+    puts $report "output $bus $corner [ps $latest] [ps $earliest]"
   }
-  foreach end [find_timing_paths -from $core_inputs -to $core_outputs -path_delay min \
-                 -corner $corner -group_path_count 100000 -endpoint_path_count 20 \
-                 -unique_paths_to_endpoint] {
-    set pair [list [bus_of [lindex [[$end path] pins] end]] [bus_of [$end pin]]]
-    set arrival [$end data_arrival_time]
-    if {![dict exists $shortest $pair] || $arrival < [dict get $shortest $pair]} {
-      dict set shortest $pair $arrival
-    }
-  }
-  dict for {pair arrival} $longest {
-    set low none
-    if {[dict exists $shortest $pair]} {
-      set low [dict get $shortest $pair]
-    }
-    puts $report "through [lindex $pair 0] [lindex $pair 1] $corner [ps $arrival] [ps $low]"
+  dict for {pair_key high} $longest {
+    puts $report "through [lindex $pair_key 0] [lindex $pair_key 1] $corner [ps $high]\
+      [ps [dict get $shortest $pair_key]]"
   }
 }
 puts $report "end"
 close $report
 file rename -force $reports/sta_ports.rpt.part $reports/sta_ports.rpt
+puts "ports: written in [expr {[clock seconds] - $started}] s"
