@@ -1,16 +1,4 @@
 # Port timing of one synthesized unit
-#
-# Sourced after load_design. Writes sta_ports.rpt into the reports folder, one
-# line per port bus, corner and fact, in picoseconds:
-#   input <bus> <corner> <setup slack> <hold slack>
-#   output <bus> <corner> <latest arrival> <earliest arrival>
-#   through <input bus> <output bus> <corner> <longest delay> <shortest delay>
-# Every port is timed with no delay outside the unit, so an input's slack and
-# an output's latest arrival also cover any path straight from input to
-# output, which the through lines give again pair by pair. The earliest
-# arrival is taken from registers only, because a path straight from an input
-# would start at 0 ps and hide the clock-to-output time that protects hold.
-# A bus with no timed path of a kind gets "none".
 
 set reports $::env(REPORTS_DIR)
 file delete $reports/sta_ports.rpt
@@ -133,6 +121,14 @@ proc ps {value} {
   return [format %.1f $value]
 }
 
+# Write one line per bus, corner and fact, in ps. Every port is timed with no
+# delay outside the unit, so an input's slack and an output's latest arrival
+# also cover the straight paths, which the through lines give pair by pair.
+# The earliest arrival is taken from registers only, because a straight path
+# starts at 0 ps and would hide the clock-to-output time that protects hold.
+#   input <bus> <corner> <setup slack> <hold slack>
+#   output <bus> <corner> <latest arrival> <earliest arrival>
+#   through <input bus> <output bus> <corner> <longest delay> <shortest delay>
 set report [open $reports/sta_ports.rpt.part w]
 puts $report "design $::env(DESIGN_NAME)"
 puts $report "period $period"
