@@ -105,6 +105,7 @@ module pza_queue
   // Egress views and requests
   port_mask_t shown_prev_valid;
   source_e [NUM_PORTS-1:0] shown_prev_source;
+  source_pick_t [NUM_PORTS-1:0] shown_prev_pick;
   port_mask_t posted_head_next;
   port_mask_t posted_leave;
   port_mask_t recent;
@@ -277,7 +278,7 @@ module pza_queue
   // Serve broadcast copies and skip ports that will not take one
   for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_broadcast
     assign broadcast_copy[egress] = sched_queue_accept[egress]
-        && shown_prev_source[egress] == SOURCE_BROADCAST;
+        && shown_prev_pick[egress][SOURCE_BROADCAST];
     assign broadcast_skip[egress] = BroadcastSlot && broadcast_waiting_q[egress]
         && downstream_active[egress] && drain_q[egress]
         && !posted_head_next[egress] && !recent[egress];
@@ -393,6 +394,7 @@ module pza_queue
         .shown_valid_q(shown_valid_q),
         .shown_prev_valid_q(shown_prev_valid[egress]),
         .shown_prev_source_q(shown_prev_source[egress]),
+        .shown_prev_pick_q(shown_prev_pick[egress]),
         .posted_head_next_q(posted_head_next[egress])
     );
 
@@ -461,13 +463,18 @@ module pza_queue
 
   // Find the head each egress showed, ready for its accept
   for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_shown_head
+    hdr_index_t [NUM_SOURCES-1:0] source_head;
+
+    assign source_head[SOURCE_POSTED] = list_head_q[class_list(egress, CLASS_P)];
+    assign source_head[SOURCE_NON_POSTED] = list_head_q[class_list(egress, CLASS_NP)];
+    assign source_head[SOURCE_COMPLETION] = list_head_q[class_list(egress, CLASS_CPL)];
+    assign source_head[SOURCE_BROADCAST] = broadcast_index_q[egress];
+
     always_comb begin
-      case (shown_prev_source[egress])
-        SOURCE_NON_POSTED: shown_head[egress] = list_head_q[class_list(egress, CLASS_NP)];
-        SOURCE_COMPLETION: shown_head[egress] = list_head_q[class_list(egress, CLASS_CPL)];
-        SOURCE_BROADCAST: shown_head[egress] = broadcast_index_q[egress];
-        default: shown_head[egress] = list_head_q[class_list(egress, CLASS_P)];
-      endcase
+      shown_head[egress] = '0;
+      for (int source = 0; source < NUM_SOURCES; source++) begin
+        if (shown_prev_pick[egress][source]) shown_head[egress] |= source_head[source];
+      end
     end
   end
 
@@ -502,7 +509,7 @@ module pza_queue
     localparam int unsigned Egress = list / NUM_CLASSES;
     localparam int unsigned ClassIndex = list % NUM_CLASSES;
     assign read_remove[list] = (sched_queue_accept[Egress]
-        && shown_prev_source[Egress] == source_e'(ClassIndex))
+        && shown_prev_pick[Egress][ClassIndex])
         || (drain_start && idle_list_q == LIST_W'(list));
   end
 

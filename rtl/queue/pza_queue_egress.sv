@@ -46,6 +46,7 @@ module pza_queue_egress
     output logic shown_valid_q,
     output logic shown_prev_valid_q,
     output source_e shown_prev_source_q,
+    output source_pick_t shown_prev_pick_q,
     output logic posted_head_next_q
 );
 
@@ -389,6 +390,17 @@ module pza_queue_egress
       // The scheduler uses the following request after an accept
       shown_prev_valid_q <= accept ? taken_valid_q : shown_valid_q;
       shown_prev_source_q <= accept ? taken_source_q : shown_source_q;
+    end
+  end
+
+  // Keep the shown source one-hot as well, for the head select of the
+  // descriptor read. The encoded source fans out to every view, and its buffer
+  // chain alone took about 480 ps ahead of the read address.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_prev_pick_q <= source_pick_t'(1) << SOURCE_POSTED;
+    end else begin
+      shown_prev_pick_q <= source_pick_t'(1) << (accept ? taken_source_q : shown_source_q);
     end
   end
 

@@ -14,6 +14,7 @@ module pza_queue_egress_checker
     input logic accept,
     input logic shown_prev_valid_q,
     input source_e shown_prev_source_q,
+    input source_pick_t shown_prev_pick_q,
     input logic current_valid_q,
     input tlp_class_e current_class_q,
     input logic [NUM_CLASSES-1:0] class_ready
@@ -36,6 +37,11 @@ module pza_queue_egress_checker
   // An accept refers to a request shown in the cycle before
   a_accept_shown :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> shown_prev_valid_q);
+
+  // The one-hot copy of the shown source matches the encoded one
+  a_pick_matches_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shown_prev_pick_q == source_pick_t'(1) << shown_prev_source_q);
 
   // A posted departure is the posted head or a broadcast copy
   a_posted_accept_leaves :
@@ -74,6 +80,7 @@ bind pza_queue_egress pza_queue_egress_checker u_egress_checker (
     .accept             (accept),
     .shown_prev_valid_q (shown_prev_valid_q),
     .shown_prev_source_q(shown_prev_source_q),
+    .shown_prev_pick_q  (shown_prev_pick_q),
     .current_valid_q    (current_valid_q),
     .current_class_q    (current_class_q),
     .class_ready        (class_ready)

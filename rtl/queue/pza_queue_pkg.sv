@@ -68,6 +68,9 @@ package pza_queue_pkg;
     SOURCE_BROADCAST = 2'd3
   } source_e;
 
+  localparam int unsigned NUM_SOURCES = 4;
+  typedef logic [NUM_SOURCES-1:0] source_pick_t;
+
   function automatic logic [LIST_W-1:0] class_list(int unsigned egress, tlp_class_e tlp_class);
     return LIST_W'(egress * NUM_CLASSES + int'(tlp_class));
   endfunction
