@@ -18,9 +18,19 @@ proc group_buses {ports} {
   return $buses
 }
 
+# Leave out input bits that drive nothing. Such a pin has no required time,
+# and its slack would be reported as the negative of its arrival.
+proc loaded {port} {
+  set net [get_nets -quiet [get_full_name $port]]
+  if {[llength $net] == 0 || [llength [get_pins -quiet -of_objects $net]] > 0} {
+    return 1
+  }
+  return [expr {[llength [get_ports -quiet -of_objects $net]] > 1}]
+}
 set core_inputs {}
 foreach port [all_inputs -no_clocks] {
-  if {![string match apb_* [get_full_name $port]] && [get_full_name $port] != "presetn"} {
+  if {![string match apb_* [get_full_name $port]] && [get_full_name $port] != "presetn"
+      && [loaded $port]} {
     lappend core_inputs $port
   }
 }
