@@ -87,9 +87,14 @@ proc clock_pairs {kind pin corner} {
     }
     set low none
     set high none
+    # The worse of rise and fall is the lower slack but the later arrival
     foreach {min max} [list $rise_min $rise_max $fall_min $fall_max] {
       set low [lowest $low [finite $min]]
-      set high [highest $high [finite $max]]
+      if {$kind == "slack"} {
+        set high [lowest $high [finite $max]]
+      } else {
+        set high [highest $high [finite $max]]
+      }
     }
     if {[dict exists $pairs $clock]} {
       lassign [dict get $pairs $clock] old_low old_high
