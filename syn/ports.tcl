@@ -99,7 +99,11 @@ proc clock_pairs {kind pin corner} {
     if {[dict exists $pairs $clock]} {
       lassign [dict get $pairs $clock] old_low old_high
       set low [lowest $old_low $low]
-      set high [highest $old_high $high]
+      if {$kind == "slack"} {
+        set high [lowest $old_high $high]
+      } else {
+        set high [highest $old_high $high]
+      }
     }
     dict set pairs $clock [list $low $high]
   }
