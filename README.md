@@ -164,82 +164,88 @@ failing tests.
 The two throughput figures come from the CI form of the test and from the
 200,000-cycle form that `make test-full` runs.
 
-Timing is measured before placement at 533 MHz on ASAP7, unit by unit. The
-whole switch is not timed in one run. It has about 7.4 million cells (the
-units at slot 0 scaled by slot width), and OpenSTA holds about 5.6 kB a cell
-while it times the ingress (5.45 GB at 969,843 cells), so the linked switch
-would need some 40 GB against the 8 GB that one synthesis job is given on the
-23 GB build machine. The paths between units are timed through the port
-budgets of `syn/budget.txt` instead, as the architecture description explains
-under Timing. `make synth DESIGN=<unit>` also writes the port timing that
-`make budget` joins into that table, and `syn/pza.sdc` gives every port with a
-budget its delays from it.
+### Timing
 
-The whole-switch figure therefore has two parts. The worst slack of any path
-between units comes from `make budget`, which adds the arrival, the straight
-paths and the need of each path across the table. Each unit's own figures
-below come from its own run. A minimum delay is never below the fastest
-register launch of any unit (the `launch` line of the table), every port
-delay carries the 150 ps insertion delay of a unit's clock tree, and the core
-reset of each unit is budgeted from its synchronizer register.
+Timing is measured before placement at 533 MHz on ASAP7, unit by unit, at the
+slow (WC) and fast (BC) corners. The whole switch is not timed in one run. It
+has about 7.4 million cells (the units at slot 0 scaled by slot width), and
+OpenSTA holds about 5.6 kB a cell while it times the ingress (5.45 GB at
+969,843 cells), so the linked switch would need some 40 GB against the 8 GB
+that one synthesis job is given on the 23 GB build machine. The paths between
+units are timed through the port budgets of `syn/budget.txt` instead, as the
+architecture description explains under Timing.
 
-The `pza_queue` figures were taken with the broadcast ring but before the
-header index at each cursor was kept in flops, and its failing register path
-runs from the accepted source through that index to the descriptor RAM
-address.
+`make synth DESIGN=<unit>` synthesizes a unit, times it against the table and
+writes its port timing. `make budget` joins the port timing of every unit run
+under `build/syn` into the table, and `make synth-sta DESIGN=<unit>` times an
+existing netlist again against it. The port timing is read from a single timing
+update in which every input bus is launched from a virtual clock of its own,
+so the arrival from each bus and from the registers stays apart at every
+output. It takes 22 s on the ordering queue and 73 s on the crossbar.
 
-The table has been built from the runs of `pza_cfg`, `pza_egress` (slot 0),
-`pza_link` (slot 0) and `pza_rx_align` only (`BUDGET_PARTIAL=1 make budget`,
-with a register launch of 47.1 ps at BC),
-so the ports that face any other unit keep the half-cycle split. Between these
-units the worst setup slack is +225 ps at WC, from the PHY into
-`phy_link_tx_ready` of the link, and the worst hold slack is +39 ps at BC,
-from the PHY into `phy_link_rate`. This is not yet a figure for the whole
-switch, because the paths that run through the ingress, the ordering queues,
-the scheduler, the crossbar, the hot-plug unit, the management unit and the
-bank pool are not in it.
+The whole-switch figure is the lower of two figures. The first is the worst
+register-to-register slack inside any unit, from that unit's own run. The
+second is the worst slack of any path between units, which `make budget`
+finds by adding the arrival at the driving output, the straight paths through
+any unit on the way and the need of the receiving input. A minimum delay is
+never below the fastest register launch of any unit (the `launch` line of the
+table), every port delay carries the 150 ps insertion delay of a unit's clock
+tree, and the core reset of each unit is budgeted from its synchronizer
+register.
+
+| Figure | Setup, WC | Hold, BC | Make target |
+|---|---|---|---|
+| Worst path between the timed units | +1.8 ps, into `sched_queue_accept` of the ordering queue | +42.4 ps, into `xbar_sched_rows_free` of the scheduler | `BUDGET_PARTIAL=1 make budget` |
+| Worst path inside a timed unit | +90.9 ps (`pza_queue`) | +23.9 ps (`pza_xbar`, all paths) | `make synth DESIGN=<unit>` |
+| Whole switch, timed units only | +1.8 ps | +23.9 ps | both of the above |
+
+The table was built from the runs of the ordering queue (slot 0), the
+scheduler, the crossbar and the management unit. The ingress, link layer,
+receive alignment, egress, configuration, hot-plug and bank pool were not
+timed against it, so their ports keep the half-cycle split, and the
+whole-switch figure covers only the paths between the four timed units and
+inside them. It is not yet a figure for the whole switch.
 
 | Unit | Cells | Register to register, WC | All paths, WC | Hold, BC | Run |
 |---|---|---|---|---|---|
-| `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress`, half-cycle split |
-| `pza_hotplug` | 443,934 | +355 ps | +355 ps | +11 ps | `make synth DESIGN=pza_hotplug`, half-cycle split |
-| `pza_link` (slot 0) | 238,167 | +222 ps | -25 ps | -9 ps | `make synth DESIGN=pza_link`, half-cycle split on the replay bank request |
-| `pza_bank_pool` | 2,183,699 | | | | `make synth DESIGN=pza_bank_pool`, timing stopped |
-| `pza_xbar` | 148,124 | +408 ps | +27 ps | +3 ps | `make synth DESIGN=pza_xbar`, half-cycle split |
-| `pza_queue` (slot 0) | 83,408 | -107 ps | -711 ps | -9 ps | `make synth DESIGN=pza_queue`, half-cycle split |
-| `pza_sched` | 52,035 | +155 ps | -587 ps | -9 ps | `make synth DESIGN=pza_sched`, half-cycle split |
-| `pza_mgmt` | 50,011 | +1,068 ps | +663 ps | +2 ps | `make synth DESIGN=pza_mgmt`, half-cycle split |
-| `pza_egress` (slot 0) | 38,728 | +587 ps | -717 ps | +26 ps | `make synth-sta DESIGN=pza_egress`, against the table above |
-| `pza_cfg` | 37,726 | +1,010 ps | -180 ps | -9 ps | `make synth DESIGN=pza_cfg` |
-| `pza_rx_align` | 4,297 | +1,381 ps | +210 ps | +47 ps | `make synth-sta DESIGN=pza_rx_align`, against the table above |
+| `pza_queue` (slot 0) | 84,247 | +90.9 ps | -231.1 ps | +33.9 ps | `make synth-sta DESIGN=pza_queue`, against the table above |
+| `pza_sched` | 52,035 | +154.5 ps | -469.2 ps | +30.8 ps | `make synth-sta DESIGN=pza_sched`, against the table above |
+| `pza_xbar` | 149,090 | +408.3 ps | +27.3 ps | +23.9 ps | `make synth DESIGN=pza_xbar`, half-cycle split |
+| `pza_mgmt` | 50,011 | +1,068.2 ps | +662.9 ps | +30.8 ps | `make synth DESIGN=pza_mgmt`, half-cycle split |
+| `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress`, earlier tree, half-cycle split |
+| `pza_hotplug` | 443,934 | +355 ps | +355 ps | +11 ps | `make synth DESIGN=pza_hotplug`, earlier tree, half-cycle split |
+| `pza_link` (slot 0) | 238,167 | +222 ps | -25 ps | -9 ps | `make synth DESIGN=pza_link`, earlier tree and constraints |
+| `pza_bank_pool` | 2,183,699 | | | | `make synth DESIGN=pza_bank_pool`, header tables in flops, timing stopped |
+| `pza_egress` (slot 0) | 38,728 | +587 ps | -717 ps | +26 ps | `make synth-sta DESIGN=pza_egress`, earlier tree and table |
+| `pza_cfg` | 37,726 | +1,010 ps | -180 ps | -9 ps | `make synth DESIGN=pza_cfg`, earlier tree and table |
+| `pza_rx_align` | 4,297 | +1,381 ps | +210 ps | +47 ps | `make synth-sta DESIGN=pza_rx_align`, earlier tree and table |
 
-The rows marked with the half-cycle split were timed while the table held
-none of their neighbors, and the queue, scheduler, management and ingress
-rows come from an earlier tree. The configuration and link rows were timed
-against the previous table, which had rows for those three units and
-the management unit. Only the receive alignment and the egress have been timed again against
-the table above with `make synth-sta`, the egress while the table still
-gave a register launch of 20.0 ps at BC. The link row comes from a synthesis of this tree's
-link layer without its last transmit packer change (a hold of a TLP start on a
-slow PHY, a few flops), with the constraints before the insertion delay, so
-its hold figure is from 0 ps minimum input delays. Its only failing path is
-the replay bank request (`link_replay_mem_req`), whose data field takes the
-LCRC finished in the same cycle, against half the cycle because the bank pool
-has no budget. The timing run of the bank pool was stopped after 10
-minutes at 7.6 GB, before its first report, because its header tables were
-still in flops (see Size).
+The crossbar and management rows were timed before the table held any of
+their neighbors. The rows marked as from an earlier tree were not run again
+and are not part of the whole-switch figure.
 
-The worst configuration path runs from `hotplug_cfg_upstream_reset` straight
-to `cfg_ingress_ready`, and both ends still face untimed units. The worst
-egress path runs from `xbar_egress_side` straight to `egress_xbar_ready`, and
-the worst from `sched_book` into the credit registers needs 1,350 ps. The
-receive alignment failed by 427 ps on a path from the decoded lane width
-`strap_lane_dw`, which the constraints now leave out because it is static
-after reset. Its worst path is now the straight path from `link_align_flush`
-to `align_ingress_valid`, with the ingress side still on the half-cycle
-split. The ingress failed register to register from the granule free lists through
-granule placement to the granule count table, and has not been synthesized
-since the count table is written a cycle after placement.
+Every failing path of the timed units starts or ends at a port that faces an
+untimed unit. The worst ordering queue path runs straight from
+`ingress_queue_desc` to `queue_ingress_ready`, with both ends on the
+half-cycle split toward the ingress. The worst scheduler paths run from
+`egress_sched_local_req` and `egress_sched_class_open` of the egress into the
+booking registers, with the egress side on the half-cycle split. The ordering queue input from the
+scheduler accept, which failed by 711 ps under the half-cycle split, now meets
+timing by 1.8 ps against the 221 ps arrival of `sched_queue_accept`.
+
+The address of every descriptor and link RAM macro of the ordering queue is
+driven by one small gate across a module boundary, because synthesis does not
+see the macro pins as load. The net to 30 macros has 150 fF and a slew of
+2.1 ns, and its driver alone takes about 990 ps of the accept path. Buffering
+is left to the layout, which repairs such nets after placement. The worst
+register path of the queue, +90.9 ps, ends on the same kind of net at the link
+RAM. Before the shown source of each egress was kept one-hot as well, that
+path ran through a chain of nine buffers on the encoded source and failed by
+107 ps.
+
+The scheduler meets timing register to register (+154.5 ps) and needed no
+change. The crossbar meets timing on all paths, and its worst path runs from
+`egress_xbar_ready` into the row registers of each output.
 
 ### Layout
 
