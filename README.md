@@ -402,11 +402,14 @@ marked 8x sums eight copies of one generate loop.
 | | `u_rx` | 70,038 | 8,816 |
 | | `u_pack` | 25,356 | 4,270 |
 | | `u_fc` | 6,751 | 390 |
-| `pza_queue` (slot 0) | whole unit | 50,433 | 6,564 |
-| | `u_lists` | 33,416 | 3,911 |
-| | `g_egress[*].u_egress` (9x) | 5,426 | 745 |
-| | `u_enqueue` | 4,211 | 757 |
+| `pza_queue` (slot 0) | whole unit | 84,247 | 8,867 |
+| | `u_lists`, its own lists and broadcast ring | 45,918 | 5,737 |
+| | `u_lists`, descriptor and link RAM macros | 2,922 | 8 |
+| | `g_egress[*].u_egress` (9x) | 22,628 | 996 |
+| | `u_enqueue` | 4,226 | 756 |
+| | logic of the unit itself | 3,845 | 468 |
 | | `u_free_fifo` | 2,354 | 451 |
+| | `u_transfer_fifo` | 2,354 | 451 |
 | `pza_egress` (slot 0) | whole unit | 38,728 | 3,959 |
 | | `u_tx` | 26,279 | 2,103 |
 | | `u_order` | 5,201 | 944 |
@@ -418,11 +421,11 @@ marked 8x sums eight copies of one generate loop.
 | | `u_header` of the bridges (9x) | 11,684 | 1,917 |
 | | `u_aer` of the bridges (9x) | 10,534 | 2,903 |
 | | `u_capability` of the bridges (9x) | 8,369 | 1,137 |
-| `pza_xbar` | whole unit | 148,124 | 13,858 |
-| | `g_output[*].u_output` (9x) | 110,094 | 2,800 |
+| `pza_xbar` | whole unit | 149,090 | 14,068 |
+| | `g_output[*].u_output` (9x) | 103,904 | 1,792 |
 | | `g_output[*].u_output.u_order` (3x) | 5,661 | 1,008 |
 | | `g_output[*].u_output.u_stage`, staging macros (9x) | 252 | 0 |
-| | logic of the unit itself | 38,030 | 11,058 |
+| | logic of the unit itself | 39,273 | 11,268 |
 | `pza_bank_pool` | whole unit | 2,183,699 | 356,676 |
 | | `g_bank[*].g_hdr[*].u_hdr`, header tables in flops (96x) | 1,905,830 | 356,352 |
 | | logic of the unit itself, bank routing | 174,129 | 0 |
@@ -441,6 +444,12 @@ marked 8x sums eight copies of one generate loop.
 | | `u_tracker.u_payload`, macros (8x) | 7,864 | 24 |
 | | logic of the unit itself | 2,122 | 615 |
 | `pza_rx_align` | whole unit | 4,297 | 1,150 |
+
+Nearly all of the hot-plug unit is the entry tables of its eight trackers.
+Of the 316,441 cells of the trackers' own logic, 64,448 are the entry flops
+and 61,591 are inverters, because the flop has only an inverted output. The
+55,372 OA21 gates, about one per flop, hold or load each entry, 30,390 cells
+are buffers, and the rest selects the entry that is read.
 
 The bank pool figures were taken with the 96 header tables in flops. Each is
 3,584 bits, under the flow's limit, so the RAM wrapper kept it there. The
