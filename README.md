@@ -195,43 +195,47 @@ register.
 
 | Figure | Setup, WC | Hold, BC | Make target |
 |---|---|---|---|
-| Worst path between the timed units | +1.8 ps, into `sched_queue_accept` of the ordering queue | +42.4 ps, into `xbar_sched_rows_free` of the scheduler | `BUDGET_PARTIAL=1 make budget` |
-| Worst path inside a timed unit | +90.9 ps (`pza_queue`) | +23.9 ps (`pza_xbar`, all paths) | `make synth DESIGN=<unit>` |
+| Worst path between the timed units | +1.8 ps, into `sched_queue_accept` of the ordering queue | +38.5 ps, into `hp_attention_button` of the hot-plug unit | `BUDGET_PARTIAL=1 make budget` |
+| Worst path inside a timed unit | +90.9 ps, register to register in `pza_queue` | +23.9 ps, all paths of `pza_xbar` | `make synth DESIGN=<unit>` |
 | Whole switch, timed units only | +1.8 ps | +23.9 ps | both of the above |
 
 The table was built from the runs of the ordering queue (slot 0), the
-scheduler, the crossbar and the management unit. The ingress, link layer,
-receive alignment, egress, configuration, hot-plug and bank pool were not
-timed against it, so their ports keep the half-cycle split, and the
-whole-switch figure covers only the paths between the four timed units and
-inside them. It is not yet a figure for the whole switch.
+scheduler, the crossbar, the management unit, the hot-plug unit and the egress
+(slot 0). The ingress, link layer, receive alignment, configuration and bank
+pool were not timed in this tree, so the ports that face them keep the
+half-cycle split, and the whole-switch figure covers only the paths inside the
+six timed units and between them. It is not yet a figure for the whole switch.
 
 | Unit | Cells | Register to register, WC | All paths, WC | Hold, BC | Run |
 |---|---|---|---|---|---|
 | `pza_queue` (slot 0) | 84,247 | +90.9 ps | -231.1 ps | +33.9 ps | `make synth-sta DESIGN=pza_queue`, against the table above |
-| `pza_sched` | 52,035 | +154.5 ps | -469.2 ps | +30.8 ps | `make synth-sta DESIGN=pza_sched`, against the table above |
+| `pza_sched` | 52,035 | +154.5 ps | +1.8 ps | +30.8 ps | `make synth-sta DESIGN=pza_sched`, against the table above |
+| `pza_egress` (slot 0) | 38,728 | +586.5 ps | -293.8 ps | +37.3 ps | `make synth-sta DESIGN=pza_egress`, against the table above |
 | `pza_xbar` | 149,090 | +408.3 ps | +27.3 ps | +23.9 ps | `make synth DESIGN=pza_xbar`, half-cycle split |
 | `pza_mgmt` | 50,011 | +1,068.2 ps | +662.9 ps | +30.8 ps | `make synth DESIGN=pza_mgmt`, half-cycle split |
+| `pza_hotplug` | 443,934 | +355.2 ps | +355.2 ps | +30.8 ps | `make synth DESIGN=pza_hotplug`, half-cycle split |
 | `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress`, earlier tree, half-cycle split |
-| `pza_hotplug` | 443,934 | +355 ps | +355 ps | +11 ps | `make synth DESIGN=pza_hotplug`, earlier tree, half-cycle split |
 | `pza_link` (slot 0) | 238,167 | +222 ps | -25 ps | -9 ps | `make synth DESIGN=pza_link`, earlier tree and constraints |
 | `pza_bank_pool` | 2,183,699 | | | | `make synth DESIGN=pza_bank_pool`, header tables in flops, timing stopped |
-| `pza_egress` (slot 0) | 38,728 | +587 ps | -717 ps | +26 ps | `make synth-sta DESIGN=pza_egress`, earlier tree and table |
 | `pza_cfg` | 37,726 | +1,010 ps | -180 ps | -9 ps | `make synth DESIGN=pza_cfg`, earlier tree and table |
 | `pza_rx_align` | 4,297 | +1,381 ps | +210 ps | +47 ps | `make synth-sta DESIGN=pza_rx_align`, earlier tree and table |
 
-The crossbar and management rows were timed before the table held any of
-their neighbors. The rows marked as from an earlier tree were not run again
-and are not part of the whole-switch figure.
+The crossbar, management and hot-plug rows were timed before the table held
+any of their neighbors. The rows marked as from an earlier tree were not run
+again and are not part of the whole-switch figure. Their port timing is not
+in the table either, so `syn/budget.txt` no longer has rows for the
+configuration unit, the link layer and the receive alignment.
 
 Every failing path of the timed units starts or ends at a port that faces an
 untimed unit. The worst ordering queue path runs straight from
 `ingress_queue_desc` to `queue_ingress_ready`, with both ends on the
-half-cycle split toward the ingress. The worst scheduler paths run from
-`egress_sched_local_req` and `egress_sched_class_open` of the egress into the
-booking registers, with the egress side on the half-cycle split. The ordering queue input from the
-scheduler accept, which failed by 711 ps under the half-cycle split, now meets
-timing by 1.8 ps against the 221 ps arrival of `sched_queue_accept`.
+half-cycle split toward the ingress. The worst egress path runs from
+`link_egress_fc_limit` of the link layer into the read pointer of the ordering
+buffer (`u_order/read_pointer_q`). The scheduler meets timing on all paths, and
+its worst path is its accept output into the ordering queue. The ordering
+queue input from that accept, which failed by 711 ps under the half-cycle
+split, now meets timing by 1.8 ps against the 221 ps arrival of
+`sched_queue_accept`.
 
 The address of every descriptor and link RAM macro of the ordering queue is
 driven by one small gate across a module boundary, because synthesis does not
@@ -242,10 +246,6 @@ register path of the queue, +90.9 ps, ends on the same kind of net at the link
 RAM. Before the shown source of each egress was kept one-hot as well, that
 path ran through a chain of nine buffers on the encoded source and failed by
 107 ps.
-
-The scheduler meets timing register to register (+154.5 ps) and needed no
-change. The crossbar meets timing on all paths, and its worst path runs from
-`egress_xbar_ready` into the row registers of each output.
 
 ### Layout
 
