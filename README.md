@@ -426,11 +426,12 @@ marked 8x sums eight copies of one generate loop.
 | | `g_output[*].u_output.u_order` (3x) | 5,661 | 1,008 |
 | | `g_output[*].u_output.u_stage`, staging macros (9x) | 252 | 0 |
 | | logic of the unit itself | 39,273 | 11,268 |
-| `pza_bank_pool` | whole unit | 2,183,699 | 356,676 |
-| | `g_bank[*].g_hdr[*].u_hdr`, header tables in flops (96x) | 1,905,830 | 356,352 |
+| `pza_bank_pool` | whole unit | 278,349 | 324 |
 | | logic of the unit itself, bank routing | 174,129 | 0 |
 | | `g_bank[*].g_payload[*].u_payload`, payload macros (96x) | 91,200 | 288 |
 | | `g_bank[*].u_group`, group table macros (12x) | 12,516 | 36 |
+| | `g_bank[*].g_hdr[*].u_hdr`, header table macros (96x) | 480 | 0 |
+| | `g_bank[*].u_replay`, replay macros (12x) | 24 | 0 |
 | `pza_sched` | whole unit | 52,035 | 2,993 |
 | | `g_egress[*].u_egress` (9x) | 45,902 | 2,831 |
 | | `u_egress`, its own trees and staging (9x) | 24,010 | 608 |
@@ -451,11 +452,10 @@ and 61,591 are inverters, because the flop has only an inverted output. The
 55,372 OA21 gates, about one per flop, hold or load each entry, 30,390 cells
 are buffers, and the rest selects the entry that is read.
 
-The bank pool figures were taken with the 96 header tables in flops. Each is
-3,584 bits, under the flow's limit, so the RAM wrapper kept it there. The
-tables are now placed in register-file macros through `FLOP_BITS`, three
-`fakeregfile_32x46` macros each, and the bank pool has not been synthesized
-again since the change.
+The 96 header tables of the bank pool are placed in register-file macros
+through `FLOP_BITS`, three `fakeregfile_32x46` macros each, although each is
+only 3,584 bits. In flops they took 1,905,830 of the 2,183,699 cells of the
+unit.
 
 The ingress figures were taken with every table of the header banks in flops.
 Each bank's slice of a table is under the 4,096 bits that the flow allows in
