@@ -216,7 +216,7 @@ six timed units and between them. It is not yet a figure for the whole switch.
 | `pza_hotplug` | 443,934 | +355.2 ps | +355.2 ps | +30.8 ps | `make synth DESIGN=pza_hotplug`, half-cycle split |
 | `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress`, earlier tree, half-cycle split |
 | `pza_link` (slot 0) | 238,167 | +222 ps | -25 ps | -9 ps | `make synth DESIGN=pza_link`, earlier tree and constraints |
-| `pza_bank_pool` | 2,183,699 | | | | `make synth DESIGN=pza_bank_pool`, header tables in flops, timing stopped |
+| `pza_bank_pool` | 278,349 | | | | `make synth DESIGN=pza_bank_pool`, synthesized, timing not finished in this round |
 | `pza_cfg` | 37,726 | +1,010 ps | -180 ps | -9 ps | `make synth DESIGN=pza_cfg`, earlier tree and table |
 | `pza_rx_align` | 4,297 | +1,381 ps | +210 ps | +47 ps | `make synth-sta DESIGN=pza_rx_align`, earlier tree and table |
 
