@@ -223,8 +223,10 @@ rows in one cycle, one from each bank, and then one row a cycle. It needs the
 second row's index for that, so it reads the link of the next job's first row
 on a copy of the link table while the current job is fetched. The link is used
 only if the row was complete when it was read, and a job that does not pair
-its first rows is fetched one row a cycle as before. A job of n crossbar rows
-that starts inside a group row then takes n fetch cycles in any walk order.
+its first rows is fetched one row a cycle. A job of n crossbar rows that
+starts inside a group row then takes n fetch cycles in any walk order. A step
+can empty two rows, which are adjacent and so of different parity, and each
+goes back to the free list of its parity in the next cycle.
 
 Because the rows alternate, the stream can use at most twice the free rows of
 the bank that has fewer. The group-table count that bounds the credits is
@@ -272,13 +274,13 @@ bookings.
      - 46
    * - A 4-byte write and 23 256-byte writes from granule 1, each pair
        walked in reverse stream order (47 rows)
-     - RR_SWAP
-     - RR_SWAP
-     - RR_SWAP
+     - 47
+     - 47
+     - 47
    * - The same burst with every third TLP released (31 rows, 16 steps)
-     - RR_REL
-     - RR_REL
-     - RR_REL
+     - 45
+     - 45
+     - 45
 
 Each walk entry of the reader keeps its own copy of its header's end status.
 The store shows the status row that it writes in each header bank, and the
