@@ -86,7 +86,9 @@ module pza_ingress_reader_fetch
   group_index_t next_index;
   logic fetch_issue;
   logic fetch_pair;
+  logic pair_candidate;
   logic pair_ready;
+  logic second_held_q;
   logic row_issue;
   logic row_room;
   logic pair_room;
@@ -146,8 +148,9 @@ module pza_ingress_reader_fetch
     fetch_issue = fetch_valid && fetch_allowed && (rows_issued < fetch_rows) && row_room;
 
     // Read the first two rows together once the link of the first is known
-    pair_ready = ahead_ready && (rows_issued == '0) && (fetch_rows >= granule_count_t'(2)) &&
-        pair_allowed && pair_room;
+    pair_candidate = fetch_valid && ahead_ready && (rows_issued == '0) &&
+        (fetch_rows >= granule_count_t'(2));
+    pair_ready = pair_candidate && pair_allowed && pair_room;
     fetch_pair = fetch_issue && pair_ready;
     issue_count = 2'(fetch_issue) + 2'(fetch_pair);
     fetch_next_job = fetch_valid && fetch_known && (fetch_done || fetch_transfer) &&
@@ -170,14 +173,26 @@ module pza_ingress_reader_fetch
       fetch_address = early_match ? next_index : early_group_index;
     end else if (rows_issued == '0) begin
       fetch_address = fetch_group_index;
+    end else if (second_held_q) begin
+      fetch_address = ahead_next;
     end else begin
       fetch_address = next_index;
     end
   end
 
-  // The link of the second row of a pair is read instead of the first
+  // Read the link of the second row whenever a pair can start, so the pair
+  // decision stays off the link address. A first row issued alone then takes
+  // its second row from the ahead link.
   assign link_read = row_issue;
-  assign link_address = fetch_pair ? ahead_next : fetch_address;
+  assign link_address = pair_candidate ? ahead_next : fetch_address;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_held_q <= 1'b0;
+    end else if (fetch_issue || fetch_next_job) begin
+      second_held_q <= fetch_issue && pair_candidate && !fetch_pair && !fetch_next_job;
+    end
+  end
 
   pza_ram_2p #(
       .WIDTH(GROUP_INDEX_W),
@@ -343,9 +358,10 @@ module pza_ingress_reader_fetch
       ahead_moved_q <= 1'b0;
       ahead_hold_q  <= 1'b0;
     end else begin
-      ahead_read_q  <= ahead_valid;
+      ahead_read_q <= ahead_valid;
       ahead_moved_q <= fetch_next_job;
-      ahead_hold_q  <= ahead_ready && !fetch_issue && !fetch_next_job;
+      ahead_hold_q  <= ahead_ready && (!fetch_issue || (pair_candidate && !fetch_pair)) &&
+          !fetch_next_job;
     end
   end
 
