@@ -201,7 +201,7 @@ bank pool are not in it.
 
 | Unit | Cells | Register to register, WC | All paths, WC | Hold, BC | Run |
 |---|---|---|---|---|---|
-| `pza_ingress` (slot 0) | 524,455 | -1,961 ps | -1,961 ps | +7 ps | `make synth DESIGN=pza_ingress`, half-cycle split |
+| `pza_ingress` (slot 0) | 524,455 | -1,961 ps | -1,961 ps | +7 ps | `make synth DESIGN=pza_ingress`, half-cycle split, before the reader's pair decision left the link-table address |
 | `pza_hotplug` | 443,934 | +355 ps | +355 ps | +11 ps | `make synth DESIGN=pza_hotplug`, half-cycle split |
 | `pza_link` (slot 0) | 238,167 | +222 ps | -25 ps | -9 ps | `make synth DESIGN=pza_link`, half-cycle split on the replay bank request |
 | `pza_bank_pool` | 2,183,699 | | | | `make synth DESIGN=pza_bank_pool`, timing stopped |
