@@ -439,7 +439,9 @@ module pza_ingress_reader_fetch
       source  = 4'(entry) + 4'(row_pop_count);
       arrival = source - 4'(row_fifo_count_q);
       if (source < 4'(row_fifo_count_q)) begin
-        row_fifo_q[entry] <= row_fifo_q[source[2:0]];
+        for (int unsigned slot = entry; slot < ROW_FIFO; slot++) begin
+          if (source == 4'(slot)) row_fifo_q[entry] <= row_fifo_q[slot];
+        end
       end else if (arrival < 4'(arrival_count)) begin
         row_fifo_q[entry] <= row_arrival[arrival[0]];
       end
