@@ -30,7 +30,7 @@ What is built, and what the tests show of it:
 | Lane map and memory bank pool, per strap | `rtl/pza_lane_map.sv`, `rtl/pza_bank_pool.sv` | top-level tests at x16, x8 and x4 |
 | Receive marker alignment on the strapped lanes | `rtl/pza_rx_align.sv` | top-level tests at every strap, bound checker |
 | Data link layer: sequence numbers, LCRC lanes, Ack/Nak with coalescing within the AckNak latency limit, replay buffer, replay timer and REPLAY_NUM rollover, InitFC/UpdateFC, Scaled Flow Control, PM_Enter_L1, transmit packing with a TLP starting in the beat where the previous one ends | `rtl/link/` | 65 tests of its own (`dv/link`), Ack/Nak models (`model/`) |
-| Ingress: wire-rate header and payload store in 16-byte granules (20 KiB and 224 headers per quad), header placement in the bank with the most free entries, header checks, routing, configuration write commit, dedicated credits per class with the link's Scaled Flow Control state, a release queue for every TLP that leaves without a transfer, a reader that reads a group row shared by two TLPs once | `rtl/ingress/` | `ingress_unit`, `ingress_reader_rate`, top-level tests at every strap, `tb_credit_rate_unscaled` |
+| Ingress: wire-rate header and payload store in 16-byte granules (20 KiB and 224 headers per quad), header placement in the bank with the most free entries, header checks, routing, configuration write commit, dedicated credits per class with the link's Scaled Flow Control state, a release queue for every TLP that leaves without a transfer, a group table banked by row parity and read two adjacent rows a cycle | `rtl/ingress/` | `ingress_unit`, `ingress_reader_rate`, top-level tests at every strap, `tb_credit_rate_unscaled` |
 | Ordering queues: linked queues per egress and class, posted stamps, RO, IDO, broadcast ring with a place per egress, UR answers, drain | `rtl/queue/` | `pza_queue_tb` |
 | Fabric scheduler: RTS/CTS trees of two-input round-robin cells, accept trees with one accept per ingress every cycle, pipelined credit eligibility, class hold | `rtl/sched/` | `pza_sched_tb`, proofs in `formal/sched` |
 | Crossbar: one held nine-to-one select per output, back-pressure to the ingress reader, up to twelve bookings per ingress at slots 0 to 2 and ten at slots 3 to 8, staging in a two-port RAM, width conversion | `rtl/xbar/`, `rtl/ingress/pza_ingress_reader*.sv` | `xbar_unit`, top-level tests |
@@ -534,27 +534,29 @@ Failing tests are listed with their reasons in `dv/known_issues.txt`; they run
 in CI and their failures do not fail it. Beyond those:
 
 - The throughput target is missed. In the CI form of `tb_throughput` the
-  egresses carry TLP data in 73.8% to 96.3% of their beat slots (egress 0
-  96.3%, the others 73.8% to 78.4%), and the rest of each slot is booked and
-  crossing. The reader now meets one cycle per row at every slot in its unit
-  test, and 128-byte writes between two x16 ports and a drain into a down port
-  are carried at the offered rate, so the limit lies after the reader and has
-  not been traced. Against a root with a 600 ns credit round trip, completions
-  after posted writes reach 71.6% to 88.5% of the x16 link
-  (`tb_credit_rate_scaled`), and held reads slow posted writes to 87.5%
-  (`tb_header_banks`). The 200,000-cycle form was not run on this tree.
-- The group table is not banked by row parity. The reader reads a group row
-  shared by two TLPs once when it walks them in stream order, but a TLP that
-  starts inside a group row still costs a reader cycle more when it is walked
-  out of stream order. The x8 and x4 slots hold ten bookings, against the
-  eight and five of the original plan, because a one-row transfer keeps its
-  reader booking for seven cycles.
-- The egress counts a non-posted request neither as pending nor as allocated
-  in the cycle after it arrives, so under a stream of requests it can allocate
-  one tracker entry more than the tracker has (`tb_port_down_writes`). Counting
-  it removes the overfill, but the egress then keeps a spare entry that a lone
-  request cannot use, so the 256th request is refused (`tb_cover_tracker`), and
-  the change is not in the design.
+  egresses carry TLP data in THROUGHPUT_CI of their beat slots, and the rest
+  of each slot is booked and crossing. The 200,000-cycle form
+  (`tb_throughput_full`), run before the group table was banked, gave 96.3% at
+  egress 0 and 74.6% to 77.9% at the others, with the partners sending only
+  65.5% to 71.8% of their links. The reader meets one cycle per row at every
+  slot and in any walk order in its unit test, and 128-byte writes between two
+  x16 ports and drains into a down port are carried at the offered rate, so
+  the limit lies after the reader and has not been traced. Against a root with
+  a 600 ns credit round trip, completions after posted writes reach 71.6% to
+  88.5% of the x16 link (`tb_credit_rate_scaled`), and held reads slow posted
+  writes to 87.5% (`tb_header_banks`).
+- The group table alternates row parity along the stream, so the credit bound
+  counts twice the free rows of the bank with fewer. Held TLPs that pin rows of
+  one parity lower the credits advertised while rows of the other parity are
+  free (for example every other aligned 128-byte write held at x4 can stop
+  further credits with a quarter of the payload space free). No data is lost,
+  and no test covers this pattern yet. The x8 and x4 slots hold ten bookings,
+  against the eight and five of the original plan, because a one-row transfer
+  keeps its reader booking for seven cycles.
+- While port 2 is down, port 1 of `tb_port_down_writes` waits for credits in
+  only 60.0% to 76.7% of its cycles, against the 90% the test requires, so the
+  test fails on its rate check. Its tracker now fills exactly, and the cause of
+  the rate has not been traced.
 - The transmit packer decides that its PHY runs below the top rate when ready
   stays low for two cycles running, and then holds a TLP start until three
   beats or its end are queued, because a cut-through TLP from an ingress of
@@ -562,31 +564,26 @@ in CI and their failures do not fail it. Beyond those:
   trained rate from the link, and why the rows arrive late has not been traced.
 - A ninth broadcast waits at the input of the upstream ordering queue while
   eight are held in its ring, and every later TLP of port 0 waits behind it.
-  `tb_broadcast_data_x16` runs out of the root's posted credits behind port 1
-  before its hold starts, which no switch can avoid, so its stimulus needs a
-  change.
-- Timing at 533 MHz is missed by the link on its replay bank request (-25 ps
-  against half the cycle, +222 ps register to register) and was missed by the
-  ingress (-195 ps register to register), which has not been synthesized since
-  its count table is written a cycle after placement. The ordering queue
-  failed register to register by 107 ps before the header index at each
-  broadcast cursor was kept in flops. The port budgets of `syn/budget.txt`
-  cover only the configuration unit, the egress, the link and the receive
-  alignment, so every other port keeps half the cycle, and no whole-switch
-  figure has been measured.
-- No block has passed `make pnr`. Every run of the egress at slot 5 was killed
-  for want of memory in detailed route (the best at 512 violations in its
-  fourth pass), and the scheduler module of egress 0 and the configuration
-  bridge of port 1 route every net but leave 63 and 33 rule violations and
-  fail setup on input-to-output paths under the half-cycle split (see Layout).
+- Timing at 533 MHz is missed. The ingress failed register to register by
+  1,961 ps at slot 0 from the reader's fetch-job select through its pair
+  decision into the link-table read address, and has not been synthesized
+  since the pair decision left that address. The link fails on its replay bank
+  request (-25 ps against half the cycle, +222 ps register to register). The
+  port budgets of `syn/budget.txt` come from the queue, scheduler, crossbar,
+  management, hot-plug and egress runs, so the ports that face the ingress,
+  the link, the configuration unit, the receive alignment and the bank pool
+  keep half the cycle, the queue and the egress fail on such ports (-231 ps
+  and -294 ps), and no whole-switch figure has been measured. The bank pool's
+  timing run was stopped before its first report.
+- No block has passed `make pnr`. The egress at slot 5 routes every net with
+  no router violation, but the rule check and timing of the routed layout were
+  killed for want of memory past 12.6 GB, so it is unchecked. The scheduler
+  module of egress 0 and the configuration bridge of port 1 route every net
+  but leave 63 and 34 rule check markers and fail setup on input-to-output
+  paths under the half-cycle split (see Layout). `TNS_END_PERCENT` stays,
+  because the modules laid out have no budget rows.
 - The cover points that are not reached are listed in `dv/known_issues.txt`
   with their reasons (see Measured results for the count).
-- Mutant rows 19 and 27 survive their tests without a proof that closes, so
-  they are listed in `dv/known_issues.txt`. Row 19 sets the Scaled Flow
-  Control flag at reset, and the link clears the flag before it is read,
-  because it registers the PHY's link state and is down for at least a cycle
-  after reset. No proof of row 19 is listed yet. Both proofs of row 27
-  (egress) end with an induction counterexample to their invariants.
 - Hierarchical Verilator builds fail with the testbench's `--timing`, so each
   whole-switch model compiles as one, with its C++ split over every core.
 - The transmit packer holds a TLP that would start at DW 0 while an Ack waits,
