@@ -217,23 +217,9 @@ state, because rows reach stage A in the order they are issued. A stored
 transfer whose first row is skipped is fetched ahead from its second row, if
 its payload is longer than 128 bytes.
 
-The group table is banked by row parity. The store hands out group rows from
-two free lists, one per parity, and takes them in turn, so two adjacent rows
-of the stream always sit in different banks. The fetch reads a job's first two
-rows in one cycle, one from each bank, and then one row a cycle. It needs the
-second row's index for that, so it reads the link of the next job's first row
-on a copy of the link table while the current job is fetched. The link is used
-only if the row was complete when it was read, and a job that does not pair
-its first rows is fetched one row a cycle. A job of n crossbar rows that
-starts inside a group row then takes n fetch cycles in any walk order. A step
-can empty two rows, which are adjacent and so of different parity, and each
-goes back to the free list of its parity in the next cycle.
-
-Because the rows alternate, the stream can use at most twice the free rows of
-the bank that has fewer. The group-table count that bounds the credits is
-therefore twice the smaller of the two free counts, and it falls below the
-total free rows when held TLPs pin more rows of one parity than of the other.
-
+The group table is not banked by row parity, and the reader reads one group row
+a cycle. A TLP that starts inside a group row therefore costs one cycle more
+when the TLP before it in the stream was not the last job the reader walked.
 The table gives the reader cycles measured on held bursts with the crossbar
 always ready (``make test.ingress_reader_rate``). The budget is one cycle per
 crossbar row, per header-only TLP and per release step, and every slot meets
@@ -273,15 +259,6 @@ bookings.
      - 46
      - 46
      - 46
-   * - A 4-byte write and 23 256-byte writes from granule 1, each pair
-       walked in reverse stream order (47 rows)
-     - 47
-     - 47
-     - 47
-   * - The same burst with every third TLP released (31 rows, 16 steps)
-     - 45
-     - 45
-     - 45
 
 Each walk entry of the reader keeps its own copy of its header's end status.
 The store shows the status row that it writes in each header bank, and the
@@ -655,9 +632,8 @@ each quad owns one bank of each per-quad kind.
      - eight sub-banks of 160 rows of 128 bits, the quads adding depth
    * - Receive group table
      - 256 rows per quad
-     - one read, one write each
-     - two banks by row parity of 128 rows of 80 bits, each row the addresses
-       of eight granules
+     - one read, one write
+     - addresses of eight granules per row, 80 bits
    * - Receive headers
      - 224 entries per quad
      - one read, one write each

@@ -286,19 +286,15 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
        one write every 3 cycles while the link brings one every 2.37, and a
        drain into a down port runs at 79% of link rate.
      - serious, throughput
-     - The group table is banked by row parity, and the store takes rows of
-       the two parities in turn, so adjacent rows of the stream sit in
-       different banks. The reader reads the link of the next job's first row
-       on a copy of the link table and then fetches that job's first two rows
-       in one cycle, so a TLP that starts inside a row costs no extra cycle in
-       any walk order. A row shared by two TLPs walked in stream order is still
-       read once. Releases do not wait behind the check stage, and the first
-       group row of the next stored transfer is fetched ahead of its walk
-       entry, so the reader takes its next booking in the cycle after the last
-       row of the previous one. The credit bound counts twice the free rows of
-       the parity bank with fewer, because the stream alternates.
-     - ``ingress_reader_rate`` (pairs walked in reverse stream order, with and
-       without releases between them), ``tb_port_down_drain``
+     - The group table is to be banked by row parity, with two adjacent rows
+       read in one cycle. This is not built yet. The reader instead keeps the
+       last group row it read, so a row shared by two TLPs walked in stream
+       order is read once, and a TLP walked out of stream order that starts
+       inside a row still costs a cycle. Releases no longer wait behind the
+       check stage, and the first group row of the next stored transfer is
+       fetched ahead of its walk entry, so the reader takes its next booking in
+       the cycle after the last row of the previous one.
+     - ``ingress_reader_rate``, ``tb_port_down_drain``
    * - R26
      - The root broadcasts a Vendor_Defined message with 32 bytes of data to
        eight ports. Freeing rows as they are read returns its granules on each

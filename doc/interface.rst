@@ -1228,12 +1228,9 @@ The advertisement of a class only grows. It is limited by these rules:
   space its stored TLPs hold, stay within its allocation.
 * The data credits advertised and not yet used, summed over the classes, never
   exceed eight times the free rows of the fullest payload sub-bank, less two
-  rows, nor eight times the usable group-table rows, less three. Header
-  credits follow the same rule with the header banks, less one row. Credits
-  that these bounds hold back are advertised as rows become free.
-* The group table is split into two banks by row parity, and the stream takes
-  rows of the two parities in turn. The usable group-table rows are therefore
-  twice the free rows of the bank with fewer free rows.
+  rows, nor eight times the free group-table rows, less three. Header credits
+  follow the same rule with the header banks, less one row. Credits that
+  these bounds hold back are advertised as rows become free.
 
 Each header is written to a header bank with the most free entries among the
 banks not yet written in its beat, as counted a cycle earlier. Headers held
@@ -1278,8 +1275,7 @@ of later TLPs of the same port, and it returns its credits only after the TLP
 has ended.
 
 The reader is budgeted one cycle for each crossbar row, each header-only TLP
-and each release step of eight granules, wherever a payload starts in its
-group row and in whatever order the TLPs are walked. The cycles it takes are
+and each release step of eight granules, and the cycles it takes today are
 given under Ingress transaction layer in the architecture description. When
 transfers and releases both wait, it takes them in turn. An ingress holds ``slot_bookings(SLOT)`` bookings at most, of
 which up to ``handover_bookings(SLOT)`` (four at slots 0 to 2 and three

@@ -101,26 +101,18 @@ module pza_bank_pool
       );
     end
 
-    // Split the group table by row parity, so two adjacent rows of the
-    // stream are read in one cycle
-    for (genvar group_bank = 0; group_bank < RX_GROUP_BANKS; group_bank++) begin : g_group
-      rx_group_mem_req_t request;
-
-      assign request = quad_rx_req[quad].group;
-
-      pza_ram_2p #(
-        .WIDTH(RX_GROUP_BITS),
-        .DEPTH(RX_GROUP_BANK_ROWS)
-      ) u_group (
-        .clk(clk),
-        .read_enable(request.read[group_bank]),
-        .read_address(request.read_addr[group_bank]),
-        .read_data(quad_rx_rsp[quad].group[group_bank]),
-        .write_enable(request.write && request.write_addr[0] == 1'(group_bank)),
-        .write_address(request.write_addr[RX_GROUP_ADDR_W-1:1]),
-        .write_data(request.write_data)
-      );
-    end
+    pza_ram_2p #(
+      .WIDTH(RX_GROUP_BITS),
+      .DEPTH(RX_GROUP_ROWS)
+    ) u_group (
+      .clk(clk),
+      .read_enable(quad_rx_req[quad].group.read),
+      .read_address(quad_rx_req[quad].group.read_addr),
+      .read_data(quad_rx_rsp[quad].group),
+      .write_enable(quad_rx_req[quad].group.write),
+      .write_address(quad_rx_req[quad].group.write_addr),
+      .write_data(quad_rx_req[quad].group.write_data)
+    );
 
     for (genvar hdr_bank = 0; hdr_bank < RX_HDR_BANKS; hdr_bank++) begin : g_hdr
       rx_hdr_mem_req_t request;

@@ -522,9 +522,6 @@ package pza_pkg;
   localparam int unsigned RX_GROUP_ROWS = 256;  // per quad
   localparam int unsigned RX_GROUP_ADDR_W = 8;
   localparam int unsigned RX_GROUP_BITS = 80;
-  localparam int unsigned RX_GROUP_BANKS = 2;  // by row parity, address bit 0
-  localparam int unsigned RX_GROUP_BANK_ROWS = RX_GROUP_ROWS / RX_GROUP_BANKS;
-  localparam int unsigned RX_GROUP_BANK_ADDR_W = RX_GROUP_ADDR_W - 1;
   localparam int unsigned RX_HDR_BANKS = 8;
   localparam int unsigned RX_HDR_ROWS = 28;  // per header bank and quad
   localparam int unsigned RX_HDR_ADDR_W = 5;
@@ -546,8 +543,8 @@ package pza_pkg;
   } rx_payload_mem_req_t;
 
   typedef struct packed {
-    logic [RX_GROUP_BANKS-1:0] read;
-    logic [RX_GROUP_BANKS-1:0][RX_GROUP_BANK_ADDR_W-1:0] read_addr;
+    logic read;
+    logic [RX_GROUP_ADDR_W-1:0] read_addr;
     logic write;
     logic [RX_GROUP_ADDR_W-1:0] write_addr;
     logic [RX_GROUP_BITS-1:0] write_data;
@@ -570,7 +567,7 @@ package pza_pkg;
 
   typedef struct packed {
     logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] payload;
-    logic [RX_GROUP_BANKS-1:0][RX_GROUP_BITS-1:0] group;
+    logic [RX_GROUP_BITS-1:0] group;
     logic [RX_HDR_BANKS-1:0][RX_HDR_BITS-1:0] hdr;
   } rx_mem_rsp_t;
 

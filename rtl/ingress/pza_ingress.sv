@@ -177,8 +177,8 @@ module pza_ingress
   hdr_index_t hdr_free_index;
   logic [SUB_BANKS-1:0] granule_free_valid;
   granule_addr_t [SUB_BANKS-1:0] granule_free_addr;
-  logic [RX_GROUP_BANKS-1:0] group_free_valid;
-  group_index_t [RX_GROUP_BANKS-1:0] group_free_index;
+  logic group_free_valid;
+  group_index_t group_free_index;
   logic [RX_HDR_BANKS-1:0][$clog2(HDR_BANK_ROWS+1)-1:0] hdr_free_count;
   logic [SUB_BANKS-1:0][$clog2(SUB_ROWS+1)-1:0] granule_free_count;
   logic [$clog2(GROUP_ROWS+1)-1:0] group_free_count;
@@ -316,9 +316,9 @@ module pza_ingress
   );
 
   // Read transfers and free storage
-  logic [1:0] reader_group_read_q;
-  group_index_t [1:0] reader_group_index_q;
-  logic [1:0][RX_GROUP_BITS-1:0] group_read_data;
+  logic reader_group_read_q;
+  group_index_t reader_group_index_q;
+  logic [RX_GROUP_BITS-1:0] group_read_data;
   logic [SUB_BANKS-1:0] reader_payload_read_q;
   granule_addr_t [SUB_BANKS-1:0] reader_payload_addr_q;
   logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] payload_read_data;
@@ -453,29 +453,22 @@ module pza_ingress
           (store_group_index[GROUP_INDEX_W-1-:2] == 2'(quad));
       ingress_rx_mem_req[quad].group.write_addr = store_group_index[RX_GROUP_ADDR_W-1:0];
       ingress_rx_mem_req[quad].group.write_data = store_group_data;
-      for (int unsigned lane = 0; lane < 2; lane++) begin
-        group_index_t index;
-        index = reader_group_index_q[lane];
-        if (reader_group_read_q[lane] && index[GROUP_INDEX_W-1-:2] == 2'(quad)) begin
-          ingress_rx_mem_req[quad].group.read[index[0]] = 1'b1;
-          ingress_rx_mem_req[quad].group.read_addr[index[0]] = index[RX_GROUP_ADDR_W-1:1];
-        end
-      end
+      ingress_rx_mem_req[quad].group.read = reader_group_read_q &&
+          (reader_group_index_q[GROUP_INDEX_W-1-:2] == 2'(quad));
+      ingress_rx_mem_req[quad].group.read_addr = reader_group_index_q[RX_GROUP_ADDR_W-1:0];
     end
   end
 
   // Pick read data from the quad that was read
   logic [RX_HDR_BANKS-1:0][1:0] hdr_quad_q;
   logic [SUB_BANKS-1:0][1:0] payload_quad_q;
-  logic [1:0][1:0] group_quad_q;
-  logic [1:0] group_bank_q;
+  logic [1:0] group_quad_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hdr_quad_q <= '0;
       payload_quad_q <= '0;
       group_quad_q <= '0;
-      group_bank_q <= '0;
     end else begin
       for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
         hdr_quad_q[bank] <= reader_hdr_read_q[bank] ? reader_hdr_row_q[HDR_ROW_W-1-:2] :
@@ -484,10 +477,7 @@ module pza_ingress
       for (int unsigned bank = 0; bank < SUB_BANKS; bank++) begin
         payload_quad_q[bank] <= reader_payload_addr_q[bank][GRANULE_ADDR_W-1-:2];
       end
-      for (int unsigned lane = 0; lane < 2; lane++) begin
-        group_quad_q[lane] <= reader_group_index_q[lane][GROUP_INDEX_W-1-:2];
-        group_bank_q[lane] <= reader_group_index_q[lane][0];
-      end
+      group_quad_q <= reader_group_index_q[GROUP_INDEX_W-1-:2];
     end
   end
 
@@ -498,10 +488,7 @@ module pza_ingress
     for (int unsigned bank = 0; bank < SUB_BANKS; bank++) begin
       payload_read_data[bank] = rx_ingress_mem_rsp[QUADS>1?payload_quad_q[bank] : 0].payload[bank];
     end
-    for (int unsigned lane = 0; lane < 2; lane++) begin
-      group_read_data[lane] =
-          rx_ingress_mem_rsp[QUADS>1?group_quad_q[lane] : 0].group[group_bank_q[lane]];
-    end
+    group_read_data = rx_ingress_mem_rsp[QUADS>1?group_quad_q : 0].group;
   end
 
   // Errors of this port

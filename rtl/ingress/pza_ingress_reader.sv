@@ -59,9 +59,9 @@ module pza_ingress_reader
     output logic [RX_HDR_BANKS-1:0] reader_hdr_read_q,
     output hdr_row_t reader_hdr_row_q,
     input tlp_hdr_t [RX_HDR_BANKS-1:0] hdr_read_data,
-    output logic [1:0] reader_group_read_q,
-    output group_index_t [1:0] reader_group_index_q,
-    input logic [1:0][RX_GROUP_BITS-1:0] group_read_data,
+    output logic reader_group_read_q,
+    output group_index_t reader_group_index_q,
+    input logic [RX_GROUP_BITS-1:0] group_read_data,
     output logic [SUB_BANKS-1:0] reader_payload_read_q,
     output granule_addr_t [SUB_BANKS-1:0] reader_payload_addr_q,
     input logic [SUB_BANKS-1:0][RX_GRANULE_BITS-1:0] payload_read_data,
@@ -71,8 +71,8 @@ module pza_ingress_reader
     output hdr_index_t reader_hdr_free_index,
     output logic [SUB_BANKS-1:0] reader_granule_free_valid,
     output granule_addr_t [SUB_BANKS-1:0] reader_granule_free_addr,
-    output logic [RX_GROUP_BANKS-1:0] reader_group_free_valid,
-    output group_index_t [RX_GROUP_BANKS-1:0] reader_group_free_index,
+    output logic reader_group_free_valid,
+    output group_index_t reader_group_free_index,
 
     // Credits returned
     output logic reader_release_valid,
@@ -462,21 +462,7 @@ module pza_ingress_reader
   assign take_early = fetch_clear && !stage_early && stage_done && take_stored &&
       queue_ingress_xfer_desc.payload_dw != '0;
 
-  // Find the job after the one being fetched, so the fetch can read the link
-  // of its first row ahead
-  logic ahead_valid;
-  group_index_t ahead_group_index;
-  logic [JOB_W-1:0] after_fetch;
-  group_index_t after_group_index;
-
-  assign after_fetch = (walk_fetch_q == JOB_W'(JOBS - 1)) ? '0 : walk_fetch_q + 1'b1;
-  assign after_group_index = walk_entry(walk_q, after_fetch).job.desc.group_index;
-  assign ahead_valid = (fetch_pending_q > JOB_COUNT_W'(1)) ||
-      (fetch_pending_q == JOB_COUNT_W'(1) && walk_push);
-  assign ahead_group_index = (fetch_pending_q > JOB_COUNT_W'(1)) ? after_group_index :
-      walk_in.job.desc.group_index;
-
-  // Stage F: fetch group rows in order, the first two of a job together
+  // Stage F: fetch group rows in order, one per cycle
   logic [1:0] row_pop_count;
   logic [2:0] row_fifo_count_q;
   group_index_t [1:0] row_head_index;
@@ -509,8 +495,6 @@ module pza_ingress_reader
       .early_many_rows(stage_early ? stage_many_rows_q : take_many_rows),
       .early_issue(early_issue),
       .early_skip(early_skip),
-      .ahead_valid(ahead_valid),
-      .ahead_group_index(ahead_group_index),
       .row_free_valid(row_free_valid),
       .row_free_index(row_free_index),
       .store_open_valid(store_open_valid),

@@ -7,7 +7,7 @@ module pza_ingress_reader_fetch
     parameter int unsigned GROUP_ROWS = 128,
     parameter int unsigned WRITE_QUEUE = 4,
     localparam int unsigned GROUP_INDEX_LOCAL_W = $clog2(GROUP_ROWS),
-    localparam int unsigned ROW_FIFO = 6
+    localparam int unsigned ROW_FIFO = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,10 +34,6 @@ module pza_ingress_reader_fetch
     output logic early_issue,
     output logic early_skip,
 
-    // First row of the job after the one being fetched
-    input logic ahead_valid,
-    input group_index_t ahead_group_index,
-
     // Group rows returned to the free list
     input logic [1:0] row_free_valid,
     input group_index_t [1:0] row_free_index,
@@ -54,10 +50,10 @@ module pza_ingress_reader_fetch
     input group_index_t store_group_index_q5,
     input group_index_t store_link_next_q5,
 
-    // Group table reads, the second lane only for the row after the first
-    output logic [1:0] reader_group_read_q,
-    output group_index_t [1:0] reader_group_index_q,
-    input logic [1:0][RX_GROUP_BITS-1:0] group_read_data,
+    // Group table read
+    output logic reader_group_read_q,
+    output group_index_t reader_group_index_q,
+    input logic [RX_GROUP_BITS-1:0] group_read_data,
 
     // Rows toward stage A, the oldest two shown
     input logic [1:0] row_pop_count,
@@ -85,23 +81,13 @@ module pza_ingress_reader_fetch
   group_index_t link_bypass_next_q;
   group_index_t next_index;
   logic fetch_issue;
-  logic fetch_pair;
-  logic pair_candidate;
-  logic pair_ready;
-  logic second_held_q;
   logic row_issue;
   logic row_room;
-  logic pair_room;
-  logic [1:0] issue_count;
   logic [2:0] rows_in_flight_q;
   logic [2:0] row_fifo_count_q;
   granule_count_t fetch_rows;
   granule_count_t fetch_need;
-  granule_count_t pair_need;
   logic fetch_allowed;
-  logic pair_allowed;
-  logic ahead_ready;
-  group_index_t ahead_next;
 
   // Remember the last row issued. A job whose first row is that row, and
   // that row was complete when read, skips it, because stage A still holds it.
@@ -129,33 +115,18 @@ module pza_ingress_reader_fetch
 
   always_comb begin
     logic [GRANULE_COUNT_W+1:0] row_end;
-    logic [GRANULE_COUNT_W+1:0] pair_end;
     row_end = ((GRANULE_COUNT_W + 2)'(rows_issued) << 3) + 11'd8 - 11'(fetch_first_bank);
-    pair_end = row_end + 11'd8;
     fetch_need = (row_end > 11'(fetch_expected)) ? fetch_expected : granule_count_t'(row_end);
-    pair_need = (pair_end > 11'(fetch_expected)) ? fetch_expected : granule_count_t'(pair_end);
     if (fetch_done) begin
       fetch_allowed = fetch_known;
-      pair_allowed  = fetch_known;
     end else begin
       fetch_allowed = store_open_valid && (store_open_index == fetch_hdr_index) &&
           (store_open_placed >= fetch_need);
-      pair_allowed = store_open_valid && (store_open_index == fetch_hdr_index) &&
-          (store_open_placed >= pair_need);
     end
-    row_room = (4'(rows_in_flight_q) + 4'(row_fifo_count_q) < 4'(ROW_FIFO));
-    pair_room = (4'(rows_in_flight_q) + 4'(row_fifo_count_q) + 4'd2 <= 4'(ROW_FIFO));
+    row_room = (rows_in_flight_q + row_fifo_count_q < 3'(ROW_FIFO));
     fetch_issue = fetch_valid && fetch_allowed && (rows_issued < fetch_rows) && row_room;
-
-    // Read the first two rows together once the link of the first is known
-    pair_candidate = fetch_valid && ahead_ready && (rows_issued == '0) &&
-        (fetch_rows >= granule_count_t'(2));
-    pair_ready = pair_candidate && pair_allowed && pair_room;
-    fetch_pair = fetch_issue && pair_ready;
-    issue_count = 2'(fetch_issue) + 2'(fetch_pair);
     fetch_next_job = fetch_valid && fetch_known && (fetch_done || fetch_transfer) &&
-        ((rows_issued >= fetch_rows) ||
-         (fetch_issue && rows_issued + granule_count_t'(issue_count) >= fetch_rows));
+        ((rows_issued >= fetch_rows) || (fetch_issue && rows_issued + 1'b1 >= fetch_rows));
     fetch_free = !fetch_valid || (fetch_next_job && !fetch_issue);
   end
 
@@ -173,26 +144,13 @@ module pza_ingress_reader_fetch
       fetch_address = early_match ? next_index : early_group_index;
     end else if (rows_issued == '0) begin
       fetch_address = fetch_group_index;
-    end else if (second_held_q) begin
-      fetch_address = ahead_next;
     end else begin
       fetch_address = next_index;
     end
   end
 
-  // Read the link of the second row whenever a pair can start, so the pair
-  // decision stays off the link address. A first row issued alone then takes
-  // its second row from the ahead link.
   assign link_read = row_issue;
-  assign link_address = pair_candidate ? ahead_next : fetch_address;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      second_held_q <= 1'b0;
-    end else if (fetch_issue || fetch_next_job) begin
-      second_held_q <= fetch_issue && pair_candidate && !fetch_pair && !fetch_next_job;
-    end
-  end
+  assign link_address = fetch_address;
 
   pza_ram_2p #(
       .WIDTH(GROUP_INDEX_W),
@@ -208,47 +166,31 @@ module pza_ingress_reader_fetch
   );
 
   // Rows not yet in the group table come from the write side
-  group_index_t [1:0] lane_address;
-  logic [1:0] lane_issue;
-  logic [1:0] row_bypass;
-  group_row_t [1:0] row_bypass_entries;
-  logic [1:0] row_complete;
+  logic row_bypass;
+  group_row_t row_bypass_entries;
   logic next_bypass;
   group_index_t next_bypass_index;
 
-  assign lane_address = {ahead_next, fetch_address};
-  assign lane_issue   = {fetch_pair, row_issue};
-
   always_comb begin
+    row_bypass = 1'b0;
+    row_bypass_entries = '0;
     next_bypass = 1'b0;
     next_bypass_index = '0;
-    if (store_group_write_q5 && store_group_index_q5 == link_address) begin
+    if (store_group_write_q5 && store_group_index_q5 == fetch_address) begin
       next_bypass = 1'b1;
       next_bypass_index = store_link_next_q5;
     end
     for (int unsigned entry = 0; entry < WRITE_QUEUE; entry++) begin
-      if (store_pending_valid[entry] && store_pending[entry].index == link_address) begin
+      if (store_pending_valid[entry] && store_pending[entry].index == fetch_address) begin
+        row_bypass = 1'b1;
+        row_bypass_entries = store_pending[entry].row;
         next_bypass = 1'b1;
         next_bypass_index = store_pending[entry].next;
       end
     end
-  end
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < 2; lane++) begin
-      row_bypass[lane] = 1'b0;
-      row_bypass_entries[lane] = '0;
-      for (int unsigned entry = 0; entry < WRITE_QUEUE; entry++) begin
-        if (store_pending_valid[entry] && store_pending[entry].index == lane_address[lane]) begin
-          row_bypass[lane] = 1'b1;
-          row_bypass_entries[lane] = store_pending[entry].row;
-        end
-      end
-      if (lane_address[lane] == store_active_row) begin
-        row_bypass[lane] = 1'b1;
-        row_bypass_entries[lane] = store_active_entries;
-      end
-      row_complete[lane] = (lane_address[lane] != store_active_row);
+    if (fetch_address == store_active_row) begin
+      row_bypass = 1'b1;
+      row_bypass_entries = store_active_entries;
     end
   end
 
@@ -256,32 +198,32 @@ module pza_ingress_reader_fetch
     if (!rst_n) begin
       fetch_row_q <= '0;
       link_bypass_q <= 1'b0;
-      reader_group_read_q <= '0;
+      reader_group_read_q <= 1'b0;
     end else begin
       if (fetch_next_job) begin
         fetch_row_q <= '0;
       end else if (fetch_issue || skip_now) begin
-        fetch_row_q <= fetch_row_q + granule_count_t'(issue_count) + granule_count_t'(skip_now);
+        fetch_row_q <= fetch_row_q + granule_count_t'(fetch_issue) + granule_count_t'(skip_now);
       end
       if (row_issue) begin
         link_bypass_q <= next_bypass;
       end
-      reader_group_read_q <= lane_issue;
+      reader_group_read_q <= row_issue;
     end
   end
 
   always_ff @(posedge clk) begin
     if (row_issue) begin
-      link_bypass_next_q <= next_bypass_index;
-    end
-    for (int unsigned lane = 0; lane < 2; lane++) begin
-      if (lane_issue[lane]) begin
-        reader_group_index_q[lane] <= lane_address[lane];
-      end
+      link_bypass_next_q   <= next_bypass_index;
+      reader_group_index_q <= fetch_address;
     end
   end
 
   // Track the last row issued, and forget it once the row is returned
+  logic row_complete;
+
+  assign row_complete = (fetch_address != store_active_row);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_valid_q <= 1'b0;
@@ -289,105 +231,26 @@ module pza_ingress_reader_fetch
       last_index_q <= '0;
     end else if (row_issue) begin
       last_valid_q <= 1'b1;
-      last_complete_q <= row_complete[fetch_pair];
-      last_index_q <= lane_address[fetch_pair];
+      last_complete_q <= row_complete;
+      last_index_q <= fetch_address;
     end else if ((row_free_valid[0] && row_free_index[0] == last_index_q) ||
                  (row_free_valid[1] && row_free_index[1] == last_index_q)) begin
       last_valid_q <= 1'b0;
     end
   end
 
-  // Read the link of the next job's first row on a copy of the link table.
-  // The main copy is busy with the rows being fetched, and the next job can
-  // then read its first two rows in one cycle.
-  logic ahead_read_q;
-  logic ahead_complete_q;
-  logic ahead_moved_q;
-  logic ahead_bypass_q;
-  group_index_t ahead_bypass_next_q;
-  logic ahead_bypass;
-  group_index_t ahead_bypass_index;
-  logic ahead_hold_q;
-  group_index_t ahead_hold_next_q;
-  // Quad bits above the slot's own quads are always zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  group_index_t ahead_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  pza_ram_2p #(
-      .WIDTH(GROUP_INDEX_W),
-      .DEPTH(GROUP_ROWS)
-  ) u_ahead_links (
-      .clk          (clk),
-      .read_enable  (ahead_valid),
-      .read_address (ahead_group_index[GROUP_INDEX_LOCAL_W-1:0]),
-      .read_data    (ahead_data),
-      .write_enable (store_group_write_q5),
-      .write_address(store_group_index_q5[GROUP_INDEX_LOCAL_W-1:0]),
-      .write_data   (store_link_next_q5)
-  );
-
-  always_comb begin
-    ahead_bypass = 1'b0;
-    ahead_bypass_index = '0;
-    if (store_group_write_q5 && store_group_index_q5 == ahead_group_index) begin
-      ahead_bypass = 1'b1;
-      ahead_bypass_index = store_link_next_q5;
-    end
-    for (int unsigned entry = 0; entry < WRITE_QUEUE; entry++) begin
-      if (store_pending_valid[entry] && store_pending[entry].index == ahead_group_index) begin
-        ahead_bypass = 1'b1;
-        ahead_bypass_index = store_pending[entry].next;
-      end
-    end
-  end
-
-  // The link read last cycle belongs to this job if the fetch moved on to it.
-  // A link read while the row was still being filled is not used.
-  logic ahead_fresh;
-  group_index_t ahead_fresh_next;
-
-  assign ahead_fresh = ahead_read_q && ahead_moved_q && ahead_complete_q;
-  assign ahead_fresh_next = ahead_bypass_q ? ahead_bypass_next_q : ahead_data;
-  assign ahead_ready = ahead_fresh || ahead_hold_q;
-  assign ahead_next = ahead_fresh ? ahead_fresh_next : ahead_hold_next_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ahead_read_q  <= 1'b0;
-      ahead_moved_q <= 1'b0;
-      ahead_hold_q  <= 1'b0;
-    end else begin
-      ahead_read_q <= ahead_valid;
-      ahead_moved_q <= fetch_next_job;
-      ahead_hold_q  <= ahead_ready && (!fetch_issue || (pair_candidate && !fetch_pair)) &&
-          !fetch_next_job;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ahead_valid) begin
-      ahead_complete_q <= (ahead_group_index != store_active_row);
-      ahead_bypass_q <= ahead_bypass;
-      ahead_bypass_next_q <= ahead_bypass_index;
-    end
-    if (ahead_fresh) begin
-      ahead_hold_next_q <= ahead_fresh_next;
-    end
-  end
-
   // Carry bypassed rows beside the group table read
-  logic [1:0][1:0] row_stage_valid_q;
-  logic [1:0][1:0] row_stage_bypass_q;
-  logic [1:0][1:0] row_stage_complete_q;
-  group_row_t [1:0][1:0] row_stage_entries_q;
-  group_index_t [1:0][1:0] row_stage_index_q;
+  logic [1:0] row_stage_valid_q;
+  logic [1:0] row_stage_bypass_q;
+  logic [1:0] row_stage_complete_q;
+  group_row_t [1:0] row_stage_entries_q;
+  group_index_t [1:0] row_stage_index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_stage_valid_q <= '0;
     end else begin
-      row_stage_valid_q <= {row_stage_valid_q[0], lane_issue};
+      row_stage_valid_q <= {row_stage_valid_q[0], row_issue};
     end
   end
 
@@ -395,7 +258,7 @@ module pza_ingress_reader_fetch
     row_stage_bypass_q <= {row_stage_bypass_q[0], row_bypass};
     row_stage_complete_q <= {row_stage_complete_q[0], row_complete};
     row_stage_entries_q <= {row_stage_entries_q[0], row_bypass_entries};
-    row_stage_index_q <= {row_stage_index_q[0], lane_address};
+    row_stage_index_q <= {row_stage_index_q[0], fetch_address};
   end
 
   // Rows ready for the read stage
@@ -406,64 +269,51 @@ module pza_ingress_reader_fetch
   } fetched_row_t;
 
   fetched_row_t [ROW_FIFO-1:0] row_fifo_q;
-  fetched_row_t [1:0] row_arrival;
-  logic [1:0] arrival_count;
+  fetched_row_t row_arrival;
 
-  for (genvar lane = 0; lane < 2; lane++) begin : g_arrival
-    assign row_arrival[lane].index = row_stage_index_q[1][lane];
-    assign row_arrival[lane].complete = row_stage_complete_q[1][lane];
-    assign row_arrival[lane].entries = row_stage_bypass_q[1][lane] ?
-        row_stage_entries_q[1][lane] : unpack_group_row(
-        group_read_data[lane]
-    );
-  end
-
-  assign arrival_count = 2'(row_stage_valid_q[1][0]) + 2'(row_stage_valid_q[1][1]);
+  assign row_arrival.index = row_stage_index_q[1];
+  assign row_arrival.complete = row_stage_complete_q[1];
+  assign row_arrival.entries = row_stage_bypass_q[1] ? row_stage_entries_q[1] : unpack_group_row(
+      group_read_data
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rows_in_flight_q <= '0;
       row_fifo_count_q <= '0;
     end else begin
-      rows_in_flight_q <= rows_in_flight_q + 3'(issue_count) + 3'(early_issue) - 3'(arrival_count);
-      row_fifo_count_q <= row_fifo_count_q + 3'(arrival_count) - 3'(row_pop_count);
+      rows_in_flight_q <= rows_in_flight_q + 3'(row_issue) - 3'(row_stage_valid_q[1]);
+      row_fifo_count_q <= row_fifo_count_q + 3'(row_stage_valid_q[1]) - 3'(row_pop_count);
     end
   end
 
-  // Keep the rows not popped, stored rows ahead of arriving ones. An arriving
-  // row that is popped at once is never stored.
+  // Keep the rows not popped. An arriving row that is popped at once is never stored.
   always_ff @(posedge clk) begin
+    logic [1:0] kept;
+    kept = 2'(row_fifo_count_q - 3'(row_pop_count));
     for (int unsigned entry = 0; entry < ROW_FIFO; entry++) begin
-      logic [3:0] source;
-      logic [3:0] arrival;
-      source  = 4'(entry) + 4'(row_pop_count);
-      arrival = source - 4'(row_fifo_count_q);
-      if (source < 4'(row_fifo_count_q)) begin
-        for (int unsigned slot = entry; slot < ROW_FIFO; slot++) begin
-          if (source == 4'(slot)) row_fifo_q[entry] <= row_fifo_q[slot];
-        end
-      end else if (arrival < 4'(arrival_count)) begin
-        row_fifo_q[entry] <= row_arrival[arrival[0]];
+      if (3'(entry) + 3'(row_pop_count) < row_fifo_count_q) begin
+        row_fifo_q[entry] <= row_fifo_q[3'(entry)+3'(row_pop_count)];
       end
     end
+    if (row_stage_valid_q[1] && 3'(row_pop_count) <= row_fifo_count_q) begin
+      row_fifo_q[kept] <= row_arrival;
+    end
   end
 
-  // Show the arriving rows behind the stored ones, so the read stage can use
-  // them in the cycle the group table returns them
-  assign row_count = row_fifo_count_q + 3'(arrival_count);
+  // Show the arriving row behind the stored ones, so the read stage can use it
+  // in the cycle the group table returns it
+  assign row_count = row_fifo_count_q + 3'(row_stage_valid_q[1]);
 
   always_comb begin
     for (int unsigned entry = 0; entry < 2; entry++) begin
-      logic arrival;
-      arrival = 1'(entry) ^ row_fifo_count_q[0];
-      if (3'(entry) < row_fifo_count_q) begin
-        row_head_index[entry] = row_fifo_q[entry].index;
-        row_head_entries[entry] = row_fifo_q[entry].entries;
-        row_head_complete[entry] = row_fifo_q[entry].complete;
-      end else begin
-        row_head_index[entry] = row_arrival[arrival].index;
-        row_head_entries[entry] = row_arrival[arrival].entries;
-        row_head_complete[entry] = row_arrival[arrival].complete;
+      row_head_index[entry] = row_fifo_q[entry].index;
+      row_head_entries[entry] = row_fifo_q[entry].entries;
+      row_head_complete[entry] = row_fifo_q[entry].complete;
+      if (row_fifo_count_q == 3'(entry)) begin
+        row_head_index[entry] = row_arrival.index;
+        row_head_entries[entry] = row_arrival.entries;
+        row_head_complete[entry] = row_arrival.complete;
       end
     end
   end

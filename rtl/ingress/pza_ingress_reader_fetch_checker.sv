@@ -1,27 +1,17 @@
 // Receive buffer reader fetch checker
 
-module pza_ingress_reader_fetch_checker
-  import pza_pkg::*;
-(
+module pza_ingress_reader_fetch_checker (
     input logic clk,
     input logic rst_n,
     input logic [2:0] rows_in_flight,
     input logic [2:0] row_fifo_count,
     input logic early_issue,
-    input logic fetch_free,
-    input logic [1:0] group_read,
-    input group_index_t [1:0] group_index
+    input logic fetch_free
 );
 
   // Rows in flight and waiting stay within the row queue
   a_rows_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      4'(rows_in_flight) + 4'(row_fifo_count) <= 4'd6);
-
-  // A pair of rows is read from both parity banks
-  a_pair_banks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      group_read[1] |-> group_read[0] && (group_index[1][0] != group_index[0][0]));
+  assert property (@(posedge clk) disable iff (!rst_n) rows_in_flight + row_fifo_count <= 3'd4);
 
   // A row fetched ahead never overtakes rows of an older job
   a_early_in_order :
@@ -35,7 +25,5 @@ bind pza_ingress_reader_fetch pza_ingress_reader_fetch_checker u_checker (
     .rows_in_flight(rows_in_flight_q),
     .row_fifo_count(row_fifo_count_q),
     .early_issue   (early_issue),
-    .fetch_free    (fetch_free),
-    .group_read    (reader_group_read_q),
-    .group_index   (reader_group_index_q)
+    .fetch_free    (fetch_free)
 );

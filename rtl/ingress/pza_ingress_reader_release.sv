@@ -5,7 +5,8 @@ module pza_ingress_reader_release
   import pza_ingress_pkg::*;
 #(
     parameter int unsigned GROUP_ROWS = 128,
-    localparam int unsigned GROUP_INDEX_LOCAL_W = $clog2(GROUP_ROWS)
+    localparam int unsigned GROUP_INDEX_LOCAL_W = $clog2(GROUP_ROWS),
+    localparam int unsigned RELEASE_QUEUE = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,8 +31,8 @@ module pza_ingress_reader_release
     // Storage returned to the free lists
     output logic [SUB_BANKS-1:0] reader_granule_free_valid,
     output granule_addr_t [SUB_BANKS-1:0] reader_granule_free_addr,
-    output logic [RX_GROUP_BANKS-1:0] reader_group_free_valid,
-    output group_index_t [RX_GROUP_BANKS-1:0] reader_group_free_index
+    output logic reader_group_free_valid,
+    output group_index_t reader_group_free_index
 );
 
   logic [SUB_BANKS-1:0] granule_free;
@@ -42,6 +43,10 @@ module pza_ingress_reader_release
   logic [3:0] lo_count;
   logic [1:0] row_release;
   group_index_t [1:0] row_release_index;
+  group_index_t [RELEASE_QUEUE-1:0] release_queue_q;
+  logic [2:0] release_count_q;
+  logic [2:0] release_kept;
+  logic release_pop;
 
   // Free the granules of the step
   assign granule_free = step_release ? granule_used : '0;
@@ -99,26 +104,43 @@ module pza_ingress_reader_release
   assign row_free_valid = row_release;
   assign row_free_index = row_release_index;
 
-  // Return full rows to the free list of their parity. The two rows of one
-  // step are adjacent in the stream, so they never share a parity.
+  // Queue row returns, one per cycle to the free list
+
+  assign release_pop = (release_count_q != '0);
+  assign release_kept = release_count_q - 3'(release_pop);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reader_group_free_valid <= '0;
+      release_count_q <= '0;
     end else begin
-      for (int unsigned parity = 0; parity < RX_GROUP_BANKS; parity++) begin
-        reader_group_free_valid[parity] <=
-            (row_release[0] && row_release_index[0][0] == 1'(parity)) ||
-            (row_release[1] && row_release_index[1][0] == 1'(parity));
-      end
+      release_count_q <= release_kept + 3'(row_release[0]) + 3'(row_release[1]);
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned parity = 0; parity < RX_GROUP_BANKS; parity++) begin
-      reader_group_free_index[parity] <=
-          (row_release[0] && row_release_index[0][0] == 1'(parity)) ? row_release_index[0] :
-          row_release_index[1];
+    if (release_pop) begin
+      for (int unsigned entry = 0; entry + 1 < RELEASE_QUEUE; entry++) begin
+        release_queue_q[entry] <= release_queue_q[entry+1];
+      end
     end
+    if (row_release[0]) begin
+      release_queue_q[release_kept[1:0]] <= row_release_index[0];
+    end
+    if (row_release[1]) begin
+      release_queue_q[release_kept[1:0]+2'(row_release[0])] <= row_release_index[1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_group_free_valid <= 1'b0;
+    end else begin
+      reader_group_free_valid <= release_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    reader_group_free_index <= release_queue_q[0];
   end
 
 endmodule

@@ -3,8 +3,7 @@
 module pza_ingress_reader_release_checker (
     input logic clk,
     input logic rst_n,
-    input logic [1:0] row_release,
-    input logic [1:0] row_parity,
+    input logic [2:0] release_count,
     input logic hi_done,
     input logic lo_done,
     input logic [3:0] hi_count,
@@ -13,10 +12,9 @@ module pza_ingress_reader_release_checker (
     input logic [3:0] lo_freed
 );
 
-  // Two rows returned in one step go to different free lists
-  a_release_parity :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      row_release == 2'b11 |-> row_parity[0] != row_parity[1]);
+  // The return queue stays within its size
+  a_release_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) release_count <= 3'd4);
 
   // A row never counts more than its eight positions
   a_hi_in_row :
@@ -30,14 +28,13 @@ module pza_ingress_reader_release_checker (
 endmodule
 
 bind pza_ingress_reader_release pza_ingress_reader_release_checker u_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .row_release(row_release),
-    .row_parity ({row_release_index[1][0], row_release_index[0][0]}),
-    .hi_done    (hi_done),
-    .lo_done    (lo_done),
-    .hi_count   (hi_count),
-    .lo_count   (lo_count),
-    .hi_freed   (row_freed_q[GROUP_INDEX_LOCAL_W'(hi_index)]),
-    .lo_freed   (row_freed_q[GROUP_INDEX_LOCAL_W'(lo_index)])
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .release_count(release_count_q),
+    .hi_done      (hi_done),
+    .lo_done      (lo_done),
+    .hi_count     (hi_count),
+    .lo_count     (lo_count),
+    .hi_freed     (row_freed_q[GROUP_INDEX_LOCAL_W'(hi_index)]),
+    .lo_freed     (row_freed_q[GROUP_INDEX_LOCAL_W'(lo_index)])
 );

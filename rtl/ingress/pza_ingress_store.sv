@@ -71,8 +71,8 @@ module pza_ingress_store
     input hdr_index_t reader_hdr_free_index,
     input logic [SUB_BANKS-1:0] reader_granule_free_valid,
     input granule_addr_t [SUB_BANKS-1:0] reader_granule_free_addr,
-    input logic [RX_GROUP_BANKS-1:0] reader_group_free_valid,
-    input group_index_t [RX_GROUP_BANKS-1:0] reader_group_free_index,
+    input logic reader_group_free_valid,
+    input group_index_t reader_group_free_index,
     output logic [RX_HDR_BANKS-1:0][$clog2(HDR_BANK_ROWS+1)-1:0] store_hdr_free_count,
     output logic [SUB_BANKS-1:0][$clog2(SUB_ROWS+1)-1:0] store_granule_free_count,
     output logic [$clog2(GROUP_ROWS+1)-1:0] store_group_free_count,
@@ -137,44 +137,26 @@ module pza_ingress_store
     );
   end
 
-  // Group row free lists, one per row parity. Rows are handed out with
-  // alternating parity, so two adjacent rows of the stream sit in different
-  // banks of the group table.
+  // Group row free list
   logic [1:0] group_head_valid;
   group_index_t [1:0] group_head_index;
   logic [1:0] group_pop;
-  logic [RX_GROUP_BANKS-1:0] parity_head_valid;
-  group_index_t [RX_GROUP_BANKS-1:0] parity_head_index;
-  logic [RX_GROUP_BANKS-1:0] parity_pop;
-  logic [RX_GROUP_BANKS-1:0][$clog2(GROUP_ROWS/2+1)-1:0] parity_free_count;
-  logic next_parity;
 
-  for (genvar parity = 0; parity < RX_GROUP_BANKS; parity++) begin : g_group_free
-    // Only the first head is used, because each list gives one row a cycle
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [1:0] head_valid;
-    logic [1:0][GROUP_INDEX_W-2:0] head_addr;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    pza_ingress_free_list #(
-        .QUADS(QUADS),
-        .ROWS_PER_QUAD(RX_GROUP_BANK_ROWS),
-        .ROW_W(RX_GROUP_BANK_ADDR_W)
-    ) u_free (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .active_quads(active_quads),
-        .head_valid  (head_valid),
-        .head_addr   (head_addr),
-        .pop         ({1'b0, parity_pop[parity]}),
-        .push_valid  (reader_group_free_valid[parity]),
-        .push_addr   (reader_group_free_index[parity][GROUP_INDEX_W-1:1]),
-        .free_count  (parity_free_count[parity])
-    );
-
-    assign parity_head_valid[parity] = head_valid[0];
-    assign parity_head_index[parity] = {head_addr[0], 1'(parity)};
-  end
+  pza_ingress_free_list #(
+      .QUADS(QUADS),
+      .ROWS_PER_QUAD(RX_GROUP_ROWS),
+      .ROW_W(RX_GROUP_ADDR_W)
+  ) u_group_free (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .active_quads(active_quads),
+      .head_valid  (group_head_valid),
+      .head_addr   (group_head_index),
+      .pop         (group_pop),
+      .push_valid  (reader_group_free_valid),
+      .push_addr   (reader_group_free_index),
+      .free_count  (store_group_free_count)
+  );
 
   // Stream state
   logic [SUB_BANK_W-1:0] position_q;
@@ -186,27 +168,6 @@ module pza_ingress_store
   logic open_suppressed_q;
   hdr_index_t open_index_q;
   granule_count_t open_placed_q;
-
-  // Offer the row of the other parity first
-  assign next_parity = active_valid_q && !active_row_q[0];
-
-  always_comb begin
-    group_head_valid[0] = parity_head_valid[next_parity];
-    group_head_index[0] = parity_head_index[next_parity];
-    group_head_valid[1] = parity_head_valid[!next_parity];
-    group_head_index[1] = parity_head_index[!next_parity];
-    parity_pop = '0;
-    parity_pop[next_parity] = group_pop[0];
-    parity_pop[!next_parity] = group_pop[1];
-  end
-
-  // Count the rows the stream can still take in alternation
-  always_comb begin
-    logic [$clog2(GROUP_ROWS/2+1)-1:0] fewer;
-    fewer = (parity_free_count[0] < parity_free_count[1]) ? parity_free_count[0] :
-        parity_free_count[1];
-    store_group_free_count = $bits(store_group_free_count)'(fewer) << 1;
-  end
 
   logic beat;
   logic beat_valid_q4;
@@ -423,7 +384,7 @@ module pza_ingress_store
 
   always_comb begin
     logic [1:0] rows_free;
-    rows_free   = 2'(group_head_valid[0]) + 2'(group_head_valid[0] && group_head_valid[1]);
+    rows_free   = 2'(group_head_valid[0]) + 2'(group_head_valid[1]);
     row_limit   = 5'd7 - 5'(position_q) + (5'(rows_free) << 3);
     place_limit = (row_limit > 5'd9) ? 4'd9 : row_limit[3:0];
     if (first_closed < place_limit) begin

@@ -162,12 +162,8 @@ module pza_ingress_bench
               mem_req[quad].hdr[bank].write_data;
         end
       end
-      for (int bank = 0; bank < int'(RX_GROUP_BANKS); bank++) begin
-        if (mem_req[quad].group.read[bank]) begin
-          mem_rsp[quad].group[bank] <= group_memory[{
-            mem_req[quad].group.read_addr[bank], 1'(bank)
-          }][quad];
-        end
+      if (mem_req[quad].group.read) begin
+        mem_rsp[quad].group <= group_memory[mem_req[quad].group.read_addr][quad];
       end
       if (mem_req[quad].group.write) begin
         group_memory[mem_req[quad].group.write_addr][quad] <= mem_req[quad].group.write_data;
@@ -1957,31 +1953,16 @@ module pza_ingress_bench
   // released instead, as the queue drains a down port. The reader must spend
   // one cycle on each row and each release step, so the rows between the
   // first and the last leave no idle cycle beyond the release steps.
-  task automatic rate_burst(string name, tlp_t burst[$], int release_every, bit swap_pairs = 0);
+  task automatic rate_burst(string name, tlp_t burst[$], int release_every);
     desc_t kept[$];
     tlp_t kept_expect[$];
     desc_t released[$];
-    desc_t swap_desc;
-    tlp_t swap_tlp;
     int rows;
     int release_steps;
     longint window;
     queue_hold = 1'b1;
     foreach (burst[n]) send_clean(burst[n]);
     wait_routed(name);
-
-    // Hand each pair of transfers over in reverse stream order
-    if (swap_pairs) begin
-      for (int n = 0; n + 1 < transfer_list.size(); n += 2) begin
-        swap_desc = transfer_list[n];
-        transfer_list[n] = transfer_list[n+1];
-        transfer_list[n+1] = swap_desc;
-        swap_tlp = transfer_expect[n];
-        transfer_expect[n] = transfer_expect[n+1];
-        transfer_expect[n+1] = swap_tlp;
-      end
-    end
-
     rows = 0;
     release_steps = 0;
     for (int n = 0; n < transfer_list.size(); n++) begin
@@ -2060,27 +2041,6 @@ module pza_ingress_bench
     burst.delete();
     for (int n = 0; n < count; n++) burst.push_back(rate_tlp(1'b1, 64));
     rate_burst("releases between 256-byte writes", burst, 2);
-  endtask
-
-  // Walk 256-byte writes that start at granule 1 out of stream order, so no
-  // TLP finds its first group row already read
-  task automatic phase_unordered_rate(int count);
-    tlp_t burst[$];
-    $display("ingress slot %0d: reader rate out of stream order over %0d TLPs", SLOT, count);
-
-    // Swap each pair of transfers
-    align_granules(0);
-    burst.delete();
-    burst.push_back(rate_tlp(1'b1, 1));
-    for (int n = 1; n < count; n++) burst.push_back(rate_tlp(1'b1, 64));
-    rate_burst("256-byte writes from granule 1, pairs swapped", burst, 0, 1'b1);
-
-    // Release every third TLP and swap the rest in pairs
-    align_granules(0);
-    burst.delete();
-    burst.push_back(rate_tlp(1'b1, 1));
-    for (int n = 1; n < count; n++) burst.push_back(rate_tlp(1'b1, 64));
-    rate_burst("256-byte writes from granule 1, releases between", burst, 3, 1'b1);
   endtask
 
   // Hand over writes that share group rows out of stream order, then in order
@@ -2243,7 +2203,6 @@ module pza_ingress_bench
     if ($test$plusargs("reader_rate")) begin
       phase_back_to_back();
       phase_reader_rate(24);
-      phase_unordered_rate(24);
     end else begin
       phase_latency();
       phase_random(TLPS);

@@ -233,7 +233,7 @@ six timed units and between them. It is not yet a figure for the whole switch.
 | `pza_xbar` | 149,090 | +408.3 ps | +27.3 ps | +23.9 ps | `make synth DESIGN=pza_xbar`, half-cycle split |
 | `pza_mgmt` | 50,011 | +1,068.2 ps | +662.9 ps | +30.8 ps | `make synth DESIGN=pza_mgmt`, half-cycle split |
 | `pza_hotplug` | 443,934 | +355.2 ps | +355.2 ps | +30.8 ps | `make synth DESIGN=pza_hotplug`, half-cycle split |
-| `pza_ingress` (slot 0) | 524,455 | -1,961 ps | -1,961 ps | +7 ps | `make synth DESIGN=pza_ingress`, half-cycle split, before the reader's pair decision left the link-table address |
+| `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress`, earlier tree, half-cycle split |
 | `pza_link` (slot 0) | 238,167 | +222 ps | -25 ps | -9 ps | `make synth DESIGN=pza_link`, earlier tree and constraints |
 | `pza_bank_pool` | 278,349 | | | | `make synth DESIGN=pza_bank_pool`, synthesized, timing not finished in this round |
 | `pza_cfg` | 37,726 | +1,010 ps | -180 ps | -9 ps | `make synth DESIGN=pza_cfg`, earlier tree and table |
@@ -446,18 +446,17 @@ marked 8x sums eight copies of one generate loop.
 
 | Unit | Submodule | Cells | Flops |
 |---|---|---|---|
-| `pza_ingress` (slot 0) | whole unit | 524,455 | 44,870 |
+| `pza_ingress` (slot 0) | whole unit | 969,843 | 126,878 |
+| | `u_store` | 416,654 | 67,623 |
+| | `u_store.u_end`, first-DW tables (8x) | 159,680 | 28,928 |
+| | `u_store.u_end`, start tables (8x) | 69,720 | 12,656 |
+| | `u_store.u_end`, granule count tables (8x) | 44,751 | 8,136 |
+| | `u_store`, header free lists (8x) | 39,592 | 6,872 |
 | | `u_parse` | 227,675 | 16,635 |
-| | `u_reader` | 121,577 | 13,146 |
-| | `u_reader.u_release` | 39,005 | 4,206 |
-| | `u_reader.u_output.u_rows`, row FIFO in flops | 24,343 | 4,707 |
-| | `u_reader.u_fetch`, own logic | 8,471 | 991 |
-| | `u_store` | 114,539 | 11,829 |
-| | `u_store.u_end`, own logic | 39,284 | 4,399 |
-| | `u_store.u_payload` | 24,086 | 2,224 |
-| | `u_store`, group free lists by parity (2x) | 1,376 | 180 |
-| | `u_check` | 27,932 | 2,488 |
-| | `u_credit` | 7,271 | 734 |
+| | `u_check` | 181,713 | 30,581 |
+| | `u_check`, record queues (8x) | 155,164 | 28,024 |
+| | `u_reader` | 112,655 | 11,271 |
+| | `u_credit` | 7,339 | 734 |
 | `pza_link` (slot 0) | whole unit | 242,793 | 26,183 |
 | | `u_tx` | 140,595 | 12,689 |
 | | `u_rx` | 70,038 | 8,816 |
