@@ -30,7 +30,7 @@ What is built, and what the tests show of it:
 | Lane map and memory bank pool, per strap | `rtl/pza_lane_map.sv`, `rtl/pza_bank_pool.sv` | top-level tests at x16, x8 and x4 |
 | Receive marker alignment on the strapped lanes | `rtl/pza_rx_align.sv` | top-level tests at every strap, bound checker |
 | Data link layer: sequence numbers, LCRC lanes, Ack/Nak with coalescing within the AckNak latency limit, replay buffer, replay timer and REPLAY_NUM rollover, InitFC/UpdateFC, Scaled Flow Control, PM_Enter_L1, transmit packing with a TLP starting in the beat where the previous one ends | `rtl/link/` | 65 tests of its own (`dv/link`), Ack/Nak models (`model/`) |
-| Ingress: wire-rate header and payload store in 16-byte granules (20 KiB and 224 headers per quad), header placement in the bank with the most free entries, header checks, routing, configuration write commit, dedicated credits per class with the link's Scaled Flow Control state, a release queue for every TLP that leaves without a transfer, a group table banked by row parity and read two adjacent rows a cycle | `rtl/ingress/` | `ingress_unit`, `ingress_reader_rate`, top-level tests at every strap, `tb_credit_rate_unscaled` |
+| Ingress: wire-rate header and payload store in 16-byte granules (20 KiB and 224 headers per quad), header placement in the bank with the most free entries, header checks, routing, configuration write commit, dedicated credits per class with the link's Scaled Flow Control state, a release queue for every TLP that leaves without a transfer, a reader that reads a group row shared by two TLPs once | `rtl/ingress/` | `ingress_unit`, `ingress_reader_rate`, top-level tests at every strap, `tb_credit_rate_unscaled` |
 | Ordering queues: linked queues per egress and class, posted stamps, RO, IDO, broadcast ring with a place per egress, UR answers, drain | `rtl/queue/` | `pza_queue_tb` |
 | Fabric scheduler: RTS/CTS trees of two-input round-robin cells, accept trees with one accept per ingress every cycle, pipelined credit eligibility, class hold | `rtl/sched/` | `pza_sched_tb`, proofs in `formal/sched` |
 | Crossbar: one held nine-to-one select per output, back-pressure to the ingress reader, up to twelve bookings per ingress at slots 0 to 2 and ten at slots 3 to 8, staging in a two-port RAM, width conversion | `rtl/xbar/`, `rtl/ingress/pza_ingress_reader*.sv` | `xbar_unit`, top-level tests |
@@ -535,23 +535,21 @@ in CI and their failures do not fail it. Beyond those:
 - The throughput target is missed. In the CI form of `tb_throughput` the
   egresses carry TLP data in THROUGHPUT_CI of their beat slots, and the rest
   of each slot is booked and crossing. The 200,000-cycle form
-  (`tb_throughput_full`), run before the group table was banked, gave 96.3% at
+  (`tb_throughput_full`) gave 96.3% at
   egress 0 and 74.6% to 77.9% at the others, with the partners sending only
   65.5% to 71.8% of their links. The reader meets one cycle per row at every
-  slot and in any walk order in its unit test, and 128-byte writes between two
+  slot in its unit test, and 128-byte writes between two
   x16 ports and drains into a down port are carried at the offered rate, so
   the limit lies after the reader and has not been traced. Against a root with
   a 600 ns credit round trip, completions after posted writes reach 71.6% to
   88.5% of the x16 link (`tb_credit_rate_scaled`), and held reads slow posted
   writes to 87.5% (`tb_header_banks`).
-- The group table alternates row parity along the stream, so the credit bound
-  counts twice the free rows of the bank with fewer. Held TLPs that pin rows of
-  one parity lower the credits advertised while rows of the other parity are
-  free (for example every other aligned 128-byte write held at x4 can stop
-  further credits with a quarter of the payload space free). No data is lost,
-  and no test covers this pattern yet. The x8 and x4 slots hold ten bookings,
-  against the eight and five of the original plan, because a one-row transfer
-  keeps its reader booking for seven cycles.
+- The group table is not banked by row parity. The reader reads a group row
+  shared by two TLPs once when it walks them in stream order, but a TLP that
+  starts inside a group row still costs a reader cycle more when it is walked
+  out of stream order. The x8 and x4 slots hold ten bookings, against the
+  eight and five of the original plan, because a one-row transfer keeps its
+  reader booking for seven cycles.
 - While port 2 is down, port 1 of `tb_port_down_writes` waits for credits in
   only 60.0% to 76.7% of its cycles, against the 90% the test requires, so the
   test fails on its rate check. Its tracker now fills exactly, and the cause of
@@ -564,9 +562,8 @@ in CI and their failures do not fail it. Beyond those:
 - A ninth broadcast waits at the input of the upstream ordering queue while
   eight are held in its ring, and every later TLP of port 0 waits behind it.
 - Timing at 533 MHz is missed. The ingress failed register to register by
-  1,961 ps at slot 0 from the reader's fetch-job select through its pair
-  decision into the link-table read address, and has not been synthesized
-  since the pair decision left that address. The link fails on its replay bank
+  195 ps on an earlier tree and has not been synthesized since its count table
+  is written a cycle after placement. The link fails on its replay bank
   request (-25 ps against half the cycle, +222 ps register to register). The
   port budgets of `syn/budget.txt` come from the queue, scheduler, crossbar,
   management, hot-plug and egress runs, so the ports that face the ingress,
