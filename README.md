@@ -97,14 +97,14 @@ model recompiles only the files that its changed line touches. A mutant waits
 for its test's model in the main tree, which fills the cache for it.
 
 The last full run of `.ci/run`, on a clean clone with an empty HOME on an
-8-core build machine with 23 GB of memory, passed in 2,089 s with all seven
-stages, on the tree before its last changes to the documents, to
-`dv/known_issues.txt` (one cover line that the run found met) and to the
-mutant stage, which then ran 35 rows from a list of its own and none of the
-proofs. The vectors stage ended 518 s after the start, lint and formal 821 s,
-elaboration 1,251 s, the test stage 1,971 s, the coverage runs 1,976 s and the
-mutants 2,078 s. Each model keeps only its binary and each mutant copy is
-removed after its verdict, which keeps the build folder small.
+8-core build machine with 23 GB of memory, ended in 1,952 s with all seven
+stages and the whole mutant table, on this tree with the receive group table
+banked by row parity, a change that was then taken out because
+`tb_resets_x4` failed with it (the only failure of that run). The vectors
+stage ended 388 s after the start, formal 595 s, the test stage 1,817 s, the
+coverage runs 1,821 s and the mutants with their proofs 1,937 s. Each model
+keeps only its binary and each mutant copy is removed after its verdict,
+which keeps the build folder small.
 
 The mutant stage runs every row of `dv/mutants.tsv` whose result is not
 `gone`, and the proofs of every row listed in `formal/mutants.txt`, each row's
@@ -123,12 +123,8 @@ file fails the stage. The stage prints a line per row and then the count of
 each outcome. The rows that came back, the rows that were repointed and the
 rows that left are described under Mutants in the switch testbench guide.
 
-The mutant stage now also runs rows 5, 19, 25, 27 and 43 to 45 and the proofs
-of four rows, which the `.ci/run` above left out. In the run of `make
-mutants` given under Measured results, those rows took 1,971 s of job time
-and the proofs 2,064 s, the longest proof 1,042 s on one core. Spread over
-eight cores, this is expected to add about 500 s to `.ci/run`, which has not
-been measured.
+In that run the proofs took 10 s (row 17) to 542 s (row 8) each, on one core
+each, within the 600 s limit of a proof.
 
 The formal stage runs each task of every harness in `formal/` as one job on
 one core. A task fails unless it ends in a pass within the time limit of its
@@ -162,7 +158,7 @@ failing tests.
 |---|---|---|---|
 | Idle latency, 64-byte write x16 to x16, first beat in to first beat out | 36 cycles (cut-through 18, queuing 1, fabric 17) | 40 cycles | `make test.tb_latency` |
 | Egress beats carrying TLP data, x4 strap, 95% offered, 40,000 cycles | 73.8% to 96.3% per egress | 90% | `make test.tb_throughput` |
-| Egress beats carrying TLP data, x4 strap, 95% offered, 200,000 cycles, on the tree before the reader and booking changes of this release | 68.9% to 95.8% per egress | 90% | `make test-full` (`tb_throughput_full`) |
+| Egress beats carrying TLP data, x4 strap, 95% offered, 200,000 cycles, on the tree before the egress and queue changes of this release | 74.6% to 96.3% per egress | 90% | `make test-full` (`tb_throughput_full`) |
 | 128-byte writes from port 1 to port 2 at the x16 strap, offered at 95% of the link | 0.7585 a cycle, 100.0% of the offered rate | 97% of offered | `make test.tb_rate_128` |
 | 256-byte writes from port 1 into a down port, offered at 95% of the link | 100.0% of the offered rate in every phase | 97% of offered | `make test.tb_port_down_drain` |
 | Credit rate at x16 with a 600 ns partner, Scaled Flow Control, per round trip | completions after posted writes 71.6% to 88.5%, posted writes after completions 99.5% to 100.0% | 95% | `make test.tb_credit_rate_scaled` |
@@ -175,10 +171,10 @@ failing tests.
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
 | SymbiYosys harnesses of the scheduler and the trackers | 9 tasks proved (bounded tasks to depth 12, 22 and 30, covers to depth 16 and 22) | | `make formal` |
-| Mutant rows of `dv/mutants.tsv` against their tests, run alone with `JOBS=3` from an empty build folder | 45 rows: 34 killed, 2 proved equivalent (4 and 17), 2 waived (8 and 26), 2 listed as known issues (19 and 27), 5 gone, stage passed in 4,880 s | | `make mutants` |
-| Proofs of `formal/mutants.txt` in the same run | rows 4 (three widths, 1,042 s) and 17 (30 s) proved; both proofs of row 27 and the proof of row 25 end with an induction counterexample, and row 25 is killed by its test | | `make mutants` |
-| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the `.ci/run` above | 98.4% of lines and 98.7% of branches, every unit at 94.9% of lines and 96.2% of branches or more | 90% | `make coverage` |
-| Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the `.ci/run` above | 254 of 261; the other 7 are listed in `dv/known_issues.txt` | every one | `make coverage` |
+| Mutant rows of `dv/mutants.tsv` against their tests, and the proofs of `formal/mutants.txt`, in the `.ci/run` above | 48 rows: 36 killed, 7 proved equivalent (4, 8, 17, 19, 26, 27 and 46), 0 waived, 0 survived, 5 gone; the table of this tree has 47 rows, with row 34 back on its line and row 48 (row 34's fault on the banked reader's rewritten line) out | every row killed or proved, at most two waived | `make mutants` |
+| Proofs of `formal/mutants.txt` in the same run | every listed row proved, rows 4 (three widths) and 8 (two slots) in 532 s and 542 s, the others in 10 s to 298 s | 600 s each | `make mutants`, `make equiv` |
+| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the `.ci/run` above | 98.3% of lines and 98.8% of branches, every unit at 94.9% of lines and 96.2% of branches or more | 90% | `make coverage` |
+| Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the `.ci/run` above | 251 of 261, with the run of `tb_resets_x4` left out because it failed there, which cost its four x4 reset bins (reached in the run before); the others are listed in `dv/known_issues.txt` | every one | `make coverage` |
 
 The two throughput figures come from the CI form of the test and from the
 200,000-cycle form that `make test-full` runs.
@@ -533,8 +529,9 @@ Failing tests are listed with their reasons in `dv/known_issues.txt`; they run
 in CI and their failures do not fail it. Beyond those:
 
 - The throughput target is missed. In the CI form of `tb_throughput` the
-  egresses carry TLP data in THROUGHPUT_CI of their beat slots, and the rest
-  of each slot is booked and crossing. The 200,000-cycle form
+  egresses carried TLP data in 73.8% to 96.3% of their beat slots in the last
+  full CI run (egress 0 96.3%, the others 73.8% to 78.4%), and the rest of
+  each slot is booked and crossing. The 200,000-cycle form
   (`tb_throughput_full`) gave 96.3% at
   egress 0 and 74.6% to 77.9% at the others, with the partners sending only
   65.5% to 71.8% of their links. The reader meets one cycle per row at every
