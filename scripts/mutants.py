@@ -152,12 +152,20 @@ def draw(arguments):
 # Write the row's file with the row applied at its line. The line must read
 # exactly as the row says, spacing aside, because a nearby copy of the same text
 # can be another loop or another reset.
+def read_lines(path):
+    return open(path).read().split("\n") if os.path.exists(path) else []
+
+
+# Line numbers, from 1, of the lines that read as the row's old text
+def old_text_lines(row, lines):
+    return [number + 1 for number, text in enumerate(lines) if text.split() == row["old"].split()]
+
+
 def apply_row(row, source, target):
-    lines = open(source).read().split("\n") if os.path.exists(source) else []
+    lines = read_lines(source)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].split() != row["old"].split():
-        found = [number + 1 for number, text in enumerate(lines)
-                 if text.split() == row["old"].split()]
+        found = old_text_lines(row, lines)
         where = f", its text is at line {', '.join(map(str, found))}" if found else ""
         print(f"mutants: {row['id']} line {row['line']} of {row['file']} no longer reads as the "
               f"row says{where}")
@@ -339,8 +347,7 @@ def read_result(row_id, kind):
 def judge(row, proofs, known):
     listed = f"mutant-{row['id']}" in known
     if row["result"] == "gone":
-        lines = open(row["file"]).read().split("\n") if os.path.exists(row["file"]) else []
-        found = [index + 1 for index, text in enumerate(lines) if text.split() == row["old"].split()]
+        found = old_text_lines(row, read_lines(row["file"]))
         if found:
             return "failed", f"marked gone, but its line is at {found[0]}: repoint it", True
         return "gone", "gone, its line left the RTL", False
