@@ -479,6 +479,32 @@ package pza_pkg;
     logic [1:0] intx_pin;
   } xbar_side_t;
 
+  // Take of one booking, raised by an ingress reader toward one crossbar output.
+  // A take is a one-cycle request, and its accept returns registered in the
+  // next cycle. The hold counts output cycles, so a cut-through packet from a
+  // slower source counts at that source's row rate.
+  localparam int unsigned TAKE_HOLD_W = 8;
+  localparam int unsigned XBAR_PENDING_W = 10;
+  typedef logic [XBAR_PENDING_W-1:0] xbar_pending_t;
+
+  typedef struct packed {
+    logic valid;
+    port_t egress;
+    logic [5:0] rows;
+    logic [TAKE_HOLD_W-1:0] hold;  // saturates
+    tlp_class_e tlp_class;
+    logic [DATA_CREDIT_W-1:0] data_credits;
+  } xbar_take_t;
+
+  // Reader activity of one cycle, for the throughput tests' split
+  typedef enum logic [2:0] {
+    READER_IDLE = 3'd0,  // no booking and no release waiting
+    READER_CROSSING = 3'd1,  // a row moved into the crossbar
+    READER_RELEASING = 3'd2,  // a release step freed storage
+    READER_WAIT_OUTPUT = 3'd3,  // work waiting on a take accept or a crossbar output
+    READER_WAIT_INSIDE = 3'd4  // work waiting on the reader's own pipeline
+  } reader_state_e;
+
   // Error events, one pulse per occurrence
   typedef struct packed {
     logic receiver_error;
