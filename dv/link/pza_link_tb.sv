@@ -548,6 +548,7 @@ module pza_link_tb
         check_packed_beat(beat);
       end
       measure_packing(tx_sample_valid, tx_sample_ready, beat);
+      if (replay_num_test) watch_replay_num(tx_sample_valid && tx_sample_ready, beat);
       if (dut.u_tx.tx_beat_valid && dut.u_tx.read_q.valid && dut.u_tx.read_q.first
           && !dut.u_tx.read_q.last)
         multi_row_replays++;

@@ -51,6 +51,7 @@ int first_active_losses;
 longint first_tlp_cycle;
 longint partner_init2_cycle = -1;
 dl_state_e first_tlp_dl_state;
+bit replay_num_test;
 
 // Packing batches: back-to-back writes of one size each
 localparam int PACK_COUNT = 120;
@@ -192,6 +193,10 @@ function automatic void test_setup();
       partner.corrupt_next_lcrc = 1;
       partner.send(ack_latency_write());
     end
+    "replay_num": begin
+      replay_num_test = 1;
+      max_cycles = 100000;
+    end
     "reset_link_up": begin
       link_up_at_reset = 1;
       traffic_count = 100;
@@ -216,7 +221,7 @@ function automatic void test_step();
              link_egress_fc_limit[2].data
              ));
         check_init();
-        if (expect_replay_rollover) partner.hold_acks = 1;
+        if (expect_replay_rollover || replay_num_test) partner.hold_acks = 1;
 
         if (packing_test) begin
           set_phase(10);
@@ -235,6 +240,14 @@ function automatic void test_step();
           set_phase(30);
         end else if (first_tlp_test) begin
           set_phase(1);
+        end else if (replay_num_test) begin
+          note($sformatf(
+               "switch sends %0d TLPs, the partner withholds its Acks", REPLAY_NUM_TLPS));
+          for (int i = 0; i < REPLAY_NUM_TLPS; i++) begin
+            egress_queue.push_back(random_tlp(8));
+            egress_nullify.push_back(0);
+          end
+          set_phase(50);
         end else if (lone_duplicate_test) begin
           note("partner sends one TLP, and the channel drops the switch's Ack of it");
           partner.send(random_tlp(8));
@@ -417,6 +430,33 @@ function automatic void test_step();
         set_phase(1);
       end else if (cycle - phase_cycle > 2000) begin
         fail("the lone duplicate TLP was not Acked within 2000 cycles");
+        finished = 1;
+      end
+    end
+    // REPLAY_NUM: an Ack after the tenth replay, a Nak that purges after the thirteenth
+    50: begin
+      if (replay_num_replays == REPLAY_NUM_ACK_AT && replay_num_step == 0
+          && cycle - replay_num_replay_cycle > REPLAY_NUM_SETTLE) begin
+        note($sformatf("partner Acks %03x, the oldest stored TLP", replay_num_oldest));
+        partner.push_dllp(dllp_ack(12'(replay_num_oldest)));
+        replay_num_purged();
+        replay_num_step = 1;
+      end
+      if (replay_num_replays == REPLAY_NUM_NAK_AT && replay_num_step == 1
+          && cycle - replay_num_replay_cycle > REPLAY_NUM_SETTLE) begin
+        note($sformatf("partner Naks %03x, which purges it and starts a replay", replay_num_oldest
+             ));
+        partner.push_dllp(dllp_nak(12'(replay_num_oldest)));
+        replay_num_purged();
+        replay_num_step = 2;
+      end
+      if (replay_num_replays == REPLAY_NUM_LAST) begin
+        note("partner sends Acks again");
+        partner.hold_acks = 0;
+        set_phase(1);
+      end
+      if (cycle - phase_cycle > 80000) begin
+        fail($sformatf("only %0d replays seen", replay_num_replays));
         finished = 1;
       end
     end
@@ -678,6 +718,7 @@ function automatic void test_finish();
     fail("traffic did not run unscaled after a reset with the link up");
   if (ack_latency_test) check_ack_latency();
   if (first_tlp_test) check_first_tlp();
+  if (replay_num_test) check_replay_num();
   if (errors == 0) $display("PASS %s", test_name);
   else $display("FAIL %s with %0d errors", test_name, errors);
 endfunction
@@ -998,4 +1039,91 @@ function automatic void check_first_tlp();
           "partner replayed %0d times and received %0d Naks", partner.replays, partner.naks_received
           ));
   end
+endfunction
+
+// REPLAY_NUM seen from the partner. The oldest TLP that the partner has not acknowledged marks
+// a replay each time it is sent again. A replay that starts with REPLAY_NUM at 3 must be
+// preceded by exactly one retrain pulse, which comes with the rollover error, and a purge by
+// Ack or Nak clears REPLAY_NUM before the replay it starts.
+localparam int REPLAY_NUM_TLPS = 4;
+localparam int REPLAY_NUM_ACK_AT = 10;
+localparam int REPLAY_NUM_NAK_AT = 13;
+localparam int REPLAY_NUM_LAST = 17;
+localparam int REPLAY_NUM_PULSES = 3;
+localparam int REPLAY_NUM_SETTLE = 60;
+
+bit replay_num_sent[int];
+int replay_num_oldest;
+int replay_num_replays;
+int replay_num_expected;
+int replay_num_pulses_since;
+int replay_num_pulses;
+int replay_num_step;
+longint replay_num_replay_cycle;
+
+function automatic void replay_num_purged();
+  replay_num_oldest   = (replay_num_oldest + 1) % 4096;
+  replay_num_expected = 0;
+endfunction
+
+// Count retrain pulses every cycle, and replays on the moved transmit beat
+function automatic void watch_replay_num(bit moved, beat_t beat);
+  if (link_phy_retrain_req !== link_error.replay_rollover)
+    fail($sformatf(
+         "retrain request %b without the same REPLAY_NUM Rollover event %b",
+         link_phy_retrain_req,
+         link_error.replay_rollover
+         ));
+  if (link_phy_retrain_req === 1'b1) begin
+    replay_num_pulses_since++;
+    replay_num_pulses++;
+    note($sformatf("retrain request after %0d replays", replay_num_replays));
+  end
+  if (!moved) return;
+  for (int k = 0; k < lanes; k++) begin
+    int seq;
+    bit expect_pulse;
+    if (!beat.tlp_start[k]) continue;
+    seq = int'(beat.data[k][11:0]);
+    if (!replay_num_sent.exists(seq)) begin
+      replay_num_sent[seq] = 1;
+      continue;
+    end
+    if (seq != replay_num_oldest) continue;
+    replay_num_replays++;
+    replay_num_replay_cycle = cycle;
+    expect_pulse = (replay_num_expected == 3);
+    if (replay_num_pulses_since != int'(expect_pulse))
+      fail($sformatf(
+           "replay %0d started with REPLAY_NUM %0d after %0d retrain pulses, %0d expected",
+           replay_num_replays,
+           replay_num_expected,
+           replay_num_pulses_since,
+           int'(expect_pulse)
+           ));
+    note($sformatf("replay %0d from %03x, REPLAY_NUM %0d at its start", replay_num_replays, seq,
+                   replay_num_expected));
+    replay_num_expected = (replay_num_expected + 1) % 4;
+    replay_num_pulses_since = 0;
+  end
+endfunction
+
+function automatic void check_replay_num();
+  note($sformatf(
+       "%0d replays, %0d retrain requests, %0d rollover events, %0d replay timeouts",
+       replay_num_replays,
+       replay_num_pulses,
+       replay_rollovers,
+       replay_timeouts
+       ));
+  if (replay_num_replays < REPLAY_NUM_LAST || replay_num_step != 2)
+    fail("the replay sequence did not finish");
+  if (replay_num_pulses != REPLAY_NUM_PULSES || replay_rollovers != REPLAY_NUM_PULSES)
+    fail($sformatf(
+         "%0d retrain requests and %0d rollover events, %0d expected",
+         replay_num_pulses,
+         replay_rollovers,
+         REPLAY_NUM_PULSES
+         ));
+  if (replay_num_pulses_since != 0) fail("a retrain request came after the last replay");
 endfunction

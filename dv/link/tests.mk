@@ -194,3 +194,9 @@ link_slot3_x8_ack_latency_loaded_ARGS := +test=ack_latency_loaded +lane_mode=1
 
 TESTS += link_slot5_x4_ack_latency_loaded:pza_link_tb_slot5:dv/link/pza_link_tb.f
 link_slot5_x4_ack_latency_loaded_ARGS := +test=ack_latency_loaded +lane_mode=2
+
+TESTS += link_x16_replay_num:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_x16_replay_num_ARGS := +test=replay_num +lane_mode=0
+
+TESTS += link_slot5_x4_replay_num:pza_link_tb_slot5:dv/link/pza_link_tb.f
+link_slot5_x4_replay_num_ARGS := +test=replay_num +lane_mode=2

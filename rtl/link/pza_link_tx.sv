@@ -672,9 +672,10 @@ module pza_link_tx
         replay_timer_q <= replay_timer_q + 1'b1;
       end
 
-      // REPLAY_NUM counts replays since the last purge, rolling over retrains the link
+      // REPLAY_NUM counts replays since the last purge, rolling over retrains the link. A Nak
+      // that purges clears it before its own replay counts, so that replay never rolls over.
       if (replay_start) begin
-        if (replay_num_q == 2'd3) begin
+        if (replay_num_q == 2'd3 && !purge) begin
           link_phy_retrain_req <= 1'b1;
           tx_replay_rollover   <= 1'b1;
         end
