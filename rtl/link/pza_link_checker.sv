@@ -32,6 +32,7 @@ module pza_link_checker
 
     // Replay buffer and tables
     input logic write_new,
+    input logic write_valid,
     input logic read_now,
     input seq_t next_transmit_seq,
     input seq_t acked_seq,
@@ -110,6 +111,9 @@ module pza_link_checker
   // One-port replay RAM: a replay never meets a write of a new TLP
   a_replay_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(write_new && read_now));
+
+  a_replay_port_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_valid && read_now));
 
   a_replay_read_drained :
   assert property (@(posedge clk) disable iff (!rst_n) read_now |-> pipeline_empty);
@@ -191,6 +195,7 @@ bind pza_link pza_link_checker #(
     .egress_link_end_dw(egress_link_end_dw),
     .link_egress_ready(link_egress_ready),
     .write_new(u_tx.write_new),
+    .write_valid(u_tx.write_valid_q),
     .read_now(u_tx.read_now),
     .next_transmit_seq(u_tx.next_transmit_seq_q),
     .acked_seq(u_tx.acked_seq_q),

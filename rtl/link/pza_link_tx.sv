@@ -436,6 +436,28 @@ module pza_link_tx
   logic write_new;
   assign write_new = advance & back_stage_q.valid & dl_active_q;
 
+  // Register the row write, so the LCRC step back and insertion stay off the bank pins. The
+  // write lands a cycle late, which is safe because a replay reads only after the pipeline has
+  // drained for a cycle.
+  logic write_valid_q;
+  addr_t write_row_q;
+  logic [DW-1:0][31:0] write_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= write_new;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_new) begin
+      write_row_q  <= tail_q[REPLAY_ADDR_W-1:0];
+      write_data_q <= write_d.data;
+    end
+  end
+
   // Replay reads one row a cycle and turns each TLP back to DW 0
   typedef struct packed {
     logic valid;
@@ -458,11 +480,10 @@ module pza_link_tx
   // Replay memory requests, the port's quads side by side
   always_comb begin
     for (int q = 0; q < QUADS; q++) begin
-      link_replay_mem_req[q].enable = (write_new | read_now) & (q * QUAD_DW < int'(lane_dw));
-      link_replay_mem_req[q].write = write_new;
-      link_replay_mem_req[q].addr = write_new ? tail_q[REPLAY_ADDR_W-1:0]
-                                              : replay_row_q[REPLAY_ADDR_W-1:0];
-      link_replay_mem_req[q].data = write_d.data[q*QUAD_DW+:QUAD_DW];
+      link_replay_mem_req[q].enable = (write_valid_q | read_now) & (q * QUAD_DW < int'(lane_dw));
+      link_replay_mem_req[q].write = write_valid_q;
+      link_replay_mem_req[q].addr = write_valid_q ? write_row_q : replay_row_q[REPLAY_ADDR_W-1:0];
+      link_replay_mem_req[q].data = write_data_q[q*QUAD_DW+:QUAD_DW];
     end
   end
 

@@ -29,7 +29,7 @@ What is built, and what the tests show of it:
 |---|---|---|
 | Lane map and memory bank pool, per strap | `rtl/pza_lane_map.sv`, `rtl/pza_bank_pool.sv` | top-level tests at x16, x8 and x4 |
 | Receive marker alignment on the strapped lanes | `rtl/pza_rx_align.sv` | top-level tests at every strap, bound checker |
-| Data link layer: sequence numbers, LCRC lanes, Ack/Nak with coalescing within the AckNak latency limit, replay buffer, replay timer and REPLAY_NUM rollover, InitFC/UpdateFC, Scaled Flow Control, PM_Enter_L1, transmit packing with a TLP starting in the beat where the previous one ends | `rtl/link/` | 65 tests of its own (`dv/link`), Ack/Nak models (`model/`) |
+| Data link layer: sequence numbers, LCRC lanes, Ack/Nak with coalescing within the AckNak latency limit, replay buffer, replay timer and REPLAY_NUM rollover, InitFC/UpdateFC, Scaled Flow Control, PM_Enter_L1, transmit packing with a TLP starting in the beat where the previous one ends | `rtl/link/` | 67 tests of its own (`dv/link`), Ack/Nak models (`model/`) |
 | Ingress: wire-rate header and payload store in 16-byte granules (20 KiB and 224 headers per quad), header placement in the bank with the most free entries, header checks, routing, configuration write commit, dedicated credits per class with the link's Scaled Flow Control state, a release queue for every TLP that leaves without a transfer, a reader that reads a group row shared by two TLPs once | `rtl/ingress/` | `ingress_unit`, `ingress_reader_rate`, top-level tests at every strap, `tb_credit_rate_unscaled` |
 | Ordering queues: linked queues per egress and class, posted stamps, RO, IDO, broadcast ring with a place per egress, UR answers, drain | `rtl/queue/` | `pza_queue_tb` |
 | Fabric scheduler: RTS/CTS trees of two-input round-robin cells, accept trees with one accept per ingress every cycle, pipelined credit eligibility, class hold | `rtl/sched/` | `pza_sched_tb`, proofs in `formal/sched` |
@@ -560,8 +560,12 @@ in CI and their failures do not fail it. Beyond those:
   eight are held in its ring, and every later TLP of port 0 waits behind it.
 - Timing at 533 MHz is missed. The ingress failed register to register by
   195 ps on an earlier tree and has not been synthesized since its count table
-  is written a cycle after placement. The link fails on its replay bank
-  request (-25 ps against half the cycle, +222 ps register to register). The
+  is written a cycle after placement. The link failed on its replay bank
+  request on an earlier tree (-25 ps against half the cycle, +222 ps register
+  to register). Its write data and write enable now leave from registers and
+  its address through one multiplexer with a registered select, the read
+  enable still passes a few gates after the packer's queue count, and the link
+  has not been synthesized since. The
   port budgets of `syn/budget.txt` come from the queue, scheduler, crossbar,
   management, hot-plug and egress runs, so the ports that face the ingress,
   the link, the configuration unit, the receive alignment and the bank pool
