@@ -96,7 +96,13 @@ The transmit side assigns sequence numbers, computes the LCRC with an end on
 any DW, packs TLPs and DLLPs into the stream, and writes the replay buffer. The
 replay buffer has one port because a port sends either new TLPs or a replay,
 never both. Purging on an Ack reads the end position of the acknowledged TLP
-from a table indexed by sequence number, so it never walks the buffer.
+from a table indexed by sequence number, so it never walks the buffer. The
+replay row write is registered before it reaches the banks and lands a cycle
+after the beat leaves the LCRC stage. A replay reads only after the transmit
+pipeline has drained, so it never meets that write. On a link trained narrower
+than its strap or below 32 GT/s, the packer holds a TLP that would start at
+DW 0 until three beats or its end are queued, because a cut-through TLP from
+an ingress of the same rate can reach it a beat time late.
 REPLAY_NUM rollover raises a retrain request. A replay bypasses the credit
 checks because the replayed TLPs already hold their credits. The link layer
 also runs InitFC, UpdateFC and the Data Link Feature exchange for Scaled Flow

@@ -84,6 +84,7 @@ module pza_link
   localparam int unsigned COPY_PACK = 2;
   localparam int unsigned LINK_UP_COPIES = 4;
   localparam int unsigned COPY_FC = 3;
+  localparam link_rate_t RATE_TOP = 3'd5;
 
   logic [5:0] lane_dw;
   logic [LINK_UP_COPIES-1:0] link_up_copy_q;
@@ -103,6 +104,7 @@ module pza_link
   logic block_new;
   logic [9:0] ack_coalesce_cycles;
   logic [15:0] replay_timer_limit;
+  logic trained_slow_q;
 
   // Register the PHY status and the ingress credits at the input
   // Every stage clears on link-down, so phy_link_up is taken into one register per unit and the
@@ -156,6 +158,15 @@ module pza_link
 
   // Active lanes from the strap, held static after reset
   assign lane_dw = 6'(port_quads(strap_lane_mode, port_t'(SLOT))) * 6'(QUAD_DW);
+
+  // Flag a link trained narrower than the strap or below 32 GT/s, two DWs a lane
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trained_slow_q <= 1'b0;
+    end else begin
+      trained_slow_q <= (link_rate_q != RATE_TOP) | ({link_width_q, 1'b0} < lane_dw);
+    end
+  end
 
   // Receive
   logic rx_dllp_valid;
@@ -299,6 +310,7 @@ module pza_link
       .lane_dw(lane_dw),
       .link_up(link_up_copy_q[COPY_PACK]),
       .dl_active_q(dl_active_copy_q[COPY_PACK]),
+      .trained_slow(trained_slow_q),
       .tx_beat_valid(tx_beat_valid),
       .tx_beat_data(tx_beat_data),
       .tx_beat_first(tx_beat_first),

@@ -15,6 +15,7 @@ module pza_link_tx_pack
     input logic [5:0] lane_dw,
     input logic link_up,
     input logic dl_active_q,
+    input logic trained_slow,
 
     // Wire-image TLP beats
     input logic tx_beat_valid,
@@ -94,38 +95,19 @@ module pza_link_tx_pack
   logic boundary;
   logic hold_start;
   logic acknak_waiting;
-  logic [1:0] ready_history_q;
-  logic phy_slow_q;
   logic end_queued;
   logic hold_for_slow_phy;
-
-  // Track whether the PHY takes a beat every cycle. A PHY trained below the top
-  // rate never shows ready in two cycles running, and a stall at the top rate
-  // rarely lasts two cycles, so two cycles either way decide.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_history_q <= '1;
-      phy_slow_q <= 1'b0;
-    end else begin
-      ready_history_q <= {ready_history_q[0], phy_link_tx_ready | !link_up};
-      if (ready_history_q == 2'b00) begin
-        phy_slow_q <= 1'b1;
-      end else if (ready_history_q == 2'b11) begin
-        phy_slow_q <= 1'b0;
-      end
-    end
-  end
 
   // Find the end of the head TLP among the queued beats
   assign end_queued = (queue_q[0].last && queue_count_q != '0)
                     | (queue_q[1].last && queue_count_q >= queue_count_t'(2))
                     | (queue_q[2].last && queue_count_q == queue_count_t'(3));
 
-  // Hold a TLP that would start at DW 0 on a slow PHY until the queue is full or holds its
-  // end. A cut-through TLP from an ingress of the same rate can arrive a beat time late after
+  // Hold a TLP that would start at DW 0 on a link trained below the strap's lanes or top rate
+  // until the queue is full or holds its end. A cut-through TLP from an ingress of the same rate can arrive a beat time late after
   // its start, and only beats already queued cover that gap, because the PHY takes the next
   // beat one beat time after the last.
-  assign hold_for_slow_phy = phy_slow_q && head.first && (head.first_dw == '0) && !tlp_active_q
+  assign hold_for_slow_phy = trained_slow && head.first && (head.first_dw == '0) && !tlp_active_q
                            && !end_queued && (queue_count_q != queue_count_t'(QUEUE_DEPTH));
 
   assign acknak_waiting = dllp_valid[0]

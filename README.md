@@ -551,11 +551,10 @@ in CI and their failures do not fail it. Beyond those:
   only 60.0% to 76.7% of its cycles, against the 90% the test requires, so the
   test fails on its rate check. Its tracker now fills exactly, and the cause of
   the rate has not been traced.
-- The transmit packer decides that its PHY runs below the top rate when ready
-  stays low for two cycles running, and then holds a TLP start until three
-  beats or its end are queued, because a cut-through TLP from an ingress of
-  the same rate can reach it a beat time late. The packer does not take the
-  trained rate from the link, and why the rows arrive late has not been traced.
+- On a link trained narrower than its strap or below 32 GT/s, the transmit
+  packer holds a TLP start until three beats or its end are queued, because a
+  cut-through TLP from an ingress of the same rate can reach it a beat time
+  late. Why such rows arrive late has not been traced.
 - A ninth broadcast waits at the input of the upstream ordering queue while
   eight are held in its ring, and every later TLP of port 0 waits behind it.
 - Timing at 533 MHz is missed. The ingress failed register to register by
