@@ -241,8 +241,7 @@ function automatic void test_step();
         end else if (first_tlp_test) begin
           set_phase(1);
         end else if (replay_num_test) begin
-          note($sformatf(
-               "switch sends %0d TLPs, the partner withholds its Acks", REPLAY_NUM_TLPS));
+          note($sformatf("switch sends %0d TLPs, the partner withholds its Acks", REPLAY_NUM_TLPS));
           for (int i = 0; i < REPLAY_NUM_TLPS; i++) begin
             egress_queue.push_back(random_tlp(8));
             egress_nullify.push_back(0);
@@ -1101,8 +1100,12 @@ function automatic void watch_replay_num(bit moved, beat_t beat);
            replay_num_pulses_since,
            int'(expect_pulse)
            ));
-    note($sformatf("replay %0d from %03x, REPLAY_NUM %0d at its start", replay_num_replays, seq,
-                   replay_num_expected));
+    note($sformatf(
+         "replay %0d from %03x, REPLAY_NUM %0d at its start",
+         replay_num_replays,
+         seq,
+         replay_num_expected
+         ));
     replay_num_expected = (replay_num_expected + 1) % 4;
     replay_num_pulses_since = 0;
   end

@@ -481,9 +481,9 @@ module pza_link_tx
   always_comb begin
     for (int q = 0; q < QUADS; q++) begin
       link_replay_mem_req[q].enable = (write_valid_q | read_now) & (q * QUAD_DW < int'(lane_dw));
-      link_replay_mem_req[q].write = write_valid_q;
-      link_replay_mem_req[q].addr = write_valid_q ? write_row_q : replay_row_q[REPLAY_ADDR_W-1:0];
-      link_replay_mem_req[q].data = write_data_q[q*QUAD_DW+:QUAD_DW];
+      link_replay_mem_req[q].write  = write_valid_q;
+      link_replay_mem_req[q].addr   = write_valid_q ? write_row_q : replay_row_q[REPLAY_ADDR_W-1:0];
+      link_replay_mem_req[q].data   = write_data_q[q*QUAD_DW+:QUAD_DW];
     end
   end
 
