@@ -334,12 +334,15 @@ over nine requesters, the eight other ports and its own local queue. The
 grant goes to one ingress and the others see not-clear-to-send in the same
 cycle. Each ingress accepts one grant with its own tree and
 releases the rest in that cycle, so an egress never waits on a grant it cannot
-use. An accepted grant adds the packet to the tail of the ingress's and the
-egress's booking lists in the same cycle, so both serve bookings in accept
-order and no two packets wait on each other. An ingress reads each booking as
-soon as it is booked, so its packets cross back to back, and it holds up to
-``slot_bookings(slot)`` of them: twelve at slots 0 to 2 and ten at slots 3 to
-8. A one-row transfer holds its reader booking for seven cycles from the take
+use. An accepted grant is a booking. It debits the partner credits and
+reserves the packet's staging rows at the crossbar output, but it does not set
+the packet's place in the output's crossing order. That place is set later,
+when the ingress reader takes the booking and the output accepts the take (see
+Crossbar). If bookings also set the crossing order, a reader that reached a
+booking whose output still served earlier bookings of other ports would stop,
+and every output booked behind that reader would go idle. An ingress holds up
+to ``slot_bookings(slot)`` bookings: twelve at slots 0 to 2 and ten at slots 3
+to 8. A one-row transfer holds its reader booking for seven cycles from the take
 until its row leaves for the crossbar, so the x8 and x4 readers, which keep
 what the queue's three do not, need seven of their own to pass one-row packets
 at one a cycle. The function is defined once in ``pza_pkg``, and the
@@ -395,18 +398,113 @@ Crossbar (``pza_xbar``)
 
 Nine inputs by nine outputs of 1,024 data bits, with the header on a sideband
 in a packet's first cycle and registers at input and output. A packet takes
-max(1, ceil(payload/128 bytes)) cycles. Each output serves its bookings in
-accept order through one nine-to-one select, held from a packet's first row to
-its last. A stall of a cut-through source holds the path, and the next booked
-packet crosses in the cycle after the last row. The crossbar raises
-``xbar_ingress_ready`` for a source when the output of its oldest booking holds
-the path for it, and the ingress reader keeps a presented row until then. Each
-output stages ``slot_staging_rows(slot)`` rows of 1,024 bits in a two-port RAM
-with one write and one read per cycle, sized below from the measured row hold.
-Rows booked but not yet arrived count against the space, and a packet is
-booked only when its rows fit. The width converter after the RAM read gives 512
-or 256 bits for x8 and x4 ports, and a row is freed when the converter takes
-it.
+max(1, ceil(payload/128 bytes)) cycles. Each output stages
+``slot_staging_rows(slot)`` rows of 1,024 bits in a two-port RAM with one write
+and one read per cycle, sized below from the measured row hold. Rows booked but
+not yet arrived count against the space (``xbar_sched_rows_free``), and a
+packet is booked only when its rows fit. The width converter after the RAM read
+gives 512 or 256 bits for x8 and x4 ports, and a row is freed when the
+converter takes it.
+
+Takes and the crossing order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The order in which packets cross is set by takes. An ingress reader raises a
+take for one of its bookings toward that booking's output for one cycle. Each
+output accepts at most one take a cycle and raises the accept for its winner in
+the next cycle. The winner is picked by a round-robin tree of the same
+two-input cells as the scheduler trees (``pza_rr_arb``), so a reader that keeps
+taking for one output is accepted within nine accepts. A refused reader can
+take a booking of another output in the next cycle, and it can raise a second
+take before it sees the accept of the first, as long as the two are for
+different outputs. An accepted take joins the tail of its output's crossing
+order and the tail of its ingress's route FIFO in the same cycle. Both ends
+therefore follow one order of accept cycles, and no cycle of waits can form
+between outputs and readers.
+
+.. list-table:: Take ports of ``pza_xbar``
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``ingress_xbar_take``
+     - input
+     - One ``xbar_take_t`` per ingress: valid for one cycle, the egress, the
+       booked rows, the hold, the class and the data credits.
+   * - ``xbar_ingress_take_accept``
+     - output
+     - One bit per ingress, registered. Set in cycle t+1 when the take of
+       cycle t was accepted.
+   * - ``xbar_ingress_pending``
+     - output
+     - One ``xbar_pending_t`` per output, registered: cycles of accepted work
+       not yet crossed.
+   * - ``xbar_ingress_discard``
+     - output
+     - One bit per ingress. Qualifies ``xbar_ingress_ready``: the current
+       packet of the ingress is being discarded.
+   * - ``hotplug_xbar_down``
+     - input
+     - Registered port-down of each egress, the same signal that drains the
+       ordering queues.
+   * - ``xbar_egress_discard_valid``, ``xbar_egress_discard_class``,
+       ``xbar_egress_discard_credits``
+     - output
+     - Per egress, for one cycle: a take accepted while the egress was down,
+       with its class and data credits.
+   * - ``xbar_output_wait``
+     - output
+     - Per output: accepted takes are pending and no row moved in this
+       cycle. It is read only by the testbench.
+
+The hold of a take is the number of output cycles the packet will hold the
+path. The reader scales it for a cut-through packet from a slower source, so a
+packet from an x4 port to an x16 output holds four cycles a row, and it
+saturates at 255. The pending count of an output in cycle t is the sum of the
+holds of the takes accepted before t, less the cycles crossed before t. A cycle
+is crossed when the packet at the head of the crossing order moves a row, or
+has moved its first row and not yet its last. A packet is charged at most its
+hold, and what is left of its hold is removed with its last row, so the count
+is exact whether a packet crosses faster or slower than its hold. The count is
+kept wide enough for every staging row at the largest hold and is published
+saturated at 1,023. A reader can use it to prefer outputs that free within its
+lead.
+
+Crossing
+~~~~~~~~
+
+Each output serves its accepted takes in order through one nine-to-one select,
+held from a packet's first row to its last. A stall of a cut-through source
+holds the path, and the next accepted packet crosses in the cycle after the
+last row. The crossbar raises ``xbar_ingress_ready`` for a source when the
+packet at the head of its route FIFO holds its output's path, and the reader
+keeps a presented row until then. An accepted packet can move its first row in
+the second cycle after its take, which is the cycle after the accept.
+
+Down outputs
+~~~~~~~~~~~~
+
+While ``hotplug_xbar_down`` of an egress is asserted, its output accepts every
+take for it, one a cycle, and does not add the take to its crossing order. The
+route FIFO entry of the take is marked as a discard. When it reaches the head,
+``xbar_ingress_discard`` and ``xbar_ingress_ready`` are asserted together, the
+crossbar takes one row a cycle without holding a path, and the rows are dropped.
+The output returns the booked staging rows in the cycle of the accept and
+raises ``xbar_egress_discard_valid`` with the class and data credits, and the
+egress returns one header credit and the data credits to its partner count. No
+reader waits on a down egress. A take accepted before the egress went down
+crosses normally, and the egress handles it like any other TLP to a down port.
+
+The reader never releases a booking itself when its egress goes down. It takes
+the booking as usual and the output discards it, because a release in the
+reader would need a second return path for staging rows. A non-posted request
+discarded this way is answered with UR by the local-completion queue of its
+ingress (see Ingress transaction layer).
+
+Row hold and staging depth
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A row is held from the booking until the converter takes it. In an idle
 switch that is 11 cycles for the first row of a packet. A deeper booking list

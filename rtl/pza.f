@@ -36,6 +36,7 @@ rtl/sched/pza_sched_credit.sv
 rtl/sched/pza_sched_egress.sv
 rtl/sched/pza_sched.sv
 rtl/xbar/pza_xbar_pkg.sv
+rtl/xbar/pza_xbar_accept.sv
 rtl/xbar/pza_xbar_output.sv
 rtl/xbar/pza_xbar.sv
 rtl/egress/pza_egress_pkg.sv

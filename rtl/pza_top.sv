@@ -116,6 +116,15 @@ module pza_top
   xbar_side_t [NUM_PORTS-1:0] xbar_egress_side;
   port_mask_t egress_xbar_ready;
   logic [NUM_PORTS-1:0][4:0] xbar_sched_rows_free;
+  xbar_take_t [NUM_PORTS-1:0] ingress_xbar_take;
+  port_mask_t xbar_ingress_take_accept;
+  xbar_pending_t [NUM_PORTS-1:0] xbar_ingress_pending;
+  port_mask_t xbar_ingress_discard;
+  port_mask_t hotplug_xbar_down;
+  port_mask_t xbar_egress_discard_valid;
+  tlp_class_e [NUM_PORTS-1:0] xbar_egress_discard_class;
+  logic [NUM_PORTS-1:0][DATA_CREDIT_W-1:0] xbar_egress_discard_credits;
+  port_mask_t xbar_output_wait;
 
   // Scheduler
   sched_req_t [NUM_PORTS-1:0][NUM_PORTS-1:0] queue_sched_req;
@@ -441,6 +450,26 @@ module pza_top
     .sched_book(sched_book)
   );
 
+  // Take each booking as it is made, so outputs keep booking order and no
+  // output is seen down, until the readers raise takes of their own
+  always_comb begin
+    ingress_xbar_take = '0;
+    for (int egress = 0; egress < NUM_PORTS; egress++) begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (sched_book[egress].valid && sched_book[egress].requester == 4'(source)) begin
+          ingress_xbar_take[source].valid = 1'b1;
+          ingress_xbar_take[source].egress = port_t'(egress);
+          ingress_xbar_take[source].rows = sched_book[egress].rows;
+          ingress_xbar_take[source].hold = TAKE_HOLD_W'(sched_book[egress].rows);
+          ingress_xbar_take[source].tlp_class = sched_book[egress].tlp_class;
+          ingress_xbar_take[source].data_credits = sched_book[egress].data_credits;
+        end
+      end
+    end
+  end
+
+  assign hotplug_xbar_down = '0;
+
   pza_xbar u_xbar (
     .clk(clk),
     .rst_n(core_rst_n),
@@ -454,6 +483,15 @@ module pza_top
     .xbar_ingress_ready(xbar_ingress_ready),
     .sched_book(sched_book),
     .xbar_sched_rows_free(xbar_sched_rows_free),
+    .ingress_xbar_take(ingress_xbar_take),
+    .xbar_ingress_take_accept(xbar_ingress_take_accept),
+    .xbar_ingress_pending(xbar_ingress_pending),
+    .xbar_ingress_discard(xbar_ingress_discard),
+    .hotplug_xbar_down(hotplug_xbar_down),
+    .xbar_egress_discard_valid(xbar_egress_discard_valid),
+    .xbar_egress_discard_class(xbar_egress_discard_class),
+    .xbar_egress_discard_credits(xbar_egress_discard_credits),
+    .xbar_output_wait(xbar_output_wait),
     .xbar_egress_valid(xbar_egress_valid),
     .xbar_egress_data(xbar_egress_data),
     .xbar_egress_first(xbar_egress_first),
@@ -524,7 +562,14 @@ module pza_top
     cfg_slot_power_led[UPSTREAM_PORT],
     ingress_cfg_valid[NUM_PORTS-1:1],
     ingress_cfg_hdr[NUM_PORTS-1:1],
-    ingress_cfg_data[NUM_PORTS-1:1]
+    ingress_cfg_data[NUM_PORTS-1:1],
+    xbar_ingress_take_accept,
+    xbar_ingress_pending,
+    xbar_ingress_discard,
+    xbar_egress_discard_valid,
+    xbar_egress_discard_class,
+    xbar_egress_discard_credits,
+    xbar_output_wait
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

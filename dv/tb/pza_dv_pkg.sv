@@ -11,6 +11,7 @@ package pza_dv_pkg;
   `include "pza_dv_agents.svh"
   `include "pza_dv_apb.svh"
   `include "pza_dv_latency.svh"
+  `include "pza_dv_throughput.svh"
   `include "pza_dv_env.svh"
   `include "pza_test_base.svh"
   `include "tb_dv_selftest.svh"

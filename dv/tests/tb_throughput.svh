@@ -195,6 +195,8 @@ class tb_throughput extends pza_test_base;
       env.partners[p].tx_measuring = 1;
     end
     env.latency_split.measuring = 1;
+    throughput_split_clear();
+    throughput_measuring = 1;
     delivered_before = env.scoreboard.delivered;
     for (int chunk = 0; chunk < 10; chunk++) begin
       env.wait_cycles(measure_cycles / 10);
@@ -209,6 +211,7 @@ class tb_throughput extends pza_test_base;
       env.partners[p].tx_measuring = 0;
     end
     env.latency_split.measuring = 0;
+    throughput_measuring = 0;
     stop = 1;
 
     for (int p = 0; p <= last; p++) begin
@@ -234,6 +237,8 @@ class tb_throughput extends pza_test_base;
       env.fail("no TLP was delivered in the measured window");
     report_latency_split();
     report_slots(last);
+    if (throughput_split_report($sformatf("[%0d] %s:", env.cycle, name), last) != 0)
+      env.fail("a reader showed no known activity state in the measured window");
 
     progress("releasing owed completions and draining");
     for (int p = 0; p <= last; p++) env.agents[p].release_answers();

@@ -1,4 +1,4 @@
-// Crossbar with held paths
+// Crossbar with held paths in take order
 
 module pza_xbar
   import pza_pkg::*;
@@ -17,9 +17,22 @@ module pza_xbar
     input xbar_side_t [NUM_PORTS-1:0] ingress_xbar_side,
     output port_mask_t xbar_ingress_ready,
 
-    // Bookings set the paths
+    // Bookings reserve staging rows
     input sched_book_t [NUM_PORTS-1:0] sched_book,
     output logic [NUM_PORTS-1:0][ROWS_FREE_W-1:0] xbar_sched_rows_free,
+
+    // Takes set the crossing order
+    input xbar_take_t [NUM_PORTS-1:0] ingress_xbar_take,
+    output port_mask_t xbar_ingress_take_accept,
+    output xbar_pending_t [NUM_PORTS-1:0] xbar_ingress_pending,
+    output port_mask_t xbar_ingress_discard,
+
+    // Down outputs discard what they accept and return its partner credits
+    input port_mask_t hotplug_xbar_down,
+    output port_mask_t xbar_egress_discard_valid,
+    output tlp_class_e [NUM_PORTS-1:0] xbar_egress_discard_class,
+    output logic [NUM_PORTS-1:0][DATA_CREDIT_W-1:0] xbar_egress_discard_credits,
+    output port_mask_t xbar_output_wait,
 
     // Staged output per egress, converted to the egress slot width (low DWs used)
     output port_mask_t xbar_egress_valid,
@@ -33,16 +46,22 @@ module pza_xbar
 
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] book_match;
   port_mask_t output_book;
+  port_mask_t [NUM_PORTS-1:0] accept_grant_q;
+  port_mask_t accept_valid_q;
+  port_mask_t accept_discard_q;
+  port_t [NUM_PORTS-1:0] accept_source_q;
+  xbar_take_t [NUM_PORTS-1:0] accept_take_q;
   port_mask_t route_push;
-  port_t [NUM_PORTS-1:0] route_push_egress;
-  // The queue and the reader keep each ingress within its bookings, which the
-  // checker asserts, so the push handshake feeds only the checker.
+  xbar_route_t [NUM_PORTS-1:0] route_push_entry;
+  // Takes are bounded by the bookings of each ingress, which the checker
+  // asserts, so the push handshake feeds only the checker.
   /* verilator lint_off UNUSEDSIGNAL */
   port_mask_t route_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   port_mask_t route_valid;
-  port_t [NUM_PORTS-1:0] route_head;
+  xbar_route_t [NUM_PORTS-1:0] route_head;
   port_mask_t input_move;
+  port_mask_t input_cross;
   xbar_row_t [NUM_PORTS-1:0] input_row_q;
   port_mask_t path_valid;
   port_t [NUM_PORTS-1:0] path_source;
@@ -58,50 +77,80 @@ module pza_xbar
     assign output_book[egress] = |book_match[egress];
   end
 
-  // Keep each ingress's bookings in accept order
+  // Accept one take per output and cycle
+  for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_accept
+    pza_xbar_accept #(
+        .EGRESS(egress)
+    ) u_accept (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .ingress_xbar_take(ingress_xbar_take),
+        .egress_down      (hotplug_xbar_down[egress]),
+        .accept_grant_q   (accept_grant_q[egress]),
+        .accept_valid_q   (accept_valid_q[egress]),
+        .accept_discard_q (accept_discard_q[egress]),
+        .accept_source_q  (accept_source_q[egress]),
+        .accept_take_q    (accept_take_q[egress])
+    );
+
+    assign xbar_egress_discard_valid[egress]   = accept_valid_q[egress] && accept_discard_q[egress];
+    assign xbar_egress_discard_class[egress]   = accept_take_q[egress].tlp_class;
+    assign xbar_egress_discard_credits[egress] = accept_take_q[egress].data_credits;
+  end
+
+  // Keep each ingress's accepted takes in accept order
   for (genvar source = 0; source < NUM_PORTS; source++) begin : g_route
     always_comb begin
       route_push[source] = 1'b0;
-      route_push_egress[source] = '0;
+      route_push_entry[source] = '0;
       for (int egress = 0; egress < NUM_PORTS; egress++) begin
-        if (book_match[egress][source]) begin
+        if (accept_grant_q[egress][source]) begin
           route_push[source] = 1'b1;
-          route_push_egress[source] = port_t'(egress);
+          route_push_entry[source] = '{
+              discard: accept_discard_q[egress],
+              egress: port_t'(egress)
+          };
         end
       end
     end
 
+    assign xbar_ingress_take_accept[source] = route_push[source];
+
     pza_fifo #(
-        .WIDTH($bits(port_t)),
+        .WIDTH($bits(xbar_route_t)),
         .DEPTH(route_depth(source))
     ) u_route (
         .clk       (clk),
         .rst_n     (rst_n),
         .push_valid(route_push[source]),
         .push_ready(route_push_ready[source]),
-        .push_data (route_push_egress[source]),
+        .push_data (route_push_entry[source]),
         .pop_valid (route_valid[source]),
         .pop_ready (input_move[source] && ingress_xbar_last[source]),
         .pop_data  (route_head[source])
     );
 
-    // Let a row move when its packet holds the path of its output
+    // Let a row move when its packet holds the path of its output, or at once
+    // when its output is down
     always_comb begin
       xbar_ingress_ready[source] = 1'b0;
       for (int egress = 0; egress < NUM_PORTS; egress++) begin
-        if (route_head[source] == port_t'(egress)) begin
-          xbar_ingress_ready[source] = route_valid[source] && path_valid[egress] &&
-              path_source[egress] == port_t'(source);
+        if (route_head[source].egress == port_t'(egress)) begin
+          xbar_ingress_ready[source] = route_valid[source] && (route_head[source].discard ||
+              (path_valid[egress] && path_source[egress] == port_t'(source)));
         end
       end
     end
+
+    assign xbar_ingress_discard[source] = route_valid[source] && route_head[source].discard;
     assign input_move[source] = ingress_xbar_valid[source] && xbar_ingress_ready[source];
+    assign input_cross[source] = input_move[source] && !route_head[source].discard;
   end
 
   // Register the moved rows
   for (genvar source = 0; source < NUM_PORTS; source++) begin : g_input_reg
     always_ff @(posedge clk) begin
-      if (input_move[source]) begin
+      if (input_cross[source]) begin
         input_row_q[source] <= '{
             first: ingress_xbar_first[source],
             last: ingress_xbar_last[source],
@@ -119,7 +168,7 @@ module pza_xbar
       path_move[egress] = 1'b0;
       path_last[egress] = 1'b0;
       for (int source = 0; source < NUM_PORTS; source++) begin
-        if (input_move[source] && route_head[source] == port_t'(egress)) begin
+        if (input_cross[source] && route_head[source].egress == port_t'(egress)) begin
           path_move[egress] = 1'b1;
           path_last[egress] = ingress_xbar_last[source];
         end
@@ -136,9 +185,15 @@ module pza_xbar
         .rst_n         (rst_n),
         .egress_beat_dw(beat_dw(strap_lane_mode, egress)),
         .book_valid    (output_book[egress]),
-        .book_source   (port_t'(sched_book[egress].requester)),
         .book_rows     (sched_book[egress].rows),
         .rows_free     (xbar_sched_rows_free[egress]),
+        .accept_valid  (accept_valid_q[egress]),
+        .accept_discard(accept_discard_q[egress]),
+        .accept_source (accept_source_q[egress]),
+        .accept_rows   (accept_take_q[egress].rows),
+        .accept_hold   (accept_take_q[egress].hold),
+        .pending       (xbar_ingress_pending[egress]),
+        .output_wait   (xbar_output_wait[egress]),
         .path_valid    (path_valid[egress]),
         .path_source   (path_source[egress]),
         .path_move     (path_move[egress]),

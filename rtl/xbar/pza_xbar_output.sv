@@ -7,7 +7,8 @@ module pza_xbar_output
     parameter int unsigned SLOT = 0,
     localparam int unsigned ROWS = slot_staging_rows(SLOT),
     localparam int unsigned ORDER_DEPTH = 2 ** $clog2(ROWS),
-    localparam int unsigned RowW = $clog2(ROWS)
+    localparam int unsigned RowW = $clog2(ROWS),
+    localparam int unsigned PENDING_COUNT_W = pending_count_w(SLOT)
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,11 +16,23 @@ module pza_xbar_output
 
     // Bookings of this output
     input logic book_valid,
-    input port_t book_source,
+    // Bookings fit the staging, so the top bit is always clear and only the
+    // checker reads it.
+    /* verilator lint_off UNUSEDSIGNAL */
     input book_rows_t book_rows,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [ROWS_FREE_W-1:0] rows_free,
 
-    // Held path, the oldest booking not yet fully crossed
+    // Accepted takes, discarded while the egress is down
+    input logic accept_valid,
+    input logic accept_discard,
+    input port_t accept_source,
+    input book_rows_t accept_rows,
+    input logic [TAKE_HOLD_W-1:0] accept_hold,
+    output xbar_pending_t pending,
+    output logic output_wait,
+
+    // Held path, the oldest accepted take not yet fully crossed
     output logic path_valid,
     output port_t path_source,
     input logic path_move,
@@ -43,12 +56,22 @@ module pza_xbar_output
     return (row == row_t'(ROWS - 1)) ? '0 : row + 1'b1;
   endfunction
 
-  // Bookings fit the rows by construction, so the ready flag feeds only the
-  // bound checker.
+  // Every accepted take holds a booked row, so the order FIFO never fills and
+  // its ready flag feeds only the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic order_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  xbar_booking_t order_head;
+  logic order_push;
+  xbar_order_t order_entry;
+  xbar_order_t order_head;
+  logic path_crossing;
+  logic path_started_q;
+  logic [TAKE_HOLD_W-1:0] path_crossed_q;
+  logic [TAKE_HOLD_W-1:0] path_hold_left;
+  logic [TAKE_HOLD_W-1:0] pending_drop;
+  logic [PENDING_COUNT_W-1:0] pending_count_q;
+  logic [PENDING_COUNT_W-1:0] pending_count_next;
+  xbar_pending_t pending_q;
   book_rows_t path_sent_q;
   logic [ROWS_FREE_W-1:0] rows_unsent;
   logic write_valid_q;
@@ -80,16 +103,21 @@ module pza_xbar_output
   logic last_beat;
   logic beat_taken;
 
-  // Serve bookings in accept order
+  // Serve accepted takes in accept order
+  assign order_push = accept_valid && !accept_discard;
+  assign order_entry.source = accept_source;
+  assign order_entry.rows = accept_rows;
+  assign order_entry.hold = accept_hold;
+
   pza_fifo #(
-      .WIDTH($bits(xbar_booking_t)),
+      .WIDTH($bits(xbar_order_t)),
       .DEPTH(ORDER_DEPTH)
   ) u_order (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(book_valid),
+      .push_valid(order_push),
       .push_ready(order_push_ready),
-      .push_data ({book_source, book_rows}),
+      .push_data (order_entry),
       .pop_valid (path_valid),
       .pop_ready (path_move && path_last),
       .pop_data  (order_head)
@@ -108,6 +136,49 @@ module pza_xbar_output
       path_sent_q <= path_last ? '0 : path_sent_q + 1'b1;
     end
   end
+
+  // Count the cycles the crossing packet has held the path, from its first row
+  // to its last, and drop what is left of its hold with the last row
+  assign path_crossing = path_move || path_started_q;
+  assign path_hold_left = (order_head.hold > path_crossed_q) ? order_head.hold - path_crossed_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      path_started_q <= 1'b0;
+      path_crossed_q <= '0;
+    end else if (path_crossing) begin
+      path_started_q <= !(path_move && path_last);
+      path_crossed_q <= (path_move && path_last) ? '0 :
+          path_crossed_q + TAKE_HOLD_W'(path_crossed_q != '1);
+    end
+  end
+
+  always_comb begin
+    pending_drop = '0;
+    if (path_move && path_last) begin
+      pending_drop = path_hold_left;
+    end else if (path_crossing && path_hold_left != '0) begin
+      pending_drop = TAKE_HOLD_W'(1);
+    end
+  end
+
+  // Publish the pending cycles, saturated
+  assign pending_count_next = pending_count_q + (order_push ? PENDING_COUNT_W'(accept_hold) : '0) -
+      PENDING_COUNT_W'(pending_drop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_count_q <= '0;
+      pending_q <= '0;
+    end else if (order_push || path_crossing) begin
+      pending_count_q <= pending_count_next;
+      pending_q <= (pending_count_next > PENDING_COUNT_W'(2 ** XBAR_PENDING_W - 1)) ? '1 :
+          XBAR_PENDING_W'(pending_count_next);
+    end
+  end
+
+  assign pending = pending_q;
+  assign output_wait = path_valid && !path_move;
 
   // Select the path source one cycle later, behind the input register. The
   // select is kept one-hot so that the 1,024-bit row select is an AND-OR.
@@ -192,14 +263,15 @@ module pza_xbar_output
 
   // Count free rows, booked rows count as used. Rows are given back a cycle
   // late, which only delays a booking, to keep the crossing handshake and the
-  // RAM read enable out of the adder.
+  // RAM read enable out of the adder. A discarded take returns all its rows.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_valid_q <= 1'b0;
       release_rows_q  <= '0;
     end else begin
-      release_valid_q <= read_enable || (path_move && path_last);
-      release_rows_q  <= ROWS_FREE_W'(read_enable) + ((path_move && path_last) ? rows_unsent : '0);
+      release_valid_q <= read_enable || (path_move && path_last) || (accept_valid && accept_discard);
+      release_rows_q  <= ROWS_FREE_W'(read_enable) + ((path_move && path_last) ? rows_unsent : '0) +
+          ((accept_valid && accept_discard) ? ROWS_FREE_W'(accept_rows) : '0);
     end
   end
 

@@ -13,6 +13,7 @@ module pza_xbar_output_checker
     input logic book_valid,
     input book_rows_t book_rows,
     input logic [ROWS_FREE_W-1:0] rows_free_q,
+    input logic order_push,
     input logic order_push_ready,
     input logic path_valid,
     input logic path_move,
@@ -39,12 +40,12 @@ module pza_xbar_output_checker
       book_valid |-> book_rows != '0 && ROWS_FREE_W'(book_rows) <= rows_free_q);
 
   a_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n) book_valid |-> order_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) order_push |-> order_push_ready);
 
   a_rows_free_bound :
   assert property (@(posedge clk) disable iff (!rst_n) rows_free_q <= ROWS_FREE_W'(ROWS));
 
-  // Rows move only on a booked path, never more than booked
+  // Rows move only on an accepted path, never more than booked
   a_move_booked :
   assert property (@(posedge clk) disable iff (!rst_n) path_move |-> path_valid);
 
@@ -153,6 +154,7 @@ bind pza_xbar_output pza_xbar_output_checker #(
     .book_valid      (book_valid),
     .book_rows       (book_rows),
     .rows_free_q     (rows_free_q),
+    .order_push      (order_push),
     .order_push_ready(order_push_ready),
     .path_valid      (path_valid),
     .path_move       (path_move),

@@ -35,10 +35,23 @@ package pza_xbar_pkg;
     logic [MAX_BITS-1:0] data;
   } xbar_row_t;
 
-  // Packet booked at an output, in booking order
+  // Packet accepted at an output, in accept order
   typedef struct packed {
     port_t source;
     book_rows_t rows;
-  } xbar_booking_t;
+    logic [TAKE_HOLD_W-1:0] hold;
+  } xbar_order_t;
+
+  // Accepted take of one ingress, in accept order
+  typedef struct packed {
+    logic  discard;
+    port_t egress;
+  } xbar_route_t;
+
+  // Exact pending count of an output, wide enough for every row of its staging
+  // to be taken at the largest hold
+  function automatic int unsigned pending_count_w(int unsigned slot);
+    return $clog2(slot_staging_rows(slot) * (2 ** TAKE_HOLD_W - 1) + 1);
+  endfunction
 
 endpackage

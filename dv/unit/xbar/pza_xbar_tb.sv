@@ -27,7 +27,7 @@ module pza_xbar_tb;
   pza_xbar_bench #(
       .MODE(LANE_MODE_X8),
       .SEED(2),
-      .RESET_AT(250)
+      .RESET_AT(600)
   ) u_x8 (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -47,7 +47,7 @@ module pza_xbar_tb;
 
   // Reset, run every strap, report
   initial begin
-    $display("pza_xbar_tb: x16, x8 and x4 straps with random bookings");
+    $display("pza_xbar_tb: x16, x8 and x4 straps with directed and random takes");
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     fork
@@ -63,7 +63,8 @@ module pza_xbar_tb;
     total_errors = 0;
     for (int index = 0; index < Benches; index++) total_errors += bench_errors[index];
     if (total_errors == 0) begin
-      $display("PASS pza_xbar_tb: every packet staged, converted and delivered in booking order");
+      $display(
+          "PASS pza_xbar_tb: every take accepted as modeled, every packet delivered in accept order or discarded");
     end else begin
       $display("FAIL pza_xbar_tb: %0d errors", total_errors);
       $fatal(1);
