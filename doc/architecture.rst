@@ -191,20 +191,83 @@ When a transfer and a release both wait, the reader takes them in turn, and it
 alternates drains with drops in the same way.
 
 The reader holds up to ``slot_bookings(SLOT) - handover_bookings(SLOT)``
-transfers that it has taken and not yet crossed (8 at slots 0 to 2 and 7 at
-slots 3 to 8), and the ordering queue holds the other four at slots 0 to 2 and
-three elsewhere.
+bookings that it has taken from the ordering queue and not yet crossed (8 at
+slots 0 to 2 and 7 at slots 3 to 8), and the ordering queue holds the other
+four at slots 0 to 2 and three elsewhere. The bookings wait in the reader in
+accept order, and the reader takes them toward their crossbar outputs in the
+order that keeps the crossbar busy. The crossing order is set by these takes,
+not by the bookings.
+
+A take (``ingress_xbar_take``) asks the output of one egress to append the
+oldest booking of that egress to its crossing order. It carries the egress,
+the rows, the hold, the class and the data credits as booked. The hold is the
+number of output cycles the packet will hold the path. It equals the rows for
+a stored packet or a source as fast as the crossbar row rate, and the rows
+times the source's row period for a cut-through packet from a slower trained
+source, saturating at 255. The row period is rounded up to a power of two. The
+output answers with ``xbar_ingress_take_accept`` one cycle later and publishes,
+registered, the cycles of accepted work it has not yet crossed
+(``xbar_ingress_pending``).
+
+The reader takes only for an output whose pending work is no larger than its
+own accepted rows not yet crossed plus its lead of 7 cycles, oldest booking
+first. The booking handed over in a cycle can be taken in that cycle. When
+bookings have waited 16 cycles without a take, every output counts as near, so
+that a reader with a short lead is not starved by readers that keep an output
+full. The choice is worked out from flops both as if the take in flight was
+accepted and as if it was refused, and the registered accept only selects
+between the two. After an accept the next booking of the same egress can be
+taken at once, so one egress can be taken every cycle. After a refusal the
+refused booking is not offered in the next cycle, so that take goes to another
+egress. A take enters the reader's walk as a job in the cycle it is raised, so
+the header read overlaps the accept, and the job is dropped in the next cycle
+if the take was refused. The reader presents the rows of its accepted takes in
+accept order, one packet after another.
+
 Its walk queue has two entries more than its bookings, so releases still enter
 while transfers fill their share. ``ingress_queue_xfer_lead`` is high while the
 newest transfer taken is stored and no transfer waits untaken. It counts no
 bookings, because the queue and the reader each bound their own share.
 
-The first group row of a stored transfer is fetched as the transfer is taken,
-or in the next cycle, ahead of its walk entry. This is allowed only once every
-older job has all its rows fetched, because rows reach the read stage in job
-order. A job that enters an empty fetch stage is fetched in the cycle it is
-pushed. Back-to-back bookings therefore reach the crossbar with no idle cycle
-between them.
+The first group row of a stored transfer is fetched in the cycle after its
+take, once the accept is known, ahead of its walk entry. This is allowed only
+once every older job has all its rows fetched, because rows reach the read
+stage in job order. A job that enters an empty fetch stage is fetched in the
+cycle it is pushed. Back-to-back bookings therefore reach the crossbar with no
+idle cycle between them.
+
+A booking whose egress goes down is taken like any other. A down output accepts
+takes at once, discards their rows and returns their staging rows and credits,
+so no reader waits on a down egress and staging rows have one return path. The
+reader does not release such bookings itself, because that would need a second
+return path for staging rows. The crossbar raises ``xbar_ingress_discard`` with
+``xbar_ingress_ready`` for the rows it discards. When the last row of a good
+non-posted request is discarded, the reader passes the request's descriptor to
+its own ordering queue (``ingress_queue_ur_valid`` and
+``ingress_queue_ur_desc``), which answers it with UR through its UR path. The
+discard is noted at the first row, and a request that ends bad is not answered.
+The last row of a request waits while that two-entry FIFO is full.
+
+The reader reports its activity in every cycle on ``ingress_reader_state`` for
+the throughput tests.
+
+.. list-table:: Reader activity
+   :header-rows: 1
+   :widths: 30 70
+
+   * - State
+     - Cycle
+   * - ``READER_CROSSING``
+     - A row moved into the crossbar.
+   * - ``READER_RELEASING``
+     - A release step freed storage.
+   * - ``READER_WAIT_OUTPUT``
+     - A row waits for ``xbar_ingress_ready``, or bookings wait and no accepted
+       take is ahead of them.
+   * - ``READER_WAIT_INSIDE``
+     - Accepted takes or releases wait on the reader's own pipeline.
+   * - ``READER_IDLE``
+     - No booking, take or release waits.
 
 A TLP whose payload starts inside a group row shares that row with the TLP
 before it in the stream. The fetch remembers the last row it issued, and stage
@@ -259,6 +322,11 @@ bookings.
      - 46
      - 46
      - 46
+   * - 16 writes of 128 or 256 bytes to two egresses in turn, and 8 released
+       ones (20 rows, 10 steps)
+     - 28
+     - 28
+     - 28
 
 Each walk entry of the reader keeps its own copy of its header's end status.
 The store shows the status row that it writes in each header bank, and the

@@ -24,6 +24,8 @@ rtl/ingress/pza_ingress_reader_fetch.sv
 rtl/ingress/pza_ingress_reader_release.sv
 rtl/ingress/pza_ingress_reader_output.sv
 rtl/ingress/pza_ingress_reader_start.sv
+rtl/ingress/pza_ingress_reader_step.sv
+rtl/ingress/pza_ingress_reader_take.sv
 rtl/ingress/pza_ingress_reader.sv
 rtl/ingress/pza_ingress_credit.sv
 rtl/ingress/pza_ingress.sv

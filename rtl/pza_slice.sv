@@ -168,6 +168,26 @@ module pza_slice
   cpl_gen_t queue_egress_ur;
   logic egress_queue_ur_ready;
 
+  // Reader takes. Until the crossbar accepts takes, every take is accepted in the
+  // next cycle and no output reports work, so bookings cross in accept order.
+  logic xbar_ingress_take_accept;
+  // The stand-in looks at the take's valid only, and nothing reads the reader state
+  // or the UR port yet, because no output discards
+  /* verilator lint_off UNUSEDSIGNAL */
+  xbar_take_t ingress_xbar_take;
+  reader_state_e ingress_reader_state;
+  logic ingress_queue_ur_valid;
+  desc_t ingress_queue_ur_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xbar_ingress_take_accept <= 1'b0;
+    end else begin
+      xbar_ingress_take_accept <= ingress_xbar_take.valid;
+    end
+  end
+
   // Narrow the slot's share of the pooled banks
   replay_mem_req_t [QUADS-1:0] link_replay_mem_req_used;
   rx_mem_req_t [QUADS-1:0] ingress_rx_mem_req_used;
@@ -339,6 +359,14 @@ module pza_slice
     .ingress_xbar_bad_end(ingress_xbar_bad_end),
     .ingress_xbar_side(ingress_xbar_side),
     .xbar_ingress_ready(xbar_ingress_ready),
+    .xbar_ingress_discard(1'b0),
+    .ingress_xbar_take(ingress_xbar_take),
+    .xbar_ingress_take_accept(xbar_ingress_take_accept),
+    .xbar_ingress_pending('0),
+    .ingress_reader_state(ingress_reader_state),
+    .ingress_queue_ur_valid(ingress_queue_ur_valid),
+    .ingress_queue_ur_desc(ingress_queue_ur_desc),
+    .queue_ingress_ur_ready(1'b1),
     .ingress_tracker_cpl_valid(ingress_tracker_cpl_valid),
     .ingress_tracker_cpl_requester_id(ingress_tracker_cpl_requester_id),
     .ingress_tracker_cpl_tag(ingress_tracker_cpl_tag),

@@ -77,6 +77,18 @@ module pza_ingress
     output logic ingress_xbar_bad_end,
     output xbar_side_t ingress_xbar_side,
     input logic xbar_ingress_ready,
+    input logic xbar_ingress_discard,
+
+    // Takes of bookings
+    output xbar_take_t ingress_xbar_take,
+    input logic xbar_ingress_take_accept,
+    input xbar_pending_t [NUM_PORTS-1:0] xbar_ingress_pending,
+    output reader_state_e ingress_reader_state,
+
+    // Non-posted requests discarded at a down output
+    output logic  ingress_queue_ur_valid,
+    output desc_t ingress_queue_ur_desc,
+    input  logic  queue_ingress_ur_ready,
 
     // Completions that passed the data link checks, for the tracker
     output logic ingress_tracker_cpl_valid,
@@ -343,6 +355,7 @@ module pza_ingress
       .check_reader_free_hdr_index  (check_free_hdr_index),
       .check_reader_free_group_index(check_free_group_index),
       .cfg_route_table              (cfg_route_table),
+      .source_bandwidth             (route_state.bandwidth[SLOT]),
       .store_end_status             (end_status),
       .store_status_write           (status_write),
       .store_status_row             (status_row),
@@ -388,7 +401,15 @@ module pza_ingress
       .ingress_xbar_last            (ingress_xbar_last),
       .ingress_xbar_bad_end         (ingress_xbar_bad_end),
       .ingress_xbar_side            (ingress_xbar_side),
-      .xbar_ingress_ready           (xbar_ingress_ready)
+      .xbar_ingress_ready           (xbar_ingress_ready),
+      .xbar_ingress_discard         (xbar_ingress_discard),
+      .ingress_xbar_take            (ingress_xbar_take),
+      .xbar_ingress_take_accept     (xbar_ingress_take_accept),
+      .xbar_ingress_pending         (xbar_ingress_pending),
+      .ingress_queue_ur_valid       (ingress_queue_ur_valid),
+      .ingress_queue_ur_desc        (ingress_queue_ur_desc),
+      .queue_ingress_ur_ready       (queue_ingress_ur_ready),
+      .ingress_reader_state         (ingress_reader_state)
   );
 
   // Credits

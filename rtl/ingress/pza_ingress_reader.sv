@@ -27,8 +27,9 @@ module pza_ingress_reader
     input hdr_index_t check_reader_free_hdr_index,
     input group_index_t check_reader_free_group_index,
 
-    // Bridge IDs
+    // Bridge IDs and this port's trained bandwidth
     input route_table_t cfg_route_table,
+    input bandwidth_t   source_bandwidth,
 
     // Write side state
     input end_status_t [2**$clog2(HEADERS)-1:0] store_end_status,
@@ -86,7 +87,21 @@ module pza_ingress_reader
     output logic ingress_xbar_last,
     output logic ingress_xbar_bad_end,
     output xbar_side_t ingress_xbar_side,
-    input logic xbar_ingress_ready
+    input logic xbar_ingress_ready,
+    input logic xbar_ingress_discard,
+
+    // Takes of bookings
+    output xbar_take_t ingress_xbar_take,
+    input logic xbar_ingress_take_accept,
+    input xbar_pending_t [NUM_PORTS-1:0] xbar_ingress_pending,
+
+    // Non-posted requests discarded at a down output
+    output logic  ingress_queue_ur_valid,
+    output desc_t ingress_queue_ur_desc,
+    input  logic  queue_ingress_ur_ready,
+
+    // Activity of this cycle
+    output reader_state_e ingress_reader_state
 );
 
   // Bookings are split between the queue hand-over and the reader. Two walk
@@ -95,7 +110,6 @@ module pza_ingress_reader
   localparam int unsigned JOBS = READER_BOOKINGS + 2;
   localparam int unsigned JOB_W = $clog2(JOBS);
   localparam int unsigned JOB_COUNT_W = $clog2(JOBS + 1);
-  localparam int unsigned CROSSING_W = $clog2(READER_BOOKINGS + 1);
   localparam int unsigned HEADER_INDEX_W = $clog2(HEADERS);
   localparam int unsigned RELEASE_QUEUE = 2 ** HEADER_INDEX_W;
 
@@ -126,7 +140,10 @@ module pza_ingress_reader
   logic walk_pop;
   logic fetch_next_job;
   logic transfer_take;
-  logic transfer_room;
+  logic take_candidate;
+  desc_t take_desc;
+  logic take_allowed;
+  logic take_accepted;
   logic job_take;
   // Only the index and kind of a taken job are used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -181,10 +198,11 @@ module pza_ingress_reader
   ) u_start (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .queue_ingress_xfer_valid(queue_ingress_xfer_valid),
-      .queue_ingress_xfer_desc (queue_ingress_xfer_desc),
-      .ingress_queue_xfer_ready(ingress_queue_xfer_ready),
-      .transfer_room           (transfer_room),
+      .queue_ingress_xfer_valid(take_candidate),
+      .queue_ingress_xfer_desc (take_desc),
+      .ingress_queue_xfer_ready(take_allowed),
+      .transfer_room           (1'b1),
+      .transfer_accept         (take_accepted),
       .queue_ingress_free_valid(queue_ingress_free_valid),
       .queue_ingress_free_desc (queue_ingress_free_desc),
       .ingress_queue_free_ready(ingress_queue_free_ready),
@@ -360,7 +378,6 @@ module pza_ingress_reader
   end
 
   // Fetch a job entering an empty fetch stage in the cycle it is pushed
-  end_status_t take_status;
   logic target_bypass;
   logic target_valid;
   // The fetch uses only the row fields of its job
@@ -369,7 +386,6 @@ module pza_ingress_reader
   /* verilator lint_on UNUSEDSIGNAL */
   end_status_t target_status;
 
-  assign take_status = end_status[HEADER_INDEX_W'(queue_ingress_xfer_desc.hdr_index)];
   assign start_status = start_update_q ? start_next_q : start_held_q;
   assign target_bypass = (fetch_pending_q == '0);
   assign target_valid = fetch_valid || walk_push;
@@ -395,72 +411,48 @@ module pza_ingress_reader
     end
   end
 
-  // Fetch the first group row of a stored transfer ahead of its walk entry,
-  // as it is taken or one cycle later. Every older job must have all its rows
-  // fetched by then, because rows reach stage A in job order.
-  logic take_stored;
-  logic take_zero_rows;
-  logic take_single_granule;
-  logic take_many_rows;
+  // Fetch the first group row of a stored transfer ahead of its walk entry, in
+  // the cycle after it is taken, once its take is known to be accepted. Every
+  // older job must have all its rows fetched by then, because rows reach stage
+  // A in job order.
   logic stage_valid_q;
+  logic stage_rows_q;
   logic stage_many_rows_q;
-  logic stage_skipped_q;
-  logic early_skip;
-  logic stage_stored_q;
-  logic stage_zero_rows_q;
-  logic stage_single_granule_q;
-  logic stage_fetched_q;
   group_index_t stage_group_index_q;
+  end_status_t stage_status;
+  logic early_skip;
   logic fetch_free;
   logic fetch_clear;
-  logic stage_done;
   logic stage_early;
-  logic take_early;
   logic early_issue;
-
-  assign take_stored = transfer_take && !queue_ingress_xfer_desc.synthesized &&
-      take_status.done && !status_bad(
-      take_status
-  );
-  assign take_zero_rows = queue_ingress_xfer_desc.synthesized ||
-      (take_stored && queue_ingress_xfer_desc.payload_dw == '0);
-  assign take_single_granule = queue_ingress_xfer_desc.payload_dw <= 11'd4;
-  assign take_many_rows = queue_ingress_xfer_desc.payload_dw > 11'd32;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q   <= 1'b0;
-      stage_fetched_q <= 1'b0;
-      stage_skipped_q <= 1'b0;
       start_fetched_q <= 1'b0;
       start_skipped_q <= 1'b0;
     end else begin
-      stage_valid_q <= job_take;
-      stage_fetched_q <= job_take && take_early && early_issue;
-      stage_skipped_q <= job_take && take_early && early_issue && early_skip;
-      start_fetched_q <= stage_valid_q && (stage_fetched_q || (stage_early && early_issue));
-      start_skipped_q <= stage_valid_q &&
-          (stage_skipped_q || (stage_early && early_issue && early_skip));
+      stage_valid_q   <= job_take;
+      start_fetched_q <= stage_early && early_issue;
+      start_skipped_q <= stage_early && early_issue && early_skip;
     end
   end
 
   always_ff @(posedge clk) begin
     if (job_take) begin
-      stage_stored_q <= take_stored && queue_ingress_xfer_desc.payload_dw != '0;
-      stage_zero_rows_q <= transfer_take && take_zero_rows;
-      stage_single_granule_q <= take_single_granule;
-      stage_many_rows_q <= take_many_rows;
-      stage_group_index_q <= queue_ingress_xfer_desc.group_index;
+      stage_rows_q <= transfer_take && !take_desc.synthesized && take_desc.payload_dw != '0;
+      stage_many_rows_q <= take_desc.payload_dw > 11'd32;
+      stage_group_index_q <= take_desc.group_index;
     end
   end
 
+  assign stage_status = end_status[HEADER_INDEX_W'(stage_index_q)];
   assign fetch_clear = fetch_free &&
       (fetch_pending_q == '0 || (fetch_pending_q == JOB_COUNT_W'(1) && !walk_push));
-  assign stage_done = !stage_valid_q || stage_zero_rows_q ||
-      (stage_fetched_q && stage_single_granule_q);
-  assign stage_early = fetch_clear && stage_valid_q && !stage_fetched_q && stage_stored_q;
-  assign take_early = fetch_clear && !stage_early && stage_done && take_stored &&
-      queue_ingress_xfer_desc.payload_dw != '0;
+  assign stage_early = fetch_clear && stage_valid_q && stage_rows_q && take_accepted &&
+      stage_status.done && !status_bad(
+      stage_status
+  );
 
   // Stage F: fetch group rows in order, one per cycle
   logic [1:0] row_pop_count;
@@ -490,9 +482,9 @@ module pza_ingress_reader
       .fetch_skipped(target_job.skipped),
       .fetch_next_job(fetch_next_job),
       .fetch_free(fetch_free),
-      .early_valid(stage_early || take_early),
-      .early_group_index(stage_early ? stage_group_index_q : queue_ingress_xfer_desc.group_index),
-      .early_many_rows(stage_early ? stage_many_rows_q : take_many_rows),
+      .early_valid(stage_early),
+      .early_group_index(stage_group_index_q),
+      .early_many_rows(stage_many_rows_q),
       .early_issue(early_issue),
       .early_skip(early_skip),
       .row_free_valid(row_free_valid),
@@ -517,219 +509,69 @@ module pza_ingress_reader
       .row_head_complete(row_head_complete)
   );
 
-  // Rows ready for the read stage
-  typedef struct packed {
-    group_index_t index;
-    logic complete;
-    group_row_t entries;
-  } fetched_row_t;
-
-  fetched_row_t [1:0] row_fifo_q;
-
-  for (genvar entry = 0; entry < 2; entry++) begin : g_row_head
-    assign row_fifo_q[entry] = '{
-            index: row_head_index[entry],
-            complete: row_head_complete[entry],
-            entries: row_head_entries[entry]
-        };
-  end
-
   // Stage A: one crossbar row or one free step per cycle
-  granule_count_t out_index_q;
-  logic carry_valid_q;
-  fetched_row_t carry_row_q;
-  logic head_aborted_q;
-  logic head_sent_q;
-
-  logic head_known;
-  granule_count_t head_granules;
-  granule_count_t head_outputs;
-  logic [SUB_BANK_W-1:0] s0;
-  logic head_bad;
-  logic head_transfer;
-
-  assign s0 = head_job.first_bank;
-  assign head_bad = !head_job.job.desc.synthesized && status_bad(head_status);
-  assign head_transfer = head_job.job.transfer && !head_aborted_q;
-
-  always_comb begin
-    if (head_job.job.desc.synthesized) begin
-      head_known = 1'b1;
-      head_granules = '0;
-    end else if (!head_transfer) begin
-      head_known = head_job.actual_valid;
-      head_granules = head_job.actual;
-    end else begin
-      head_known = 1'b1;
-      head_granules = head_job.expected;
-    end
-    head_outputs = granule_count_t'((10'(head_granules) + 10'd7) >> 3);
-  end
-
-  // Keep the last row popped. A job that starts in that row uses it again,
-  // as the fetch skipped it by the same rule.
-  logic last_pop_valid_q;
-  fetched_row_t last_pop_q;
-  logic reuse_first;
-  logic carry_now;
-
-  assign reuse_first = (out_index_q == '0) && last_pop_valid_q && last_pop_q.complete &&
-      (last_pop_q.index == head_job.job.desc.group_index);
-  assign carry_now = carry_valid_q || reuse_first;
-
-  // Rows of the current output
-  logic lo_needed;
-  // Only the last row popped keeps its complete flag
-  /* verilator lint_off UNUSEDSIGNAL */
-  fetched_row_t hi_row;
-  fetched_row_t lo_row;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic rows_ready;
-  logic [1:0] pops_needed;
-  logic last_output;
-  logic [GRANULE_COUNT_W+1:0] out_start;
-
-  always_comb begin
-    out_start = (GRANULE_COUNT_W + 2)'(out_index_q) << 3;
-    lo_needed = (s0 != '0) && ((GRANULE_COUNT_W + 2)'(head_granules) > out_start + 11'd8 - 11'(s0));
-    if (carry_valid_q) begin
-      hi_row = carry_row_q;
-    end else if (reuse_first) begin
-      hi_row = last_pop_q;
-    end else begin
-      hi_row = row_fifo_q[0];
-    end
-    lo_row = carry_now ? row_fifo_q[0] : row_fifo_q[1];
-    pops_needed = 2'(!carry_now) + 2'(lo_needed);
-    rows_ready = (row_fifo_count_q >= 3'(pops_needed));
-    last_output = (out_index_q + 1'b1 >= head_outputs);
-  end
-
-  // Decide the step
   logic output_room;
   logic output_moved_last;
   logic step_output;
   logic step_free;
   logic step_abort;
   logic step_header_only;
-  logic step_finish;
-  logic finish_now;
   logic job_done;
+  logic head_bad;
+  logic head_sent_q;
   logic release_now;
-
-  always_comb begin
-    step_output = 1'b0;
-    step_free = 1'b0;
-    step_abort = 1'b0;
-    step_header_only = 1'b0;
-    step_finish = 1'b0;
-    row_pop_count = '0;
-    if (head_valid && head_known) begin
-      if (head_transfer && !head_job.job.desc.synthesized && head_bad) begin
-        // The TLP ended bad: close the packet and keep freeing
-        step_abort = output_room;
-      end else if (out_index_q < head_outputs) begin
-        if (rows_ready && (!last_output || head_status.done || !head_transfer) &&
-            (output_room || !head_transfer)) begin
-          step_output = head_transfer;
-          step_free = !head_transfer;
-          row_pop_count = pops_needed;
-        end
-      end else if (head_transfer && !head_sent_q) begin
-        step_header_only = output_room && (head_status.done || head_job.job.desc.synthesized);
-      end else if (!head_job.job.release_storage || head_status.done) begin
-        step_finish = 1'b1;
-      end
-    end
-  end
-
-  assign release_now = head_job.job.release_storage;
-
-  // Retire the job with its last row when nothing is left to wait for
-  assign finish_now = step_header_only ||
-      ((step_output || step_free) && last_output && (!release_now || head_status.done));
-  assign job_done = step_finish || finish_now;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_index_q <= '0;
-      carry_valid_q <= 1'b0;
-      head_aborted_q <= 1'b0;
-      head_sent_q <= 1'b0;
-    end else begin
-      if (step_output || step_free) begin
-        out_index_q   <= out_index_q + 1'b1;
-        carry_valid_q <= lo_needed && !last_output;
-        head_sent_q   <= 1'b1;
-      end
-      if (step_header_only) begin
-        head_sent_q <= 1'b1;
-      end
-      if (step_abort) begin
-        head_aborted_q <= 1'b1;
-        head_sent_q <= 1'b1;
-      end
-      if (job_done) begin
-        out_index_q <= '0;
-        carry_valid_q <= 1'b0;
-        head_aborted_q <= 1'b0;
-        head_sent_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if ((step_output || step_free) && lo_needed) begin
-      carry_row_q <= lo_row;
-    end
-  end
-
-  // Track the last row popped, and forget it once the row is returned
-  fetched_row_t popped_row;
-  logic popped_freed;
-  logic last_freed;
-
-  assign popped_row = (row_pop_count == 2'd2) ? row_fifo_q[1] : row_fifo_q[0];
-  assign popped_freed = (row_free_valid[0] && row_free_index[0] == popped_row.index) ||
-      (row_free_valid[1] && row_free_index[1] == popped_row.index);
-  assign last_freed = (row_free_valid[0] && row_free_index[0] == last_pop_q.index) ||
-      (row_free_valid[1] && row_free_index[1] == last_pop_q.index);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_pop_valid_q <= 1'b0;
-    end else if (row_pop_count != '0) begin
-      last_pop_valid_q <= !popped_freed;
-    end else if (last_freed) begin
-      last_pop_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (row_pop_count != '0) begin
-      last_pop_q <= popped_row;
-    end
-  end
-
-  assign walk_pop = job_done;
-
-  // Granules of the current output by sub-bank
+  granule_count_t head_granules;
+  granule_count_t out_index_q;
+  logic [GRANULE_COUNT_W+1:0] out_start;
+  logic last_output;
+  logic lo_needed;
+  group_index_t hi_index;
+  group_index_t lo_index;
   logic [SUB_BANKS-1:0] granule_used;
   granule_addr_t [SUB_BANKS-1:0] granule_address;
 
-  always_comb begin
-    for (int unsigned bank = 0; bank < SUB_BANKS; bank++) begin
-      logic [GRANULE_COUNT_W+1:0] index;
-      if (3'(bank) >= s0) begin
-        index = out_start + 11'(bank) - 11'(s0);
-        granule_address[bank] = hi_row.entries[bank];
-      end else begin
-        index = out_start + 11'd8 + 11'(bank) - 11'(s0);
-        granule_address[bank] = lo_row.entries[bank];
-      end
-      granule_used[bank] = (index < (GRANULE_COUNT_W + 2)'(head_granules));
-    end
-  end
+  pza_ingress_reader_step u_step (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .head_valid          (head_valid),
+      .head_is_transfer    (head_job.job.transfer),
+      .head_synthesized    (head_job.job.desc.synthesized),
+      .head_release_storage(head_job.job.release_storage),
+      .head_group_index    (head_job.job.desc.group_index),
+      .head_first_bank     (head_job.first_bank),
+      .head_expected       (head_job.expected),
+      .head_actual         (head_job.actual),
+      .head_actual_valid   (head_job.actual_valid),
+      .head_done           (head_status.done),
+      .head_status_bad     (status_bad(head_status)),
+      .row_count           (row_fifo_count_q),
+      .row_head_index      (row_head_index),
+      .row_head_entries    (row_head_entries),
+      .row_head_complete   (row_head_complete),
+      .row_pop_count       (row_pop_count),
+      .row_free_valid      (row_free_valid),
+      .row_free_index      (row_free_index),
+      .output_room         (output_room),
+      .step_output         (step_output),
+      .step_free           (step_free),
+      .step_abort          (step_abort),
+      .step_header_only    (step_header_only),
+      .job_done            (job_done),
+      .head_bad            (head_bad),
+      .head_sent_q         (head_sent_q),
+      .head_granules       (head_granules),
+      .out_index_q         (out_index_q),
+      .out_start           (out_start),
+      .last_output         (last_output),
+      .lo_needed           (lo_needed),
+      .hi_index            (hi_index),
+      .lo_index            (lo_index),
+      .granule_used        (granule_used),
+      .granule_address     (granule_address)
+  );
+
+  assign release_now = head_job.job.release_storage;
+  assign walk_pop = job_done;
 
   // Read payload of crossbar rows
   always_ff @(posedge clk or negedge rst_n) begin
@@ -755,11 +597,11 @@ module pza_ingress_reader
       .step_release             ((step_output || step_free) && release_now),
       .granule_used             (granule_used),
       .granule_address          (granule_address),
-      .hi_index                 (hi_row.index),
-      .lo_index                 (lo_row.index),
+      .hi_index                 (hi_index),
+      .lo_index                 (lo_index),
       .lo_needed                (lo_needed),
       .last_output              (last_output),
-      .first_bank               (s0),
+      .first_bank               (head_job.first_bank),
       .granules                 (head_granules),
       .out_index                (out_index_q),
       .out_start                (out_start),
@@ -878,8 +720,11 @@ module pza_ingress_reader
       .step_first(!head_sent_q),
       .step_last(step_abort || step_header_only || (step_output && last_output)),
       .step_bad_end(step_abort || ((step_output && last_output) || step_header_only) && head_bad),
-      .step_first_bank(s0),
+      .step_first_bank(head_job.first_bank),
       .step_side(step_side),
+      .step_answer(head_job.job.transfer && head_job.job.desc.tlp_class == CLASS_NP &&
+                   !head_job.job.desc.synthesized),
+      .step_desc(head_job.job.desc),
       .output_room(output_room),
       .output_moved_last(output_moved_last),
       .payload_read_data(payload_read_data),
@@ -889,63 +734,63 @@ module pza_ingress_reader
       .ingress_xbar_last(ingress_xbar_last),
       .ingress_xbar_bad_end(ingress_xbar_bad_end),
       .ingress_xbar_side(ingress_xbar_side),
-      .xbar_ingress_ready(xbar_ingress_ready)
+      .xbar_ingress_ready(xbar_ingress_ready),
+      .xbar_ingress_discard(xbar_ingress_discard),
+      .ingress_queue_ur_valid(ingress_queue_ur_valid),
+      .ingress_queue_ur_desc(ingress_queue_ur_desc),
+      .queue_ingress_ur_ready(queue_ingress_ur_ready)
   );
 
-  // Count transfers taken and not yet crossed, and remember the last one
-  logic [CROSSING_W-1:0] crossing_q;
-  logic [CROSSING_W-1:0] crossing_next;
-  logic [HEADER_INDEX_W-1:0] tail_index_q;
-  logic tail_synthesized_q;
-  logic tail_stored;
-  logic tail_stored_next;
+  // Keep bookings per egress and take them toward their outputs
+  logic row_move;
+  logic bookings_waiting;
+  logic takes_ahead;
 
-  assign crossing_next = crossing_q + CROSSING_W'(transfer_take) - CROSSING_W'(output_moved_last);
-  assign transfer_room = crossing_q < CROSSING_W'(READER_BOOKINGS);
+  pza_ingress_reader_take #(
+      .SLOT          (SLOT),
+      .HEADER_INDEX_W(HEADER_INDEX_W)
+  ) u_take (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .queue_ingress_xfer_valid(queue_ingress_xfer_valid),
+      .queue_ingress_xfer_desc (queue_ingress_xfer_desc),
+      .ingress_queue_xfer_ready(ingress_queue_xfer_ready),
+      .ingress_queue_xfer_lead (ingress_queue_xfer_lead),
+      .end_status              (end_status),
+      .source_bandwidth        (source_bandwidth),
+      .ingress_xbar_take       (ingress_xbar_take),
+      .xbar_ingress_take_accept(xbar_ingress_take_accept),
+      .xbar_ingress_pending    (xbar_ingress_pending),
+      .row_move                (row_move),
+      .output_moved_last       (output_moved_last),
+      .take_candidate          (take_candidate),
+      .take_desc               (take_desc),
+      .take_allowed            (take_allowed),
+      .take_accepted           (take_accepted),
+      .bookings_waiting        (bookings_waiting),
+      .takes_ahead             (takes_ahead)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      crossing_q <= '0;
-    end else if (transfer_take != output_moved_last) begin
-      crossing_q <= crossing_next;
-    end
-  end
+  // Report this cycle's activity
+  logic release_step;
+  logic work_inside;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tail_index_q <= '0;
-      tail_synthesized_q <= 1'b1;
-    end else if (transfer_take) begin
-      tail_index_q <= HEADER_INDEX_W'(queue_ingress_xfer_desc.hdr_index);
-      tail_synthesized_q <= queue_ingress_xfer_desc.synthesized;
-    end
-  end
+  assign row_move = ingress_xbar_valid && xbar_ingress_ready;
+  assign release_step = step_free || (job_done && !head_job.job.transfer);
+  assign work_inside = takes_ahead || head_valid || drop_valid || queue_ingress_free_valid;
 
-  assign tail_stored = tail_synthesized_q || end_status[tail_index_q].done;
-
-  // Look at the transfer being taken, so the lead does not wait a cycle for it
   always_comb begin
-    tail_stored_next = tail_stored;
-    if (transfer_take) begin
-      tail_stored_next = queue_ingress_xfer_desc.synthesized || take_status.done;
-    end
-  end
-
-  // Raise the lead while the newest transfer is stored and none waits untaken.
-  // The queue and the reader each bound their own share of the bookings, so
-  // the lead carries no count. A transfer left waiting may be cut-through.
-  logic lead_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lead_q <= 1'b1;
+    if (row_move) begin
+      ingress_reader_state = READER_CROSSING;
+    end else if (release_step) begin
+      ingress_reader_state = READER_RELEASING;
+    end else if (ingress_xbar_valid || (bookings_waiting && !work_inside)) begin
+      ingress_reader_state = READER_WAIT_OUTPUT;
+    end else if (work_inside || bookings_waiting) begin
+      ingress_reader_state = READER_WAIT_INSIDE;
     end else begin
-      lead_q <= (crossing_next == '0 || tail_stored_next) &&
-          (!queue_ingress_xfer_valid || transfer_take);
+      ingress_reader_state = READER_IDLE;
     end
   end
-
-  // Drop the lead for a transfer taken in this cycle that is not yet stored
-  assign ingress_queue_xfer_lead = lead_q && !(transfer_take && !tail_stored_next);
 
 endmodule

@@ -4,9 +4,7 @@ module pza_ingress_reader_checker
   import pza_pkg::*;
 #(
     parameter int unsigned JOBS = 4,
-    parameter int unsigned READER_BOOKINGS = 2,
-    localparam int unsigned JOB_COUNT_W = $clog2(JOBS + 1),
-    localparam int unsigned CROSSING_W = $clog2(READER_BOOKINGS + 1)
+    localparam int unsigned JOB_COUNT_W = $clog2(JOBS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,9 +17,6 @@ module pza_ingress_reader_checker
     input logic step_output,
     input logic step_abort,
     input logic step_header_only,
-    input logic [CROSSING_W-1:0] crossing,
-    input logic transfer_take,
-    input logic output_moved_last,
     input logic ingress_xbar_valid,
     input logic [MAX_BITS-1:0] ingress_xbar_data,
     input logic ingress_xbar_first,
@@ -53,21 +48,6 @@ module pza_ingress_reader_checker
       {step_output, step_abort, step_header_only}
   ));
 
-  // The reader holds its own share of the bookings
-  if (READER_BOOKINGS < 2 ** CROSSING_W - 1) begin : g_reader_bookings
-    a_reader_bookings :
-    assert property (@(posedge clk) disable iff (!rst_n) crossing <= CROSSING_W'(READER_BOOKINGS));
-  end
-
-  a_take_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      transfer_take |-> crossing < CROSSING_W'(READER_BOOKINGS));
-
-  // Every crossed packet was taken as a transfer
-  a_crossed_was_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      output_moved_last |-> crossing != '0 || transfer_take);
-
   // A presented row holds until the crossbar takes it
   a_row_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -86,8 +66,7 @@ module pza_ingress_reader_checker
 endmodule
 
 bind pza_ingress_reader pza_ingress_reader_checker #(
-    .JOBS           (JOBS),
-    .READER_BOOKINGS(READER_BOOKINGS)
+    .JOBS(JOBS)
 ) u_reader_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -100,9 +79,6 @@ bind pza_ingress_reader pza_ingress_reader_checker #(
     .step_output         (step_output),
     .step_abort          (step_abort),
     .step_header_only    (step_header_only),
-    .crossing            (crossing_q),
-    .transfer_take       (transfer_take),
-    .output_moved_last   (output_moved_last),
     .ingress_xbar_valid  (ingress_xbar_valid),
     .ingress_xbar_data   (ingress_xbar_data),
     .ingress_xbar_first  (ingress_xbar_first),

@@ -17,6 +17,8 @@ module pza_ingress_reader_output
     input logic step_bad_end,
     input logic [SUB_BANK_W-1:0] step_first_bank,
     input xbar_side_t step_side,
+    input logic step_answer,
+    input desc_t step_desc,
     output logic output_room,
     output logic output_moved_last,
 
@@ -30,7 +32,13 @@ module pza_ingress_reader_output
     output logic ingress_xbar_last,
     output logic ingress_xbar_bad_end,
     output xbar_side_t ingress_xbar_side,
-    input logic xbar_ingress_ready
+    input logic xbar_ingress_ready,
+    input logic xbar_ingress_discard,
+
+    // Non-posted requests discarded at a down output
+    output logic  ingress_queue_ur_valid,
+    output desc_t ingress_queue_ur_desc,
+    input  logic  queue_ingress_ur_ready
 );
 
   typedef struct packed {
@@ -39,6 +47,8 @@ module pza_ingress_reader_output
     logic bad_end;
     logic [SUB_BANK_W-1:0] first_bank;
     xbar_side_t side;
+    logic answer;
+    desc_t desc;
   } token_t;
 
   typedef struct packed {
@@ -46,6 +56,8 @@ module pza_ingress_reader_output
     logic last;
     logic bad_end;
     xbar_side_t side;
+    logic answer;
+    desc_t desc;
     logic [MAX_BITS-1:0] data;
   } row_t;
 
@@ -59,6 +71,10 @@ module pza_ingress_reader_output
   logic push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic row_move;
+  logic rows_valid;
+  logic ur_push;
+  logic ur_room;
+  logic discard_open_q;
   logic [COUNT_W-1:0] held_q;
   logic [COUNT_W-1:0] committed;
 
@@ -78,7 +94,9 @@ module pza_ingress_reader_output
           last: step_last,
           bad_end: step_bad_end,
           first_bank: step_first_bank,
-          side: step_side
+          side: step_side,
+          answer: step_answer,
+          desc: step_desc
       };
     end
     if (token_valid_q[0]) begin
@@ -101,6 +119,8 @@ module pza_ingress_reader_output
           last: token_q[1].last,
           bad_end: token_q[1].bad_end,
           side: token_q[1].side,
+          answer: token_q[1].answer,
+          desc: token_q[1].desc,
           data: rotated
       };
 
@@ -115,12 +135,42 @@ module pza_ingress_reader_output
       .push_valid(token_valid_q[1]),
       .push_ready(push_ready),
       .push_data (row_in),
-      .pop_valid (ingress_xbar_valid),
-      .pop_ready (xbar_ingress_ready),
+      .pop_valid (rows_valid),
+      .pop_ready (row_move),
       .pop_data  (row_out)
   );
 
+  // Hold the last row of a request back while the UR FIFO is full, so a
+  // discard there always finds room
+  assign ingress_xbar_valid = rows_valid && !(row_out.last && row_out.answer && !ur_room);
   assign row_move = ingress_xbar_valid && xbar_ingress_ready;
+
+  // Answer a good non-posted request thrown away at a down output with UR. The
+  // discard is kept from the first row, so a request that ends bad is not answered.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_open_q <= 1'b0;
+    end else if (row_move) begin
+      discard_open_q <= !row_out.last && (discard_open_q || xbar_ingress_discard);
+    end
+  end
+
+  assign ur_push = row_move && row_out.last && row_out.answer && !row_out.bad_end &&
+      (discard_open_q || xbar_ingress_discard);
+
+  pza_fifo #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(2)
+  ) u_ur (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(ur_push),
+      .push_ready(ur_room),
+      .push_data (row_out.desc),
+      .pop_valid (ingress_queue_ur_valid),
+      .pop_ready (queue_ingress_ur_ready),
+      .pop_data  (ingress_queue_ur_desc)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

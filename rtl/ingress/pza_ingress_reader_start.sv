@@ -23,6 +23,7 @@ module pza_ingress_reader_start
     input  hdr_index_t   drop_hdr_index,
     input  group_index_t drop_group_index,
     output logic         drop_ready,
+    input  logic         transfer_accept,
     output logic         transfer_take,
     output logic         job_take,
     output reader_job_t  job_in,
@@ -42,7 +43,8 @@ module pza_ingress_reader_start
     output hdr_row_t [RX_HDR_BANKS-1:0] reader_start_row_q,
     input start_info_t [RX_HDR_BANKS-1:0] store_reader_start_info,
 
-    // Job with its header, two cycles after it was taken
+    // Job with its header, two cycles after it was taken, unless it was a
+    // transfer whose take was refused
     output logic start_valid,
     output reader_job_t start_job,
     output tlp_hdr_t start_hdr,
@@ -158,7 +160,8 @@ module pza_ingress_reader_start
       reader_hdr_read_q <= reader_hdr_read;
       reader_start_read_q <= '0;
       reader_start_read_q[job_bank] <= job_reads;
-      stage_valid_q <= {stage_valid_q[0], job_take};
+      stage_valid_q[0] <= job_take;
+      stage_valid_q[1] <= stage_valid_q[0] && (!stage_job_q[0].transfer || transfer_accept);
     end
   end
 

@@ -66,6 +66,14 @@ module pza_ingress_bench
   logic xbar_last;
   logic xbar_bad_end;
   xbar_side_t xbar_side;
+  logic xbar_discard;
+  xbar_take_t take;
+  logic take_accept;
+  xbar_pending_t [NUM_PORTS-1:0] pending;
+  reader_state_e reader_state;
+  logic ur_valid;
+  desc_t ur_desc;
+  logic ur_ready;
   logic tracker_valid;
   logic [15:0] tracker_requester_id;
   logic [9:0] tracker_tag;
@@ -123,6 +131,14 @@ module pza_ingress_bench
       .ingress_xbar_bad_end            (xbar_bad_end),
       .ingress_xbar_side               (xbar_side),
       .xbar_ingress_ready              (xbar_ready),
+      .xbar_ingress_discard            (xbar_discard),
+      .ingress_xbar_take               (take),
+      .xbar_ingress_take_accept        (take_accept),
+      .xbar_ingress_pending            (pending),
+      .ingress_reader_state            (reader_state),
+      .ingress_queue_ur_valid          (ur_valid),
+      .ingress_queue_ur_desc           (ur_desc),
+      .queue_ingress_ur_ready          (ur_ready),
       .ingress_tracker_cpl_valid       (tracker_valid),
       .ingress_tracker_cpl_requester_id(tracker_requester_id),
       .ingress_tracker_cpl_tag         (tracker_tag),
@@ -275,7 +291,6 @@ module pza_ingress_bench
   tlp_t expect_out[3][$];
   tlp_t expect_error[$];
   tlp_t expect_tracker[$];
-  tlp_t expect_xfer[$];
   tlp_t nullified[$];
   int expect_err_message[$];
   int sent_count;
@@ -1004,6 +1019,7 @@ module pza_ingress_bench
   int transfer_rows;
 
   port_mask_t hold_mask;
+  tlp_t xfer_expect;
   desc_t free_list[$];
   logic queue_hold;
   logic queue_eager;
@@ -1030,9 +1046,9 @@ module pza_ingress_bench
         for (int entry = 0; entry < transfer_list.size(); entry++) begin
           if (transfer_list[entry].route == ROUTE_BROADCAST ||
               !hold_mask[transfer_list[entry].egress] || transfer_list[entry].synthesized) begin
-            xfer_valid <= 1'b1;
-            xfer_desc  <= transfer_list[entry];
-            expect_xfer.push_back(transfer_expect[entry]);
+            xfer_valid  <= 1'b1;
+            xfer_desc   <= transfer_list[entry];
+            xfer_expect <= transfer_expect[entry];
             transfer_list.delete(entry);
             transfer_expect.delete(entry);
             break;
@@ -1055,82 +1071,238 @@ module pza_ingress_bench
     end
   end
 
+  // Crossbar output stand-in. An output accepts a take unless a test refuses
+  // it, publishes the hold of its accepted takes not yet crossed plus the work
+  // of other sources that a test sets, keeps the packet's rows waiting while
+  // that other work lasts, and discards the rows of a down egress.
   logic xbar_stopped;
+  logic head_busy;
+  tlp_t booked[NUM_PORTS][$];
+  tlp_t crossing_order[$];
+  xbar_take_t crossing_take[$];
+  int booked_count;
+  int output_work[NUM_PORTS];
+  int other_work[NUM_PORTS];
+  port_mask_t refuse_mask;
+  port_mask_t down_mask;
+  int refuse_percent;
+  logic refuse_check;
+  int refusals_followed;
+  xbar_take_t take_q;
+  tlp_t ur_expected[$];
+  int discarded;
+  int crossed_ids[$];
+  int state_cycles[5];
 
-  assign xbar_ready = !xbar_stopped && (!xbar_stall || (xbar_lfsr_q[2:0] > 3'd2));
+  assign xbar_ready = !xbar_stopped && !head_busy && (!xbar_stall || (xbar_lfsr_q[2:0] > 3'd2));
 
-  // Check crossbar packets against the sent TLPs
+  // A take must match the oldest booking of its egress
+  task automatic check_take(xbar_take_t offered);
+    tlp_t tlp;
+    if (booked[offered.egress].size() == 0) begin
+      fail($sformatf("take of egress %0d with no booking waiting", offered.egress));
+      return;
+    end
+    tlp = booked[offered.egress][0];
+    if (tlp.id == -1 || !tlp.good) return;
+    if (int'(offered.rows) != expected_rows(
+            tlp.payload_dws
+        ) || int'(offered.hold) != expected_rows(
+            tlp.payload_dws
+        )) begin
+      fail($sformatf(
+           "take of TLP %0d has %0d rows and hold %0d, expected %0d",
+           tlp.id,
+           offered.rows,
+           offered.hold,
+           expected_rows(
+               tlp.payload_dws
+           )
+           ));
+    end
+    if (offered.tlp_class != tlp.tlp_class) fail($sformatf("take of TLP %0d class", tlp.id));
+    if (int'(offered.data_credits) != (tlp.payload_dws + 3) / 4) begin
+      fail($sformatf("take of TLP %0d carries %0d data credits", tlp.id, offered.data_credits));
+    end
+  endtask
+
+  // Check crossbar packets against the sent TLPs, then the takes, then the hand-over
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      transfer_busy  <= 1'b0;
+      transfer_busy <= 1'b0;
       transfers_done <= 0;
-    end else if (xbar_valid && xbar_ready) begin
-      tlp_t tlp;
-      int   row;
-      if (xbar_first) begin
-        if (transfer_busy) fail("first beat inside a packet");
-        if (expect_xfer.size() == 0) begin
-          fail("crossbar packet with no transfer");
-        end else begin
-          tlp = expect_xfer.pop_front();
-          if (tlp.id == -1) begin
-            // Overrun phase: the packet is one of the writes sent, in order, or none was dropped
-            while (loose_sent.size() != 0 && header_of(
-                loose_sent[0]
-            ) != xbar_side.hdr) begin
-              void'(loose_sent.pop_front());
+      take_accept <= 1'b0;
+      take_q <= '0;
+      head_busy <= 1'b0;
+      xbar_discard <= 1'b0;
+      pending <= '0;
+    end else begin
+      logic accept;
+      logic other_waiting;
+      if (xbar_valid && xbar_ready) begin
+        tlp_t tlp;
+        int   row;
+        if (xbar_first) begin
+          if (transfer_busy) fail("first beat inside a packet");
+          if (crossing_order.size() == 0) begin
+            fail("crossbar packet with no accepted take");
+          end else begin
+            tlp = crossing_order[0];
+            if (tlp.id == -1) begin
+              // Overrun phase: the packet is one of the writes sent, in order, or none was dropped
+              while (loose_sent.size() != 0 && header_of(
+                  loose_sent[0]
+              ) != xbar_side.hdr) begin
+                void'(loose_sent.pop_front());
+              end
+              if (loose_sent.size() == 0) fail("packet matches no write sent while overrunning");
+              else tlp = loose_sent.pop_front();
+            end else if (!tlp.good) begin
+              // Find the nullified TLP by its header
+              int found;
+              found = -1;
+              foreach (nullified[k]) begin
+                if (found < 0 && header_of(nullified[k]) == xbar_side.hdr) found = k;
+              end
+              if (found < 0) begin
+                fail("nullified packet matches no nullified TLP");
+              end else begin
+                tlp = nullified[found];
+                nullified.delete(found);
+              end
+              tlp.good = 1'b0;
             end
-            if (loose_sent.size() == 0) fail("packet matches no write sent while overrunning");
-            else tlp = loose_sent.pop_front();
-          end else if (!tlp.good) begin
-            // Find the nullified TLP by its header
-            while (nullified.size() != 0 && header_of(
-                nullified[0]
-            ) != xbar_side.hdr) begin
-              void'(nullified.pop_front());
-            end
-            if (nullified.size() == 0) fail("nullified packet matches no nullified TLP");
-            else tlp = nullified.pop_front();
-            tlp.good = 1'b0;
+            transfer_tlp = tlp;
+            crossed_ids.push_back(tlp.id);
+            check_header("crossbar", xbar_side.hdr, tlp);
+            if (xbar_side.source != port_t'(SLOT)) fail("crossbar source");
+            if (xbar_side.payload_dw != 11'(tlp.payload_dws)) fail("crossbar payload length");
+            if (xbar_side.convert_type0 != tlp.convert) fail("crossbar convert");
+            if (xbar_side.intx_op != tlp.intx_op) fail("crossbar INTx");
           end
-          transfer_tlp = tlp;
-          check_header("crossbar", xbar_side.hdr, tlp);
-          if (xbar_side.source != port_t'(SLOT)) fail("crossbar source");
-          if (xbar_side.payload_dw != 11'(tlp.payload_dws)) fail("crossbar payload length");
-          if (xbar_side.convert_type0 != tlp.convert) fail("crossbar convert");
-          if (xbar_side.intx_op != tlp.intx_op) fail("crossbar INTx");
+          row = 0;
+          transfer_rows = expected_rows(tlp.payload_dws);
+        end else begin
+          if (!transfer_busy) fail("beat outside a packet");
+          tlp = transfer_tlp;
+          row = transfer_row;
         end
-        row = 0;
-        transfer_rows = expected_rows(tlp.payload_dws);
-      end else begin
-        if (!transfer_busy) fail("beat outside a packet");
-        tlp = transfer_tlp;
-        row = transfer_row;
+        for (int k = 0; k < 32; k++) begin
+          int index;
+          index = row * 32 + k;
+          if (tlp.good && index < tlp.payload_dws && xbar_data[32*k+:32] != tlp.dws[tlp.header_dws+index]) begin
+            fail($sformatf(
+                 "TLP %0d payload DW %0d is %h, expected %h",
+                 tlp.id,
+                 index,
+                 xbar_data[32*k+:32],
+                 tlp.dws[tlp.header_dws+index]
+                 ));
+            break;
+          end
+        end
+        if (!tlp.good) begin
+          if (xbar_last && !xbar_bad_end) fail("nullified TLP ended good");
+        end else if (xbar_bad_end) begin
+          fail($sformatf("TLP %0d ended bad", tlp.id));
+        end else if (xbar_last != (row + 1 == transfer_rows)) begin
+          fail($sformatf("TLP %0d last on row %0d of %0d", tlp.id, row, transfer_rows));
+        end
+        transfer_row  <= row + 1;
+        transfer_busy <= !xbar_last;
+        if (xbar_last) begin
+          transfers_done <= transfers_done + 1;
+          if (crossing_order.size() != 0) begin
+            xbar_take_t done_take;
+            done_take = crossing_take.pop_front();
+            void'(crossing_order.pop_front());
+            output_work[done_take.egress] -= int'(done_take.hold);
+            if (xbar_discard) discarded++;
+          end
+        end
       end
-      for (int k = 0; k < 32; k++) begin
-        int index;
-        index = row * 32 + k;
-        if (tlp.good && index < tlp.payload_dws && xbar_data[32*k+:32] != tlp.dws[tlp.header_dws+index]) begin
-          fail($sformatf(
-               "TLP %0d payload DW %0d is %h, expected %h",
-               tlp.id,
-               index,
-               xbar_data[32*k+:32],
-               tlp.dws[tlp.header_dws+index]
+
+      // Bookings handed over in this cycle, which the reader may take at once
+      if (xfer_valid && xfer_ready) begin
+        booked[xfer_desc.egress].push_back(xfer_expect);
+        booked_count++;
+      end
+
+      // Resolve last cycle's take. A refused reader must ask for another
+      // egress in the next cycle when it holds a booking of one.
+      if (take_q.valid && take_accept) begin
+        crossing_order.push_back(booked[take_q.egress].pop_front());
+        crossing_take.push_back(take_q);
+        output_work[take_q.egress] += int'(take_q.hold);
+        booked_count--;
+      end
+      if (take_q.valid && !take_accept) begin
+        if (take.valid && take.egress == take_q.egress) begin
+          fail($sformatf("take of egress %0d repeated in the cycle after its refusal", take.egress
                ));
-          break;
+        end
+        other_waiting = 1'b0;
+        for (int port = 0; port < int'(NUM_PORTS); port++) begin
+          if (port != int'(take_q.egress) && booked[port].size() != 0) other_waiting = 1'b1;
+        end
+        // Only a cycle in which the reader takes a transfer at all counts, because
+        // transfers and releases take turns and the walk queue may be full
+        if (refuse_check && other_waiting && u_dut.u_reader.take_allowed) begin
+          if (!take.valid) fail("no take of another egress in the cycle after a refusal");
+          else refusals_followed++;
         end
       end
-      if (!tlp.good) begin
-        if (xbar_last && !xbar_bad_end) fail("nullified TLP ended good");
-      end else if (xbar_bad_end) begin
-        fail($sformatf("TLP %0d ended bad", tlp.id));
-      end else if (xbar_last != (row + 1 == transfer_rows)) begin
-        fail($sformatf("TLP %0d last on row %0d of %0d", tlp.id, row, transfer_rows));
+
+      // Offer this cycle's take to its output
+      accept = 1'b0;
+      if (take.valid) begin
+        check_take(take);
+        accept = !refuse_mask[take.egress] && ($urandom_range(0, 99) >= refuse_percent);
       end
-      transfer_row  <= row + 1;
-      transfer_busy <= !xbar_last;
-      if (xbar_last) transfers_done <= transfers_done + 1;
+      take_accept <= take.valid && accept;
+      take_q <= take;
+
+      // Publish each output's work for the next cycle
+      for (int port = 0; port < int'(NUM_PORTS); port++) begin
+        int work;
+        if (other_work[port] > 0) other_work[port]--;
+        work = output_work[port] + other_work[port];
+        pending[port] <= xbar_pending_t'((work > 1023) ? 1023 : work);
+      end
+      head_busy <= crossing_take.size() != 0 && other_work[crossing_take[0].egress] > 1;
+      xbar_discard <= crossing_take.size() != 0 && down_mask[crossing_take[0].egress];
+    end
+  end
+
+  // Reader activity by kind
+  always @(posedge clk) begin
+    if (rst_n && int'(reader_state) < 5) state_cycles[int'(reader_state)]++;
+  end
+
+  // Discarded requests come back for their UR answer, in order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ur_ready <= 1'b0;
+    end else begin
+      ur_ready <= ($urandom_range(0, 3) != 0);
+      if (ur_valid && ur_ready) begin
+        if (ur_expected.size() == 0) begin
+          fail("UR request with none expected");
+        end else begin
+          tlp_t tlp;
+          tlp = ur_expected.pop_front();
+          if (ur_desc.tlp_class != CLASS_NP ||
+              ur_desc.cpl_info.requester_id != tlp.dws[1][31:16] ||
+              ur_desc.cpl_info.tag[7:0] != tlp.dws[1][15:8]) begin
+            fail($sformatf(
+                 "UR request for TLP %0d carries requester %h tag %h",
+                 tlp.id,
+                 ur_desc.cpl_info.requester_id,
+                 ur_desc.cpl_info.tag
+                 ));
+          end
+        end
+      end
     end
   end
 
@@ -1184,7 +1356,8 @@ module pza_ingress_bench
     fork
       wait (expect_out[OUT_QUEUE].size() == 0 && expect_out[OUT_CFG].size() == 0 &&
             expect_out[OUT_MSG].size() == 0 && transfer_list.size() == 0 &&
-            expect_xfer.size() == 0 && !transfer_busy && !xfer_valid && expect_error.size() == 0 &&
+            booked_count == 0 && crossing_order.size() == 0 && ur_expected.size() == 0 &&
+            !transfer_busy && !xfer_valid && expect_error.size() == 0 &&
             expect_tracker.size() == 0 && wire_queue.size() == 0 && free_list.size() == 0 &&
             !free_valid);
       begin
@@ -1193,7 +1366,7 @@ module pza_ingress_bench
              "%s stalled: %0d outputs, %0d transfers, %0d errors still expected",
              phase,
              expect_out[OUT_QUEUE].size() + expect_out[OUT_CFG].size() + expect_out[OUT_MSG].size(),
-             expect_xfer.size() + transfer_list.size(),
+             booked_count + crossing_order.size() + transfer_list.size(),
              expect_error.size()
              ));
       end
@@ -1388,6 +1561,7 @@ module pza_ingress_bench
       tlp.dws.push_back(
           {desc.cpl_info.requester_id, desc.cpl_info.tag[7:0], 1'b0, desc.cpl_info.lower_address});
       tlp.header_dws = 3;
+      tlp.tlp_class = CLASS_CPL;
       tlp.id = next_id++;
       transfer_list.push_back(desc);
       transfer_expect.push_back(tlp);
@@ -1735,7 +1909,7 @@ module pza_ingress_bench
       wire_queue.delete();
       waited = 0;
       // The cut-through crossing must close, with a bad end, while the port stays down
-      while ((expect_xfer.size() != 0 || transfer_list.size() != 0 || transfer_busy || xfer_valid ||
+      while ((booked_count != 0 || crossing_order.size() != 0 || transfer_list.size() != 0 || transfer_busy || xfer_valid ||
               wire_queue.size() != 0) && waited < 200) begin
         @(posedge clk);
         waited++;
@@ -2013,7 +2187,8 @@ module pza_ingress_bench
   endtask
 
   task automatic phase_reader_rate(int count);
-    tlp_t burst[$];
+    tlp_t burst [$];
+    int   other;
     $display("ingress slot %0d: reader rate over bursts of %0d TLPs", SLOT, count);
     ignore_credits = 1'b0;
 
@@ -2041,6 +2216,22 @@ module pza_ingress_bench
     burst.delete();
     for (int n = 0; n < count; n++) burst.push_back(rate_tlp(1'b1, 64));
     rate_burst("releases between 256-byte writes", burst, 2);
+
+    // Writes to two egresses in turn, with releases between them
+    other = UPSTREAM ? 2 : other_port();
+    align_granules(0);
+    burst.delete();
+    for (int n = 0; n < count; n++) begin
+      tlp_t tlp;
+      if (n % 2 == 0) begin
+        tlp = rate_tlp(1'b1, (n % 4 == 0) ? 32 : 64);
+      end else begin
+        tlp = memory_tlp(1'b1, window_address(other), 32, 1'b0);
+        expect_port(tlp, port_t'(other));
+      end
+      burst.push_back(tlp);
+    end
+    rate_burst("releases between writes to two egresses", burst, 3);
   endtask
 
   // Hand over writes that share group rows out of stream order, then in order
@@ -2163,6 +2354,149 @@ module pza_ingress_bench
     check_credits_returned("reader bookings");
   endtask
 
+  // Position of a TLP among the packets crossed since the list was cleared
+  function automatic int crossed_at(int id);
+    foreach (crossed_ids[k]) if (crossed_ids[k] == id) return k;
+    return -1;
+  endfunction
+
+  // A second egress that the take phases stream to
+  function automatic int second_port();
+    if (UPSTREAM) return 2;
+    return other_port();
+  endfunction
+
+  // The oldest booking's output is busy with other sources' work, so a later
+  // booking to another egress is taken and crosses first
+  task automatic phase_busy_output(int rounds);
+    int busy;
+    int other;
+    $display("ingress slot %0d: %0d rounds of a busy output ahead of a free one", SLOT, rounds);
+    busy = UPSTREAM ? 1 : 0;
+    for (int n = 0; n < rounds; n++) begin
+      tlp_t held;
+      tlp_t passing;
+      int   waited;
+      other = second_port();
+      held  = memory_tlp(1'b1, window_address(busy), 64, 1'b0);
+      if (!UPSTREAM) held = memory_tlp(1'b1, 64'h1000_0000, 64, 1'b0);
+      expect_port(held, port_t'(busy));
+      passing = memory_tlp(1'b1, window_address(other), 32, 1'b0);
+      expect_port(passing, port_t'(other));
+      queue_hold = 1'b1;
+      send_clean(held);
+      send_clean(passing);
+      wait_routed("busy output");
+      crossed_ids.delete();
+      state_cycles[int'(READER_WAIT_OUTPUT)] = 0;
+      other_work[busy] = 300;
+      queue_hold = 1'b0;
+      waited = 0;
+      while (crossed_at(
+          next_id - 1
+      ) < 0 && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 200) fail("booking to a free output did not cross past a busy one");
+      if (crossed_at(next_id - 2) >= 0) fail("booking to a busy output crossed before it freed");
+      other_work[busy] = 0;
+      drain("busy output", 20000);
+      if (crossed_at(next_id - 2) < crossed_at(next_id - 1)) begin
+        fail("booking to a busy output crossed ahead of the later one");
+      end
+      if (state_cycles[int'(READER_WAIT_OUTPUT)] == 0) begin
+        fail("reader never reported waiting for an output");
+      end
+    end
+    check_credits_returned("busy output");
+  endtask
+
+  // Takes refused at random, and every take of one egress refused for a while.
+  // A refused reader must take another egress in the next cycle, and each
+  // egress still crosses in hand-over order.
+  task automatic phase_take_refused(int count);
+    int stuck;
+    int other;
+    $display("ingress slot %0d: %0d TLPs with takes refused", SLOT, count);
+    refusals_followed = 0;
+    refuse_percent = 30;
+    for (int n = 0; n < count; n++) begin
+      queue_tlp(random_tlp());
+      if (n % 100 == 99) $display("ingress slot %0d: %0d TLPs sent", SLOT, n + 1);
+    end
+    drain("refused takes", 20000);
+    refuse_percent = 0;
+
+    stuck = UPSTREAM ? 1 : 0;
+    other = second_port();
+    queue_hold = 1'b1;
+    for (int n = 0; n < 16; n++) begin
+      tlp_t tlp;
+      if (n % 2 == 0) begin
+        tlp = memory_tlp(1'b1, UPSTREAM ? window_address(stuck) : 64'h1000_0000, 16, 1'b0);
+        expect_port(tlp, port_t'(stuck));
+      end else begin
+        tlp = memory_tlp(1'b1, window_address(other), 40, 1'b0);
+        expect_port(tlp, port_t'(other));
+      end
+      send_clean(tlp);
+    end
+    wait_routed("refused egress");
+    refuse_check = 1'b1;
+    refuse_mask[stuck] = 1'b1;
+    queue_hold = 1'b0;
+    repeat (200) @(posedge clk);
+    refuse_mask = '0;
+    drain("refused egress", 20000);
+    refuse_check = 1'b0;
+    $display("ingress slot %0d: %0d refusals followed by a take of another egress", SLOT,
+             refusals_followed);
+    if (refusals_followed == 0) fail("no refusal was followed by a take of another egress");
+    check_credits_returned("refused takes");
+  endtask
+
+  // The egress goes down after its bookings are taken. Its output discards the
+  // rows, and each good non-posted request comes back to the UR port in order.
+  task automatic phase_discard(int count);
+    int target;
+    int reads;
+    target = UPSTREAM ? 1 : 0;
+    $display("ingress slot %0d: %0d TLPs discarded at down output %0d", SLOT, count, target);
+    discarded = 0;
+    reads = 0;
+    down_mask[target] = 1'b1;
+    for (int n = 0; n < count; n++) begin
+      tlp_t tlp;
+      int   length;
+      // Lengths of 3 DWs mark nullified TLPs in this bench
+      length = $urandom_range(4, 64);
+      tlp = memory_tlp($urandom_range(0, 1) == 1, UPSTREAM ? window_address(target) : 64'h1000_0000,
+                       length, 1'b0);
+      expect_port(tlp, port_t'(target));
+      if (class_of(tlp) == CLASS_NP) begin
+        tlp.id = next_id;
+        tlp.tlp_class = CLASS_NP;
+        ur_expected.push_back(tlp);
+        reads++;
+      end
+      send_clean(tlp);
+      // A write to another egress crosses between them
+      if (n % 4 == 3) begin
+        int other;
+        other = second_port();
+        tlp   = memory_tlp(1'b1, window_address(other), 16, 1'b0);
+        expect_port(tlp, port_t'(other));
+        send_clean(tlp);
+      end
+    end
+    drain("discard", 20000);
+    down_mask = '0;
+    $display("ingress slot %0d: %0d packets discarded, %0d reads answered", SLOT, discarded, reads);
+    if (discarded != count) fail($sformatf("%0d packets discarded, %0d sent", discarded, count));
+    check_credits_returned("discard");
+  endtask
+
   initial begin
     int seed;
     done = 1'b0;
@@ -2175,6 +2509,17 @@ module pza_ingress_bench
     consumers_stopped = 1'b0;
     xbar_stall = 1'b0;
     xbar_stopped = 1'b0;
+    refuse_mask = '0;
+    down_mask = '0;
+    refuse_percent = 0;
+    refuse_check = 1'b0;
+    refusals_followed = 0;
+    booked_count = 0;
+    discarded = 0;
+    for (int port = 0; port < int'(NUM_PORTS); port++) begin
+      output_work[port] = 0;
+      other_work[port]  = 0;
+    end
     fc_scaled = 1'b1;
     hold_mask = '0;
     queue_hold = 1'b0;
@@ -2226,6 +2571,9 @@ module pza_ingress_bench
       if (UPSTREAM) phase_session_drop(60, 2);
       phase_shared_rows(24);
       phase_reader_bookings(16);
+      phase_busy_output(4);
+      phase_take_refused(TLPS);
+      phase_discard(40);
     end
     if (counted_tlps != driven_tlps || counted_dws != driven_dws) begin
       fail($sformatf(
