@@ -1095,7 +1095,12 @@ completions for the port's own requests, messages, MSI writes,
 Set_Slot_Power_Limit) come from the egress's local queue, which is one more
 requester of that egress and has no order against the other ingress ports.
 Unsupported Request completions for requests that failed routing leave the
-egress of their own port in the order their requests arrived.
+egress of their own port in the order their requests arrived. Requests drained
+for a down port, and those that the reader releases or the crossbar discards
+after they left the ordering queue, are answered from the same queue. The
+answer queue takes requests that failed routing and requests handed back by
+the reader in turn, and it holds back the reader until it has room, so no
+answer is lost.
 
 Flow control
 ============
@@ -1290,8 +1295,23 @@ PCI Express Base Specification, Revision 5.0, Section 2.6.1. A TLP is booked to
 an egress only when its class has the header and data credits it needs, and the
 credits are taken when the booking is accepted. If the TLP at the front of the
 arbitration does not fit, the egress holds that class for it until returned
-credits cover it, so a large TLP is never starved by small ones. A full
-non-posted tracker closes only the NP class (see Tracker).
+credits cover it, so a large TLP is never starved by small ones. The same
+hold covers an INTx clear marker that wins with fewer than its four
+posted-header credits. A full non-posted tracker closes only the NP class (see
+Tracker).
+
+A booked TLP that is not sent returns its credits to its class. This covers a
+TLP nullified at the egress, one discarded by the egress of a down port, a
+take that the crossbar output discards because its egress is down (one header
+credit and the data credits it was booked with), a consumed INTx message and
+the unused credits of a clear marker (Interrupts). A port whose link stays
+DL_Active through containment therefore has all its partner credits back when
+its down handling ends.
+
+When the link leaves DL_Active the counters stop, and they restart from the
+partner's next InitFC. Bookings still outstanding from the old session return
+nothing, and every class of the port stays closed until the last of them has
+been sent, discarded or returned.
 
 UpdateFC is sent for a class when its limit has grown, and for every class at
 least once every 30 microseconds while the link is DL_Active (PCI Express Base
@@ -3037,11 +3057,13 @@ handling runs once:
    its good end reaches the ingress while the ingress takes TLPs (Link
    states). TLPs accepted before that are forwarded normally. A cut-through TLP from the
    port that has not ended is ended bad at its egress.
-2. The scheduler books nothing more to the port. Packets already booked still
-   cross the crossbar and reach its egress, which discards them. A TLP that
-   the egress is already sending is completed while the link stays DL_Active
-   and is cut off without an end when the link drops. Neither case releases
-   its tracker entry.
+2. The scheduler books nothing more to the port. A packet already booked is
+   released by its reader, discarded at the crossbar output, or crosses and
+   is discarded by the egress, and each returns its partner credits. A
+   non-posted request released by the reader or discarded at the output is
+   answered like one drained in step 3. A TLP that the egress is already
+   sending is completed while the link stays DL_Active and is cut off without
+   an end when the link drops. Neither case releases its tracker entry.
 3. Every TLP queued for the port on any ingress is drained: a non-posted
    request is answered with an Unsupported Request completion from the bridge
    of the port it came in on, and a posted request or completion is dropped.
@@ -3140,14 +3162,30 @@ downstream bridge p itself, are mapped to upstream wire (pin + p - 1) mod 4,
 with INTA as 0 to INTD as 3 (PCI Express Base Specification, Revision 5.0,
 Section 2.2.8.1). The upstream egress keeps one source bit for every port and
 pin and sends Assert_INTx or Deassert_INTx for a wire, with the upstream
-bridge's ID, only when the OR of its sources changes. A message that changes
-no OR is consumed when it is booked, uses no credit and is not sent. The
-Interrupt Disable bit of a bridge gates only the bridge's own INTA.
+bridge's ID, only when the OR of its sources changes. The Interrupt Disable
+bit of a bridge gates only the bridge's own INTA.
 
-When a downstream port goes down, its clear marker clears all four of its
-source bits when it reaches the upstream egress, with Deassert_INTx for every
-wire whose OR falls. A hot reset or DL_Down of the upstream port clears every
-source without a message.
+The source bits are updated in transmit order, when the upstream egress takes
+a message for sending, whether it crossed from a downstream port or is one of
+the bridges' own. Messages of one port arrive in the order the port sent them,
+behind its earlier posted TLPs. The order between messages of different ports,
+and between a port's messages and the bridges' own, is free. You will see each
+upstream wire alternate between Assert_INTx and Deassert_INTx, and once no
+message is in flight, a wire is asserted at the root exactly when the OR of its
+sources is set. For example, port 3 has asserted a wire, and its
+Deassert_INTx for that wire is staged at the upstream egress when a bridge's
+own Assert_INTx for the same wire is taken first. Both messages are consumed,
+and the wire stays asserted.
+
+Every message is booked with one posted-header credit. A message that changes
+no OR is consumed and not sent, and its credit is returned at once.
+
+When a downstream port goes down, its clear marker is booked with four
+posted-header credits, one for each wire it may lower. When the upstream egress
+takes it, it clears all four of the port's source bits, sends Deassert_INTx for
+every wire whose OR falls and returns the credits it does not use. No INTx
+message makes the egress exceed the partner's posted-header credits. A hot
+reset or DL_Down of the upstream port clears every source without a message.
 
 PME_Turn_Off and PME_TO_Ack
 ---------------------------

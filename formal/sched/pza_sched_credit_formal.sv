@@ -99,7 +99,7 @@ module pza_sched_credit_formal
     logic [CountW:0] data_next;
 
     assign booked = book_q.valid && book_q.tlp_class == tlp_class_e'(class_index);
-    // An INTx booking sends up to four messages, or none
+    // A clear marker debits up to four header credits
     assign hdr_debit = !booked ? '0 :
         (book_q.intx_op != INTX_NONE) ? CountW'(intx_messages) : CountW'(1);
     assign data_debit = booked ? CountW'(book_q.data_credits) : '0;

@@ -22,6 +22,11 @@ module pza_egress
     input xbar_side_t xbar_egress_side,
     output logic egress_xbar_ready,
 
+    // Takes the crossbar output discarded while this port was down
+    input logic xbar_egress_discard_valid,
+    input tlp_class_e xbar_egress_discard_class,
+    input logic [DATA_CREDIT_W-1:0] xbar_egress_discard_credits,
+
     // TLPs to the link layer
     output logic egress_link_valid,
     output logic [BITS-1:0] egress_link_data,
@@ -43,7 +48,7 @@ module pza_egress
     output logic [NUM_CLASSES-1:0] egress_sched_class_open,
     output sched_req_t egress_sched_local_req,
     input logic sched_egress_local_accept,
-    // Rows are the crossbar's business, and only the upstream egress reads the INTx pin.
+    // Rows are the crossbar's business, and the INTx pin is read from the crossing packet.
     /* verilator lint_off UNUSEDSIGNAL */
     input sched_book_t sched_book,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -83,21 +88,18 @@ module pza_egress
   logic discard;
   logic link_lost;
   logic book_local;
-  logic book_intx;
-  logic [INTX_WIRES-1:0] intx_wires;
-  logic intx_assert;
   logic [2:0] book_hdr_credits;
-  logic [DATA_CREDIT_W-1:0] book_data_credits;
-  logic epoch;
-  order_entry_t order_push_entry;
-  // Bookings are bounded by staging rows and local entries, so the order queue
-  // always has room; the bound checker asserts it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic order_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic order_valid;
-  order_entry_t order_head;
-  logic order_pop;
+  logic finish;
+  logic [BOOKED_W-1:0] booked_q;
+  logic stale_q;
+  logic return_epoch;
+  logic [NUM_CLASSES-1:0] class_open;
+  logic intx_decide_valid;
+  port_t intx_decide_source;
+  intx_op_e intx_decide_op;
+  logic [1:0] intx_decide_pin;
+  logic [INTX_WIRES-1:0] intx_send_wires;
+  logic intx_send_assert;
   logic local_valid;
   local_tlp_t local_tlp;
   logic local_pop;
@@ -105,12 +107,13 @@ module pza_egress
   tlp_class_e return_class;
   logic [2:0] return_hdr;
   logic [DATA_CREDIT_W-1:0] return_data;
-  logic return_epoch;
+  logic epoch;
   logic posted_start;
   logic posted_nullified;
   logic posted_room;
   logic np_booked;
   logic np_arrived;
+  logic np_discarded;
   logic tx_idle;
   logic stopped_q;
   logic link_take;
@@ -126,61 +129,61 @@ module pza_egress
   assign discard = hotplug_port_down || upstream_discard;
   assign link_lost = discard && link_dl_state != DL_ACTIVE;
 
-  // Decide INTx messages at booking
-  assign book_local = sched_book.requester == 4'(LOCAL_REQUESTER);
-  assign book_intx = AGGREGATES && sched_book.valid && sched_book.intx_op != INTX_NONE;
-
+  // Aggregate INTx wires where TLPs are merged for transmission
   if (AGGREGATES) begin : g_intx
     pza_egress_intx u_intx (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .clear_all  (upstream_discard),
-        .book_valid (book_intx),
-        .book_source(book_local ? port_t'(UPSTREAM_PORT) : port_t'(sched_book.requester)),
-        .book_op    (sched_book.intx_op),
-        .book_pin   (sched_book.intx_pin),
-        .send_wires (intx_wires),
-        .send_assert(intx_assert)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .clear_all    (upstream_discard),
+        .decide_valid (intx_decide_valid),
+        .decide_source(intx_decide_source),
+        .decide_op    (intx_decide_op),
+        .decide_pin   (intx_decide_pin),
+        .send_wires   (intx_send_wires),
+        .send_assert  (intx_send_assert)
     );
   end else begin : g_no_intx
-    assign intx_wires  = '0;
-    assign intx_assert = 1'b0;
+    // Only the upstream egress decides INTx messages
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_intx;
+    assign unused_intx = ^{intx_decide_valid, intx_decide_source, intx_decide_op, intx_decide_pin};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign intx_send_wires = '0;
+    assign intx_send_assert = 1'b0;
   end
 
-  // Queue every booking in order
-  assign book_hdr_credits = book_intx ?
-      3'(intx_wires[0]) + 3'(intx_wires[1]) + 3'(intx_wires[2]) + 3'(intx_wires[3]) : 3'd1;
-  assign book_data_credits = book_intx ? '0 : sched_book.data_credits;
+  // Count bookings not yet sent, returned or discarded by the crossbar
+  assign book_local = sched_book.requester == 4'(LOCAL_REQUESTER);
+  assign book_hdr_credits = booked_hdr_credits(sched_book.intx_op);
 
-  always_comb begin
-    order_push_entry = '{
-        local_tlp: book_local,
-        tlp_class: sched_book.tlp_class,
-        data_credits: book_data_credits,
-        hdr_credits: book_hdr_credits,
-        epoch: epoch,
-        intx: book_intx,
-        intx_assert: intx_assert,
-        intx_wires: intx_wires
-    };
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      booked_q <= '0;
+    end else if (sched_book.valid || finish || xbar_egress_discard_valid) begin
+      booked_q <= booked_q + BOOKED_W'(sched_book.valid) - BOOKED_W'(finish)
+          - BOOKED_W'(xbar_egress_discard_valid);
+    end
   end
 
-  pza_fifo #(
-      .WIDTH($bits(order_entry_t)),
-      .DEPTH(ORDER_DEPTH)
-  ) u_order (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(sched_book.valid),
-      .push_ready(order_push_ready),
-      .push_data (order_push_entry),
-      .pop_valid (order_valid),
-      .pop_ready (order_pop),
-      .pop_data  (order_head)
-  );
+  // Mark the outstanding bookings stale when the partner limits restart. The
+  // classes stay closed until the old session's bookings are gone, so every
+  // outstanding booking belongs to one session and a single flag serves every
+  // return.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= 1'b0;
+    end else if (!link_egress_fc_valid || booked_q == '0) begin
+      stale_q <= !link_egress_fc_valid && (booked_q != '0 || sched_book.valid);
+    end
+  end
+
+  assign return_epoch = stale_q ? !epoch : epoch;
+  assign egress_sched_class_open = class_open & ~{NUM_CLASSES{stale_q}};
 
   // Account partner credits
   assign np_booked = TRACKED && sched_book.valid && !book_local && sched_book.tlp_class == CLASS_NP;
+  assign np_discarded = TRACKED && xbar_egress_discard_valid
+      && xbar_egress_discard_class == CLASS_NP;
 
   pza_egress_credit #(
       .TRACKED(TRACKED)
@@ -193,11 +196,14 @@ module pza_egress
       .debit_valid       (sched_book.valid),
       .debit_class       (sched_book.tlp_class),
       .debit_hdr         (book_hdr_credits),
-      .debit_data        (book_data_credits),
+      .debit_data        (sched_book.data_credits),
       .return_valid      (return_valid),
       .return_class      (return_class),
       .return_hdr        (return_hdr),
       .return_data       (return_data),
+      .discard_valid     (xbar_egress_discard_valid),
+      .discard_class     (xbar_egress_discard_class),
+      .discard_data      (xbar_egress_discard_credits),
       .return_epoch      (return_epoch),
       .epoch             (epoch),
       .posted_start      (posted_start),
@@ -205,10 +211,11 @@ module pza_egress
       .posted_room       (posted_room),
       .np_booked         (np_booked),
       .np_arrived        (np_arrived),
+      .np_discarded      (np_discarded),
       .tracker_alloc     (egress_tracker_alloc_valid),
       .tracker_free_count(tracker_egress_free_count),
       .credit            (egress_sched_credit),
-      .class_open        (egress_sched_class_open)
+      .class_open        (class_open)
   );
 
   // Collect local TLPs
@@ -244,9 +251,7 @@ module pza_egress
       .discard              (discard),
       .link_lost            (link_lost),
       .idle                 (tx_idle),
-      .order_valid          (order_valid),
-      .order_head           (order_head),
-      .order_pop            (order_pop),
+      .finish               (finish),
       .xbar_valid           (xbar_egress_valid),
       .xbar_data            (xbar_egress_data),
       .xbar_first           (xbar_egress_first),
@@ -257,6 +262,12 @@ module pza_egress
       .local_valid          (local_valid),
       .local_tlp            (local_tlp),
       .local_pop            (local_pop),
+      .intx_decide_valid    (intx_decide_valid),
+      .intx_decide_source   (intx_decide_source),
+      .intx_decide_op       (intx_decide_op),
+      .intx_decide_pin      (intx_decide_pin),
+      .intx_send_wires      (intx_send_wires),
+      .intx_send_assert     (intx_send_assert),
       .intx_requester_id    (cfg_egress_completer_id),
       .posted_room          (posted_room),
       .link_valid           (egress_link_valid),
@@ -272,7 +283,6 @@ module pza_egress
       .return_class         (return_class),
       .return_hdr           (return_hdr),
       .return_data          (return_data),
-      .return_epoch         (return_epoch),
       .posted_start         (posted_start),
       .posted_nullified     (posted_nullified),
       .np_arrived           (np_arrived),
@@ -289,7 +299,7 @@ module pza_egress
     if (!rst_n) begin
       stopped_q <= 1'b0;
     end else begin
-      stopped_q <= discard && !order_valid && tx_idle && !sched_book.valid;
+      stopped_q <= discard && booked_q == '0 && tx_idle && !sched_book.valid;
     end
   end
 

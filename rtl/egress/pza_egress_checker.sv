@@ -25,10 +25,18 @@ module pza_egress_checker
     input logic sched_egress_local_accept,
     input logic book_valid,
     input tlp_class_e book_class,
-    input logic order_push_ready,
-    input logic order_valid,
+    input logic [BOOKED_W-1:0] booked_q,
+    input logic finish,
+    input logic xbar_egress_discard_valid,
     input logic egress_xbar_ready,
     input logic xbar_egress_valid,
+    input logic xbar_egress_first,
+    input logic xbar_egress_last,
+    // Only the INTx operation and payload size of the sideband are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input xbar_side_t xbar_egress_side,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic aggregates,
     input logic egress_tracker_alloc_valid,
     input logic egress_tracker_release_valid,
     input logic egress_hotplug_stopped
@@ -179,12 +187,24 @@ module pza_egress_checker
       local_request
   ));
 
-  a_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n) book_valid |-> order_push_ready);
+  // Every packet taken or discarded was booked, and the count never wraps
+  a_booked_room :
+  assert property (@(posedge clk) disable iff (!rst_n) book_valid |-> booked_q != '1);
 
-  a_xbar_take_valid :
+  a_resolved_booked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      egress_xbar_ready && xbar_egress_valid |-> order_valid);
+      finish || xbar_egress_discard_valid |->
+      BOOKED_W'(finish) + BOOKED_W'(xbar_egress_discard_valid) <= booked_q);
+
+  a_xbar_take_booked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_xbar_ready && xbar_egress_valid && xbar_egress_first |-> booked_q != '0);
+
+  // An INTx message crosses as one header-only beat to the upstream egress
+  a_intx_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xbar_egress_valid && xbar_egress_first && xbar_egress_side.intx_op != INTX_NONE |->
+      aggregates && xbar_egress_last && xbar_egress_side.payload_dw == '0);
 
   // Tracker pulses share one ID field
   a_tracker_one_event :
@@ -219,10 +239,15 @@ bind pza_egress pza_egress_checker #(
     .sched_egress_local_accept   (sched_egress_local_accept),
     .book_valid                  (sched_book.valid),
     .book_class                  (sched_book.tlp_class),
-    .order_push_ready            (order_push_ready),
-    .order_valid                 (order_valid),
+    .booked_q                    (booked_q),
+    .finish                      (finish),
+    .xbar_egress_discard_valid   (xbar_egress_discard_valid),
     .egress_xbar_ready           (egress_xbar_ready),
     .xbar_egress_valid           (xbar_egress_valid),
+    .xbar_egress_first           (xbar_egress_first),
+    .xbar_egress_last            (xbar_egress_last),
+    .xbar_egress_side            (xbar_egress_side),
+    .aggregates                  (AGGREGATES),
     .egress_tracker_alloc_valid  (egress_tracker_alloc_valid),
     .egress_tracker_release_valid(egress_tracker_release_valid),
     .egress_hotplug_stopped      (egress_hotplug_stopped)

@@ -14,7 +14,7 @@ module pza_egress_credit
     input logic fc_valid,
     input logic port_down,
 
-    // Debit at booking, return of TLPs not sent
+    // Debit at booking, return of TLPs not sent and of takes the crossbar discarded
     input logic debit_valid,
     input tlp_class_e debit_class,
     input logic [2:0] debit_hdr,
@@ -23,6 +23,9 @@ module pza_egress_credit
     input tlp_class_e return_class,
     input logic [2:0] return_hdr,
     input logic [DATA_CREDIT_W-1:0] return_data,
+    input logic discard_valid,
+    input tlp_class_e discard_class,
+    input logic [DATA_CREDIT_W-1:0] discard_data,
     input logic return_epoch,
     output logic epoch,
 
@@ -34,6 +37,7 @@ module pza_egress_credit
     // Non-posted requests waiting for a tracker entry
     input logic np_booked,
     input logic np_arrived,
+    input logic np_discarded,
     input logic tracker_alloc,
     input logic [8:0] tracker_free_count,
 
@@ -62,7 +66,14 @@ module pza_egress_credit
   logic [2:0] return_hdr_q;
   logic [DATA_CREDIT_W-1:0] return_data_q;
   logic return_epoch_q;
+  logic discard_valid_q;
+  tlp_class_e discard_class_q;
+  logic [DATA_CREDIT_W-1:0] discard_data_q;
   logic return_current;
+  logic discard_current;
+  logic [NUM_CLASSES-1:0][HDR_CREDIT_W-1:0] return_hdr_sum_q;
+  logic [NUM_CLASSES-1:0][DATA_CREDIT_W-1:0] return_data_sum_q;
+  logic np_discarded_q;
   logic posted_start_q;
   logic posted_nullified_q;
   logic np_arrived_q;
@@ -73,9 +84,10 @@ module pza_egress_credit
   logic [9:0] np_claimed;
   logic np_open;
 
-  // Apply returns and sent TLPs a cycle late. They depend on the crossbar
+  // Apply returns and sent TLPs a cycle late, and returns a second cycle later
+  // once the two sources are summed per class. They depend on the crossbar
   // sideband, which arrives too late to pass through the credit sums in the
-  // same cycle. A late return only holds credits back for a cycle.
+  // same cycle. A late return only holds credits back.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       return_valid_q <= 1'b0;
@@ -83,22 +95,55 @@ module pza_egress_credit
       return_hdr_q <= '0;
       return_data_q <= '0;
       return_epoch_q <= 1'b0;
+      discard_valid_q <= 1'b0;
+      discard_class_q <= CLASS_P;
+      discard_data_q <= '0;
       posted_start_q <= 1'b0;
       posted_nullified_q <= 1'b0;
       np_arrived_q <= 1'b0;
+      np_discarded_q <= 1'b0;
     end else begin
       return_valid_q <= return_valid;
       return_class_q <= return_class;
       return_hdr_q <= return_hdr;
       return_data_q <= return_data;
       return_epoch_q <= return_epoch;
+      discard_valid_q <= discard_valid;
+      discard_class_q <= discard_class;
+      discard_data_q <= discard_data;
       posted_start_q <= fc_valid && posted_start;
       posted_nullified_q <= fc_valid && posted_nullified;
       np_arrived_q <= np_arrived;
+      np_discarded_q <= np_discarded;
     end
   end
 
-  assign return_current = return_valid_q && return_epoch_q == epoch_q;
+  // Keep a return only within the session that booked it. The epoch flips a
+  // cycle after the limits become valid, so a return seen in that cycle is
+  // dropped as well.
+  assign return_current  = return_valid_q && return_epoch_q == epoch_q && fc_valid_q;
+  assign discard_current = discard_valid_q && return_epoch_q == epoch_q && fc_valid_q;
+
+  // Sum both returns per class, a discarded take counting one header
+  for (genvar index = 0; index < NUM_CLASSES; index++) begin : g_return
+    logic return_here;
+    logic discard_here;
+
+    assign return_here  = return_current && return_class_q == tlp_class_e'(index);
+    assign discard_here = discard_current && discard_class_q == tlp_class_e'(index);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        return_hdr_sum_q[index]  <= '0;
+        return_data_sum_q[index] <= '0;
+      end else begin
+        return_hdr_sum_q[index] <= (return_here ? HDR_CREDIT_W'(return_hdr_q) : '0)
+            + HDR_CREDIT_W'(discard_here);
+        return_data_sum_q[index] <= (return_here ? return_data_q : '0)
+            + (discard_here ? discard_data_q : '0);
+      end
+    end
+  end
 
   // Count consumed credits per class, cleared while the limits are invalid
   for (genvar index = 0; index < NUM_CLASSES; index++) begin : g_class
@@ -114,10 +159,8 @@ module pza_egress_credit
     assign hdr_debit = (debit_valid && debit_class == tlp_class_e'(index)) ?
         HDR_CREDIT_W'(debit_hdr) : '0;
     assign data_debit = (debit_valid && debit_class == tlp_class_e'(index)) ? debit_data : '0;
-    assign hdr_return = (return_current && return_class_q == tlp_class_e'(index)) ?
-        HDR_CREDIT_W'(return_hdr_q) : '0;
-    assign data_return = (return_current && return_class_q == tlp_class_e'(index)) ?
-        return_data_q : '0;
+    assign hdr_return = return_hdr_sum_q[index];
+    assign data_return = return_data_sum_q[index];
     assign hdr_next = consumed_q[index].hdr + hdr_debit - hdr_return;
     assign data_next = consumed_q[index].data + data_debit - data_return;
 
@@ -182,7 +225,8 @@ module pza_egress_credit
   // allocation in flight for the two cycles before the free count shows it.
   // The scheduler may book one more request whenever it saw the class open,
   // so an entry is kept for it only then, which leaves the last entry usable.
-  assign np_pending_next = np_pending_q + NP_PENDING_W'(np_booked) - NP_PENDING_W'(np_arrived_q);
+  assign np_pending_next = np_pending_q + NP_PENDING_W'(np_booked) - NP_PENDING_W'(np_arrived_q)
+      - NP_PENDING_W'(np_discarded_q);
   assign tracker_room = {1'b0, tracker_free_count} - 10'(tracker_alloc) - 10'(tracker_alloc_q);
   assign np_claimed = 10'(np_pending_next) + 10'(class_open_q[CLASS_NP]);
   assign np_open = !TRACKED || (!tracker_room[9] && tracker_room > np_claimed);

@@ -12,6 +12,7 @@ module pza_egress_credit_checker
     input logic [NP_PENDING_W-1:0] np_pending_q,
     input logic np_booked,
     input logic np_arrived,
+    input logic np_discarded,
     input logic tracker_alloc,
     input logic tracker_alloc_q,
     input logic [8:0] tracker_free_count,
@@ -20,14 +21,13 @@ module pza_egress_credit_checker
     input logic epoch_q
 );
 
-  // Data credits never run ahead of the limit. Header credits run ahead by at
-  // most the three extra Deassert_INTx messages of one clear marker.
+  // Consumed credits never run ahead of the limit
   for (genvar index = 0; index < NUM_CLASSES; index++) begin : g_class
     logic [DATA_CREDIT_W-1:0] data_left;
     logic [ HDR_CREDIT_W-1:0] hdr_left;
 
     assign data_left = fc_limit[index].data - consumed_q[index].data;
-    assign hdr_left  = fc_limit[index].hdr - consumed_q[index].hdr + HDR_CREDIT_W'(3);
+    assign hdr_left  = fc_limit[index].hdr - consumed_q[index].hdr;
 
     a_data_within_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -41,7 +41,8 @@ module pza_egress_credit_checker
   // Every pending non-posted request was booked first
   a_np_pending_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      np_arrived && !np_booked |-> np_pending_q != '0);
+      np_arrived || np_discarded |-> np_pending_q + NP_PENDING_W'(np_booked)
+      >= NP_PENDING_W'(np_arrived) + NP_PENDING_W'(np_discarded));
 
   a_np_pending_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -71,6 +72,7 @@ bind pza_egress_credit pza_egress_credit_checker u_checker (
     .np_pending_q      (np_pending_q),
     .np_booked         (np_booked),
     .np_arrived        (np_arrived_q),
+    .np_discarded      (np_discarded_q),
     .tracker_alloc     (tracker_alloc),
     .tracker_alloc_q   (tracker_alloc_q),
     .tracker_free_count(tracker_free_count),

@@ -10,13 +10,13 @@ module pza_egress_intx
     // Upstream reset clears every source without messages
     input logic clear_all,
 
-    // INTx booking
-    input logic book_valid,
-    input port_t book_source,
-    input intx_op_e book_op,
-    input logic [1:0] book_pin,
+    // INTx message or clear marker taken for transmission
+    input logic decide_valid,
+    input port_t decide_source,
+    input intx_op_e decide_op,
+    input logic [1:0] decide_pin,
 
-    // Wires whose OR changes with this booking
+    // Wires whose OR changes with this message
     output logic [INTX_WIRES-1:0] send_wires,
     output logic send_assert
 );
@@ -29,11 +29,11 @@ module pza_egress_intx
   // Apply the operation to the source's bits
   always_comb begin
     source_next = source_q;
-    if (book_valid) begin
-      case (book_op)
-        INTX_ASSERT: source_next[book_source][book_pin] = 1'b1;
-        INTX_DEASSERT: source_next[book_source][book_pin] = 1'b0;
-        INTX_CLEAR: source_next[book_source] = '0;
+    if (decide_valid) begin
+      case (decide_op)
+        INTX_ASSERT: source_next[decide_source][decide_pin] = 1'b1;
+        INTX_DEASSERT: source_next[decide_source][decide_pin] = 1'b0;
+        INTX_CLEAR: source_next[decide_source] = '0;
         default: ;
       endcase
     end
@@ -49,8 +49,8 @@ module pza_egress_intx
     end
   end
 
-  assign send_assert = book_op == INTX_ASSERT;
-  assign send_wires = (!book_valid || clear_all) ? '0 :
+  assign send_assert = decide_op == INTX_ASSERT;
+  assign send_wires = (!decide_valid || clear_all) ? '0 :
       (send_assert ? (wire_after & ~wire_before) : (wire_before & ~wire_after));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -58,7 +58,7 @@ module pza_egress_intx
       source_q <= '0;
     end else if (clear_all) begin
       source_q <= '0;
-    end else if (book_valid) begin
+    end else if (decide_valid) begin
       source_q <= source_next;
     end
   end

@@ -3,22 +3,13 @@
 package pza_egress_pkg;
   import pza_pkg::*;
 
-  localparam int unsigned ORDER_DEPTH = 32;
+  localparam int unsigned BOOKED_W = 7;
   localparam int unsigned LOCAL_DEPTH = 4;
   localparam int unsigned INTX_WIRES = 4;
   localparam int unsigned NP_PENDING_W = 6;
 
-  // Booked TLP waiting for its turn on the link
-  typedef struct packed {
-    logic local_tlp;
-    tlp_class_e tlp_class;
-    logic [DATA_CREDIT_W-1:0] data_credits;
-    logic [2:0] hdr_credits;  // header credits debited, 0 to 4
-    logic epoch;
-    logic intx;  // INTx booking of the upstream egress
-    logic intx_assert;
-    logic [INTX_WIRES-1:0] intx_wires;  // wires whose message is sent
-  } order_entry_t;
+  // Posted-header credits of a clear marker, one per wire it may lower
+  localparam int unsigned INTX_CLEAR_HDR_CREDITS = 4;
 
   // Switch-generated TLP in the local queue
   typedef struct packed {
@@ -99,6 +90,16 @@ package pza_egress_pkg;
     return info;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Data credits of a payload
+  function automatic logic [DATA_CREDIT_W-1:0] payload_data_credits(logic [10:0] payload_dw);
+    return (DATA_CREDIT_W'(payload_dw) + DATA_CREDIT_W'(3)) >> 2;
+  endfunction
+
+  // Header credits a booking debits
+  function automatic logic [2:0] booked_hdr_credits(intx_op_e op);
+    return (op == INTX_CLEAR) ? 3'(INTX_CLEAR_HDR_CREDITS) : 3'd1;
+  endfunction
 
   // INTx operation of a message header
   function automatic intx_op_e header_intx_op(tlp_hdr_t hdr);

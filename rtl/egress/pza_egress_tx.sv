@@ -20,10 +20,8 @@ module pza_egress_tx
     input  logic link_lost,
     output logic idle,
 
-    // Booked TLPs in order
-    input logic order_valid,
-    input order_entry_t order_head,
-    output logic order_pop,
+    // One booked TLP resolved, sent or not
+    output logic finish,
 
     // Staged packets from the crossbar
     input logic xbar_valid,
@@ -31,11 +29,7 @@ module pza_egress_tx
     input logic xbar_first,
     input logic xbar_last,
     input logic xbar_bad_end,
-    // The INTx fields of the sideband repeat the booking, which the egress
-    // already holds.
-    /* verilator lint_off UNUSEDSIGNAL */
     input xbar_side_t xbar_side,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic xbar_ready,
 
     // Booked local TLP
@@ -43,7 +37,13 @@ module pza_egress_tx
     input local_tlp_t local_tlp,
     output logic local_pop,
 
-    // INTx messages of the upstream port
+    // INTx decision of the upstream port, in transmit order
+    output logic intx_decide_valid,
+    output port_t intx_decide_source,
+    output intx_op_e intx_decide_op,
+    output logic [1:0] intx_decide_pin,
+    input logic [INTX_WIRES-1:0] intx_send_wires,
+    input logic intx_send_assert,
     input logic [15:0] intx_requester_id,
     input logic posted_room,
 
@@ -63,7 +63,6 @@ module pza_egress_tx
     output tlp_class_e return_class,
     output logic [2:0] return_hdr,
     output logic [DATA_CREDIT_W-1:0] return_data,
-    output logic return_epoch,
     output logic posted_start,
     output logic posted_nullified,
 
@@ -124,7 +123,13 @@ module pza_egress_tx
   port_t tracked_source_q;
   logic [INTX_WIRES-1:0] intx_left_q;
   logic [INTX_WIRES-1:0] intx_left_next;
+  logic intx_assert_q;
   logic take;
+  tlp_class_e tlp_class_q;
+  logic [DATA_CREDIT_W-1:0] data_credits_q;
+  logic last_local_q;
+  logic local_start;
+  logic xbar_start;
 
   beat_t in_dw;
   tlp_hdr_t xbar_hdr;
@@ -145,17 +150,30 @@ module pza_egress_tx
   logic tracked_np;
   logic alloc;
   logic release_entry;
-  logic head_posted;
+  logic xbar_posted;
+  logic tlp_posted_q;
   logic xbar_pme;
   cpl_info_t xbar_info;
+  tlp_class_e xbar_class;
+  logic [DATA_CREDIT_W-1:0] xbar_data_credits;
+  logic xbar_intx;
+  logic [2:0] xbar_hdr_credits;
 
   beat_t local_beat;
   logic local_hdr4;
   logic local_data;
   logic [DW_INDEX_W-1:0] local_end_dw;
+  tlp_class_e local_class;
+  logic [DATA_CREDIT_W-1:0] local_data_credits;
+  intx_op_e local_intx_op;
+  logic local_intx;
+  logic local_turn;
   logic [1:0] intx_wire;
   beat_t intx_beat;
   logic [2:0] intx_count;
+  logic [2:0] intx_booked;
+  logic [2:0] intx_unused;
+  logic intx_taken;
 
   // Message code check for the PME_Turn_Off report
   function automatic logic is_pme_turn_off(tlp_hdr_t hdr);
@@ -168,8 +186,6 @@ module pza_egress_tx
   assign xbar_info = request_cpl_info(xbar_hdr);
   assign in_dw = xbar_data;
   assign starting = state_q == TX_IDLE || state_q == TX_TAIL;
-  assign head_posted = order_head.tlp_class == CLASS_P;
-  assign tracked_np = TRACKED && order_head.tlp_class == CLASS_NP;
 
   // Convert Type 1 configuration requests to Type 0
   always_comb begin
@@ -178,6 +194,16 @@ module pza_egress_tx
       xbar_hdr[0][24] = 1'b0;
     end
   end
+
+  // Take what the booking debited from the crossing packet itself, because
+  // packets of different sources cross in another order than they were booked
+  assign xbar_start = xbar_valid && xbar_first;
+  assign xbar_class = header_class(xbar_side.hdr);
+  assign xbar_posted = xbar_class == CLASS_P;
+  assign xbar_data_credits = payload_data_credits(xbar_side.payload_dw);
+  assign xbar_intx = AGGREGATES && xbar_side.intx_op != INTX_NONE;
+  assign xbar_hdr_credits = booked_hdr_credits(xbar_side.intx_op);
+  assign tracked_np = TRACKED && xbar_class == CLASS_NP;
 
   assign hdr4 = starting ? hdr_is_4dw(xbar_hdr) : hdr4_q;
   assign payload = starting ? xbar_side.payload_dw : payload_q;
@@ -223,6 +249,10 @@ module pza_egress_tx
   assign end_dw_tail = DW_INDEX_W'(tlp_end - 7'(beat_dw) - 1'b1);
 
   // Build a local TLP of one beat
+  assign local_class = header_class(local_tlp.hdr);
+  assign local_data_credits = DATA_CREDIT_W'(hdr_has_data(local_tlp.hdr));
+  assign local_intx_op = AGGREGATES ? header_intx_op(local_tlp.hdr) : INTX_NONE;
+  assign local_intx = local_intx_op != INTX_NONE;
   assign local_hdr4 = hdr_is_4dw(local_tlp.hdr);
   assign local_data = hdr_has_data(local_tlp.hdr);
   assign local_end_dw = DW_INDEX_W'((local_hdr4 ? 3 : 2) + int'(local_data));
@@ -246,20 +276,33 @@ module pza_egress_tx
       end
     end
     intx_beat = '0;
-    intx_beat[3:0] = intx_header(order_head.intx_assert, intx_wire, intx_requester_id);
+    intx_beat[3:0] = intx_header(intx_assert_q, intx_wire, intx_requester_id);
     intx_count = 3'(intx_left_q[0]) + 3'(intx_left_q[1]) + 3'(intx_left_q[2]) + 3'(intx_left_q[3]);
   end
 
-  // Pack the next TLP into a tail
-  assign pack_next = link_pack && order_valid && !order_head.local_tlp && xbar_valid && xbar_first
-                   && !discard && !(AGGREGATES && order_head.intx) && shift <= shift_t'(beat_dw)
-                   && (!xbar_last || spill);
+  // Alternate local and crossed TLPs when both wait
+  assign local_turn = local_valid && (!xbar_start || !last_local_q);
+
+  // Decide an INTx message as it is taken, local or crossed, in transmit order
+  assign intx_taken = state_q == TX_IDLE && !discard &&
+      (local_turn ? local_intx : (xbar_start && xbar_intx));
+  assign intx_decide_valid = AGGREGATES && intx_taken;
+  assign intx_decide_source = local_turn ? port_t'(UPSTREAM_PORT) : xbar_side.source;
+  assign intx_decide_op = local_turn ? local_intx_op : xbar_side.intx_op;
+  assign intx_decide_pin = local_turn ? hdr_message_code(local_tlp.hdr) [1:0] : xbar_side.intx_pin;
+  assign intx_booked = local_turn ? 3'd1 : xbar_hdr_credits;
+  assign intx_unused = intx_booked - (3'(intx_send_wires[0]) + 3'(intx_send_wires[1])
+      + 3'(intx_send_wires[2]) + 3'(intx_send_wires[3]));
+
+  // Pack the next TLP into a tail, unless a local TLP has its turn
+  assign pack_next = link_pack && xbar_start && !(local_valid && !last_local_q) && !discard
+                   && !xbar_intx && shift <= shift_t'(beat_dw) && (!xbar_last || spill);
 
   // Step through each booked TLP
   always_comb begin
     state_next = state_q;
     xbar_ready = 1'b0;
-    order_pop = 1'b0;
+    finish = 1'b0;
     local_pop = 1'b0;
     take = 1'b0;
     load = 1'b0;
@@ -271,7 +314,9 @@ module pza_egress_tx
     load_bad = 1'b0;
     load_pme = 1'b0;
     return_valid = 1'b0;
-    return_hdr = order_head.hdr_credits;
+    return_class = tlp_class_q;
+    return_hdr = 3'd1;
+    return_data = data_credits_q;
     posted_start = 1'b0;
     posted_nullified = 1'b0;
     np_arrived = 1'b0;
@@ -281,46 +326,55 @@ module pza_egress_tx
 
     case (state_q)
       TX_IDLE: begin
-        if (order_valid && order_head.local_tlp) begin
-          if (local_valid && discard) begin
+        if (local_turn) begin
+          return_class = local_class;
+          return_data  = local_data_credits;
+          if (discard) begin
             local_pop = 1'b1;
-            order_pop = 1'b1;
+            finish = 1'b1;
             return_valid = 1'b1;
-          end else if (local_valid && AGGREGATES && order_head.intx) begin
+          end else if (local_intx) begin
             local_pop = 1'b1;
-            if (order_head.intx_wires == '0) begin
-              order_pop = 1'b1;
+            if (intx_send_wires == '0) begin
+              finish = 1'b1;
+              return_valid = 1'b1;
             end else begin
-              intx_left_next = order_head.intx_wires;
+              intx_left_next = intx_send_wires;
               state_next = TX_INTX;
             end
-          end else if (local_valid && out_free) begin
+          end else if (out_free) begin
             local_pop = 1'b1;
-            order_pop = 1'b1;
+            finish = 1'b1;
             load = 1'b1;
             load_data = local_beat;
             load_start = 1'b1;
             load_end = 1'b1;
             load_end_dw = local_end_dw;
-            posted_start = head_posted;
+            posted_start = local_class == CLASS_P;
           end
-        end else if (order_valid && xbar_valid && xbar_first) begin
+        end else if (xbar_start) begin
+          return_class = xbar_class;
+          return_data  = xbar_data_credits;
           if (discard) begin
             xbar_ready = 1'b1;
             np_arrived = tracked_np;
             alloc = tracked_np && !(xbar_last && xbar_bad_end);
+            return_hdr = xbar_hdr_credits;
             if (xbar_last) begin
-              order_pop = 1'b1;
+              finish = 1'b1;
               return_valid = 1'b1;
             end else begin
               state_next = TX_DROP;
             end
-          end else if (AGGREGATES && order_head.intx) begin
-            xbar_ready = 1'b1;
-            if (order_head.intx_wires == '0) begin
-              order_pop = 1'b1;
+          end else if (xbar_intx) begin
+            // Return at once the header credits the messages do not use
+            xbar_ready   = 1'b1;
+            return_hdr   = intx_unused;
+            return_valid = intx_unused != '0;
+            if (intx_send_wires == '0) begin
+              finish = 1'b1;
             end else begin
-              intx_left_next = order_head.intx_wires;
+              intx_left_next = intx_send_wires;
               state_next = TX_INTX;
             end
           end else if (out_free) begin
@@ -331,20 +385,20 @@ module pza_egress_tx
             load = 1'b1;
             load_start = 1'b1;
             load_pme = xbar_pme;
-            posted_start = head_posted;
+            posted_start = xbar_posted;
             if (!xbar_last) begin
               state_next = TX_BODY;
             end else if (spill) begin
-              order_pop = 1'b1;
+              finish = 1'b1;
               return_valid = xbar_bad_end;
-              posted_nullified = xbar_bad_end && head_posted;
+              posted_nullified = xbar_bad_end && xbar_posted;
               state_next = TX_TAIL;
             end else begin
               load_end = 1'b1;
               load_bad = xbar_bad_end;
-              order_pop = 1'b1;
+              finish = 1'b1;
               return_valid = xbar_bad_end;
-              posted_nullified = xbar_bad_end && head_posted;
+              posted_nullified = xbar_bad_end && xbar_posted;
             end
           end
         end
@@ -358,24 +412,24 @@ module pza_egress_tx
           take = 1'b1;
           load = 1'b1;
           if (xbar_last && spill) begin
-            order_pop = 1'b1;
+            finish = 1'b1;
             return_valid = xbar_bad_end;
             release_entry = xbar_bad_end && alloc_q;
-            posted_nullified = xbar_bad_end && head_posted;
+            posted_nullified = xbar_bad_end && tlp_posted_q;
             state_next = TX_TAIL;
           end else if (xbar_last) begin
             load_end = 1'b1;
             load_bad = xbar_bad_end;
-            order_pop = 1'b1;
+            finish = 1'b1;
             return_valid = xbar_bad_end;
             release_entry = xbar_bad_end && alloc_q;
-            posted_nullified = xbar_bad_end && head_posted;
+            posted_nullified = xbar_bad_end && tlp_posted_q;
             state_next = TX_IDLE;
           end
         end
       end
 
-      // The TLP was popped with its last row. The next booked TLP joins its tail when its
+      // The TLP was resolved with its last row. The next crossed TLP joins its tail when its
       // header fits there and it runs past this beat.
       TX_TAIL: begin
         if (link_lost) begin
@@ -395,12 +449,14 @@ module pza_egress_tx
             load_data = merged;
             load_start = 1'b1;
             load_start_dw = DW_INDEX_W'(offset);
-            posted_start = head_posted;
+            posted_start = xbar_posted;
+            return_class = xbar_class;
+            return_data = xbar_data_credits;
             state_next = TX_BODY;
             if (xbar_last) begin
-              order_pop = 1'b1;
+              finish = 1'b1;
               return_valid = xbar_bad_end;
-              posted_nullified = xbar_bad_end && head_posted;
+              posted_nullified = xbar_bad_end && xbar_posted;
               state_next = TX_TAIL;
             end
           end
@@ -410,7 +466,7 @@ module pza_egress_tx
       TX_DROP: begin
         xbar_ready = 1'b1;
         if (xbar_valid && xbar_last) begin
-          order_pop = 1'b1;
+          finish = 1'b1;
           return_valid = 1'b1;
           release_entry = xbar_bad_end && alloc_q;
           state_next = TX_IDLE;
@@ -418,8 +474,10 @@ module pza_egress_tx
       end
 
       TX_INTX: begin
+        return_class = CLASS_P;
+        return_data  = '0;
         if (discard) begin
-          order_pop = 1'b1;
+          finish = 1'b1;
           return_valid = 1'b1;
           return_hdr = intx_count;
           state_next = TX_IDLE;
@@ -432,7 +490,7 @@ module pza_egress_tx
           posted_start = 1'b1;
           intx_left_next[intx_wire] = 1'b0;
           if (intx_count == 3'd1) begin
-            order_pop  = 1'b1;
+            finish = 1'b1;
             state_next = TX_IDLE;
           end
         end
@@ -442,10 +500,6 @@ module pza_egress_tx
     endcase
   end
 
-  assign return_class = order_head.tlp_class;
-  assign return_data  = order_head.data_credits;
-  assign return_epoch = order_head.epoch;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= TX_IDLE;
@@ -453,6 +507,25 @@ module pza_egress_tx
     end else begin
       state_q <= state_next;
       intx_left_q <= intx_left_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intx_assert_q <= 1'b0;
+    end else if (intx_taken) begin
+      intx_assert_q <= intx_send_assert;
+    end
+  end
+
+  // Note which source started the last TLP
+  assign local_start = local_valid && local_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_local_q <= 1'b0;
+    end else if (local_start || (starting && xbar_ready)) begin
+      last_local_q <= local_start;
     end
   end
 
@@ -527,10 +600,16 @@ module pza_egress_tx
       alloc_q <= 1'b0;
       tracked_info_q <= '0;
       tracked_source_q <= '0;
+      tlp_class_q <= CLASS_P;
+      tlp_posted_q <= 1'b0;
+      data_credits_q <= '0;
     end else if (starting && xbar_ready) begin
       alloc_q <= alloc;
       tracked_info_q <= xbar_info;
       tracked_source_q <= xbar_side.source;
+      tlp_class_q <= xbar_class;
+      tlp_posted_q <= xbar_posted;
+      data_credits_q <= xbar_data_credits;
     end
   end
 

@@ -32,6 +32,14 @@ module pza_queue
     output desc_t queue_ingress_free_desc,
     input  logic  ingress_queue_free_ready,
 
+    // Non-posted requests the reader released or lost at a down output
+    input  logic  ingress_queue_ur_valid,
+    // Only the completion fields of a released request are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  desc_t ingress_queue_ur_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic  queue_ingress_ur_ready,
+
     // UR answers for this port's own egress
     output logic queue_egress_ur_valid,
     output cpl_gen_t queue_egress_ur,
@@ -165,6 +173,10 @@ module pza_queue
   cpl_info_t local_info;
   logic local_move;
   logic drain_answer;
+  logic answer_slot;
+  logic released_pick;
+  logic released_move;
+  logic released_last_q;
 
   // Outputs toward the ingress and egress
   desc_t transfer_desc;
@@ -531,15 +543,31 @@ module pza_queue
 
   // Reserve room in the UR and release FIFOs before each read, so neither waits
   assign drain_answer = action_q == ACTION_DISCARD && action_answer_q && !read_desc.synthesized;
-  assign local_move = local_valid && ur_room && !drain_start && !drain_answer;
+  assign answer_slot = ur_room && !drain_start && !drain_answer;
+
+  // Alternate the enqueue's unsupported requests with the reader's released
+  // ones, so neither source can hold the other off
+  assign released_pick = ingress_queue_ur_valid && (!local_valid || !released_last_q);
+  assign released_move = released_pick && answer_slot;
+  assign local_move = local_valid && answer_slot && !released_pick;
+  assign queue_ingress_ur_ready = released_move;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_last_q <= 1'b0;
+    end else if (local_move || released_move) begin
+      released_last_q <= released_move;
+    end
+  end
+
   assign ur_pop = queue_egress_ur_valid && egress_queue_ur_ready;
   assign ur_release = action_q == ACTION_DISCARD && !drain_answer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ur_reserved_q <= '0;
-    end else if (drain_start || local_move || ur_pop || ur_release) begin
-      ur_reserved_q <= ur_reserved_q + UrCountW'(drain_start || local_move)
+    end else if (drain_start || local_move || released_move || ur_pop || ur_release) begin
+      ur_reserved_q <= ur_reserved_q + UrCountW'(drain_start || local_move || released_move)
           - UrCountW'(ur_pop) - UrCountW'(ur_release);
     end
   end
@@ -565,13 +593,13 @@ module pza_queue
   end
 
   assign transfer_push = action_q == ACTION_TRANSFER;
-  assign ur_push = drain_answer || local_move;
-  assign ur_answer = '{
-          egress: port_t'(SLOT),
-          status: CPL_UR,
-          completer_id: 16'd0,
-          info: drain_answer ? read_desc.cpl_info : local_info
-      };
+  assign ur_push = drain_answer || local_move || released_move;
+
+  always_comb begin
+    ur_answer = '{egress: port_t'(SLOT), status: CPL_UR, completer_id: 16'd0, info: local_info};
+    if (drain_answer) ur_answer.info = read_desc.cpl_info;
+    else if (released_move) ur_answer.info = ingress_queue_ur_desc.cpl_info;
+  end
 
   always_comb begin
     synth_release = '0;

@@ -32,6 +32,10 @@ module pza_queue_checker
     input logic queue_egress_ur_valid,
     input cpl_gen_t queue_egress_ur,
     input logic egress_queue_ur_ready,
+    input logic ingress_queue_ur_valid,
+    input desc_t ingress_queue_ur_desc,
+    input logic queue_ingress_ur_ready,
+    input logic released_move,
     input logic queue_ingress_free_valid,
     input desc_t queue_ingress_free_desc,
     input logic ingress_queue_free_ready
@@ -119,6 +123,22 @@ module pza_queue_checker
       queue_ingress_free_desc
   ));
 
+  // A released request is held until taken and answered in the cycle it is taken
+  a_released_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_queue_ur_valid && !queue_ingress_ur_ready
+      |=> ingress_queue_ur_valid && $stable(
+      ingress_queue_ur_desc
+  ));
+
+  a_released_non_posted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_queue_ur_valid |-> ingress_queue_ur_desc.tlp_class == CLASS_NP);
+
+  a_released_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_queue_ur_valid && queue_ingress_ur_ready |-> released_move && ur_push);
+
   // Answers go to the own port with status UR
   a_ur_own_port :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -160,6 +180,10 @@ bind pza_queue pza_queue_checker #(
     .queue_egress_ur_valid   (queue_egress_ur_valid),
     .queue_egress_ur         (queue_egress_ur),
     .egress_queue_ur_ready   (egress_queue_ur_ready),
+    .ingress_queue_ur_valid  (ingress_queue_ur_valid),
+    .ingress_queue_ur_desc   (ingress_queue_ur_desc),
+    .queue_ingress_ur_ready  (queue_ingress_ur_ready),
+    .released_move           (released_move),
     .queue_ingress_free_valid(queue_ingress_free_valid),
     .queue_ingress_free_desc (queue_ingress_free_desc),
     .ingress_queue_free_ready(ingress_queue_free_ready)

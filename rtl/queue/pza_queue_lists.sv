@@ -220,14 +220,13 @@ module pza_queue_lists
     request_info_t request;
   } broadcast_entry_t;
 
-  localparam int unsigned BroadcastCountW = $clog2(BROADCAST_DEPTH + 1);
   localparam int unsigned SlotW = $clog2(BROADCAST_DEPTH);
 
   broadcast_entry_t [BROADCAST_DEPTH-1:0] broadcast_entry_q;
   broadcast_ptr_t broadcast_head_q;
   broadcast_ptr_t broadcast_tail_q;
   broadcast_ptr_t [NUM_PORTS-1:0] broadcast_cursor_q;
-  logic [BroadcastCountW-1:0] broadcast_count_q;
+  broadcast_ptr_t broadcast_count;
   broadcast_entry_t broadcast_new;
   port_mask_t broadcast_passed;
   broadcast_ptr_t broadcast_head_next;
@@ -249,22 +248,20 @@ module pza_queue_lists
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      broadcast_head_q  <= '0;
-      broadcast_tail_q  <= '0;
-      broadcast_count_q <= '0;
+      broadcast_head_q <= '0;
+      broadcast_tail_q <= '0;
     end else begin
       if (broadcast_enqueue) broadcast_tail_q <= broadcast_tail_q + 1'b1;
       if (broadcast_retire) broadcast_head_q <= broadcast_head_next;
-      if (broadcast_enqueue || broadcast_retire) begin
-        broadcast_count_q <= broadcast_count_q + BroadcastCountW'(broadcast_enqueue)
-            - BroadcastCountW'(broadcast_retire);
-      end
     end
   end
 
+  // Count entries from the pointers, whose wrap bit tells full from empty
+  assign broadcast_count = broadcast_tail_q - broadcast_head_q;
+
   // Leave room for the broadcast that may sit in the enqueue register
-  assign broadcast_room = broadcast_count_q + BroadcastCountW'(broadcast_enqueue)
-      < BroadcastCountW'(BROADCAST_DEPTH);
+  assign broadcast_room = broadcast_count + BROADCAST_PTR_W'(broadcast_enqueue)
+      < BROADCAST_PTR_W'(BROADCAST_DEPTH);
 
   // Move each egress past its copy or skip. The header index at each cursor
   // and at the head is kept in flops, because it can become the descriptor RAM
@@ -309,7 +306,7 @@ module pza_queue_lists
         || broadcast_cursor_q[egress] != broadcast_head_q;
   end
 
-  assign broadcast_served_q = broadcast_count_q != '0 && broadcast_passed == '1;
+  assign broadcast_served_q = broadcast_count != '0 && broadcast_passed == '1;
 
   assign broadcast_head_next = broadcast_head_q + 1'b1;
   assign broadcast_oldest_new = broadcast_enqueue && (broadcast_retire ?

@@ -106,9 +106,8 @@ module pza_sched_egress
       .credit_rows_avail_q   (credit_rows_avail_q)
   );
 
-  // An INTx booking may make the egress send a message for each of the four
-  // wires, so it counts as four header credits until the count shows it.
-  assign book_hdr = (book_q.intx_op != INTX_NONE) ? 3'(IntxHdrCredits) : 3'd1;
+  // A clear marker may lower four wires and is booked with a header credit for each
+  assign book_hdr = (book_q.intx_op == INTX_CLEAR) ? 3'(IntxHdrCredits) : 3'd1;
 
   // Add the booking the estimate does not hold yet
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
@@ -118,7 +117,7 @@ module pza_sched_egress
     assign class_hdr_booked[class_index] = booked_here ? book_hdr : '0;
     assign class_booked[class_index] = booked_here;
 
-    // Compare the header credits for one header and for an INTx message ahead
+    // Compare the header credits for one header and for a clear marker ahead
     // of the request, which then only selects a result
     assign class_hdr_single_ok[class_index] = credit_hdr_infinite_q[class_index]
         || ((HDR_W + 1)'(1) + (HDR_W + 1)'(class_hdr_booked[class_index]))
@@ -152,7 +151,7 @@ module pza_sched_egress
     logic data_plenty;
     logic [DATA_W-1:0] data_avail;
     logic open;
-    logic hdr_ok;
+    logic hdr_covered;
     logic hdr_single_ok;
     logic hdr_intx_ok;
     logic hold_valid;
@@ -190,15 +189,17 @@ module pza_sched_egress
     assign request_rows[requester] = (request[requester].rows > RowsW'(ROWS_CAPACITY)) ?
         RowsW'(ROWS_CAPACITY) : request[requester].rows;
 
-    // Header credits gate the tree
-    assign hdr_ok = (request[requester].intx_op != INTX_NONE) ? hdr_intx_ok : hdr_single_ok;
+    // One header credit gates the tree. A clear marker that wins without its
+    // four is held for like a short data fit, because one-credit TLPs would
+    // otherwise take every returned credit ahead of it.
+    assign hdr_covered = request[requester].intx_op != INTX_CLEAR || hdr_intx_ok;
 
     // Exact fit, checked beside the tree. While credits are short a class
     // booked in the last cycle waits one cycle, which keeps one carry chain
     // in this stage.
-    assign request_covered[requester] = data_infinite || data_plenty
+    assign request_covered[requester] = hdr_covered && (data_infinite || data_plenty
         || (DATA_CREDIT_W + 1)'(request[requester].data_credits)
-           <= (DATA_CREDIT_W + 1)'(data_avail);
+           <= (DATA_CREDIT_W + 1)'(data_avail));
     assign request_fits[requester] = request_covered[requester]
         && (data_infinite || data_plenty || !data_booked);
 
@@ -210,7 +211,7 @@ module pza_sched_egress
 
     // The egress never requests its own port
     assign tree_request[requester] = request[requester].valid && class_known
-        && !request_blocked[requester] && !port_down && open && hdr_ok
+        && !request_blocked[requester] && !port_down && open && hdr_single_ok
         && request_rows_ok[requester] && request_hold_ok[requester] && requester != EGRESS;
   end
 

@@ -12,7 +12,8 @@ module pza_egress_bench
     parameter bit BACK_TO_BACK = 1'b0,
     parameter bit FILL = 1'b0,
     parameter int unsigned FILL_EXTRA = 4,
-    parameter int unsigned RESET_AT = 0
+    parameter int unsigned RESET_AT = 0,
+    parameter bit INTX_CASES = 1'b0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -40,6 +41,9 @@ module pza_egress_bench
     bit local_tlp;
     bit bad;
     bit convert;
+    bit droppable;
+    bit discarded;
+    int hold;
     tlp_class_e tlp_class;
     int data_credits;
     tlp_hdr_t hdr;
@@ -86,6 +90,9 @@ module pza_egress_bench
   logic xbar_egress_bad_end;
   xbar_side_t xbar_egress_side;
   logic egress_xbar_ready;
+  logic xbar_egress_discard_valid;
+  tlp_class_e xbar_egress_discard_class;
+  logic [DATA_CREDIT_W-1:0] xbar_egress_discard_credits;
   logic egress_link_valid;
   logic [BITS-1:0] egress_link_data;
   logic egress_link_start;
@@ -135,6 +142,9 @@ module pza_egress_bench
       .xbar_egress_bad_end         (xbar_egress_bad_end),
       .xbar_egress_side            (xbar_egress_side),
       .egress_xbar_ready           (egress_xbar_ready),
+      .xbar_egress_discard_valid   (xbar_egress_discard_valid),
+      .xbar_egress_discard_class   (xbar_egress_discard_class),
+      .xbar_egress_discard_credits (xbar_egress_discard_credits),
       .egress_link_valid           (egress_link_valid),
       .egress_link_data            (egress_link_data),
       .egress_link_start           (egress_link_start),
@@ -188,6 +198,8 @@ module pza_egress_bench
   int bad_requests;
   int dropped;
   int withdrawn;
+  int discarded;
+  int reordered;
 
   function automatic bit down_at(int at);
     for (int index = 0; index < Windows; index++) begin
@@ -277,6 +289,15 @@ module pza_egress_bench
   int answered;
   int frees_due[$];
   bit [NUM_PORTS-1:0][3:0] intx_source;
+  bit [3:0] root_wire;
+  bit [NUM_PORTS-1:0][3:0] taken_source;
+  logic [31:0] intx_exact[$];
+  bit intx_exact_on;
+  int intx_messages;
+  logic [HDR_CREDIT_W-1:0] session_hdr[NUM_CLASSES];
+  logic [DATA_CREDIT_W-1:0] session_data[NUM_CLASSES];
+  int session_sent[NUM_CLASSES];
+  bit cases_done;
   logic [HDR_CREDIT_W-1:0] limit_hdr[NUM_CLASSES];
   logic [DATA_CREDIT_W-1:0] limit_data[NUM_CLASSES];
   bit infinite[NUM_CLASSES];
@@ -437,6 +458,98 @@ module pza_egress_bench
     return packet;
   endfunction
 
+  // OR of every source's wires
+  function automatic bit [3:0] wire_or(bit [NUM_PORTS-1:0][3:0] sources);
+    bit [3:0] result;
+    result = '0;
+    for (int port = 0; port < NUM_PORTS; port++) result |= sources[port];
+    return result;
+  endfunction
+
+  function automatic bit [NUM_PORTS-1:0][3:0] applied(bit [NUM_PORTS-1:0][3:0] sources, int source,
+                                                      intx_op_e op, logic [1:0] pin);
+    case (op)
+      INTX_ASSERT: sources[source][pin] = 1'b1;
+      INTX_DEASSERT: sources[source][pin] = 1'b0;
+      INTX_CLEAR: sources[source] = '0;
+      default: ;
+    endcase
+    return sources;
+  endfunction
+
+  // Source model at booking. The order in which sources cross is free, so the
+  // messages are judged by the root's view of each wire and by the OR at rest.
+  function automatic void expect_intx(tb_packet packet);
+    bit [3:0] or_before;
+    if (SLOT == 0 && down_at(cycle + 1)) return;
+    or_before   = wire_or(intx_source);
+    intx_source = applied(intx_source, packet.source, packet.intx_op, packet.intx_pin);
+    if ($countones(or_before & ~wire_or(intx_source)) >= 2) multi_intx++;
+  endfunction
+
+  function automatic bit is_intx_message(tb_expect got);
+    return got.dws.size() == 4 && got.dws[0][31:24] == {3'b001, 5'b10100} &&
+        got.dws[1][7:3] == 5'b00100;
+  endfunction
+
+  // The root sees each wire assert and deassert in turn
+  function automatic void root_message(tb_expect got);
+    logic [7:0] code;
+    logic [31:0] wanted;
+    int pin;
+    code = got.dws[1][7:0];
+    pin  = int'(code[1:0]);
+    intx_messages++;
+    if (got.dws[1][31:16] != COMPLETER_ID || got.dws[2] != '0 || got.dws[3] != '0) begin
+      fail($sformatf("INTx message %p not built by the upstream bridge", got.dws));
+    end
+    // Messages sent just as an upstream discard starts are not judged
+    if (down_at(cycle) || down_at(cycle - 4)) return;
+    if (!code[2]) begin
+      if (root_wire[pin]) fail($sformatf("Assert_INT%c for a wire already asserted", 65 + pin));
+      root_wire[pin] = 1'b1;
+    end else begin
+      if (!root_wire[pin]) fail($sformatf("Deassert_INT%c for a wire not asserted", 65 + pin));
+      root_wire[pin] = 1'b0;
+    end
+    if (intx_exact_on) begin
+      if (intx_exact.size() == 0) begin
+        fail($sformatf("INTx message %02h with none expected", code));
+      end else begin
+        wanted = intx_exact.pop_front();
+        if (wanted[7:0] != code) fail($sformatf("INTx message %02h, expected %02h", code, wanted));
+      end
+    end
+  endfunction
+
+  function automatic void check_root(string where);
+    if (root_wire != wire_or(intx_source)) begin
+      fail($sformatf(
+           "%s the root sees wires %b, the sources hold %b", where, root_wire, wire_or(intx_source)
+           ));
+    end
+  endfunction
+
+  // At rest every credit is back, so the published credit equals the session's advertisement
+  function automatic void check_credits_back(string where);
+    if (!link_egress_fc_valid) return;
+    for (int index = 0; index < NUM_CLASSES; index++) begin
+      if (infinite[index]) continue;
+      if (egress_sched_credit[index].hdr != session_hdr[index] ||
+          egress_sched_credit[index].data != session_data[index]) begin
+        fail($sformatf(
+             "%s class %0d shows %0d header and %0d data credits, %0d and %0d were advertised",
+             where,
+             index,
+             egress_sched_credit[index].hdr,
+             egress_sched_credit[index].data,
+             session_hdr[index],
+             session_data[index]
+             ));
+      end
+    end
+  endfunction
+
   // INTx message from a downstream port, with its upstream pin already swizzled
   function automatic tb_packet intx_packet();
     tb_packet packet;
@@ -455,37 +568,123 @@ module pza_egress_bench
     return packet;
   endfunction
 
-  // Expected upstream messages for an INTx booking, from the OR of every source
-  function automatic void expect_intx(tb_packet packet);
-    bit [3:0] or_before;
-    bit [3:0] or_after;
-    bit [3:0] changed;
-    tb_expect entry;
-    if (SLOT == 0 && down_at(cycle + 1)) return;
-    or_before = '0;
-    or_after  = '0;
-    for (int port = 0; port < NUM_PORTS; port++) or_before |= intx_source[port];
-    case (packet.intx_op)
-      INTX_ASSERT: intx_source[packet.source][packet.intx_pin] = 1'b1;
-      INTX_DEASSERT: intx_source[packet.source][packet.intx_pin] = 1'b0;
-      default: intx_source[packet.source] = '0;
-    endcase
-    for (int port = 0; port < NUM_PORTS; port++) or_after |= intx_source[port];
-    changed = or_before ^ or_after;
-    if ($countones(changed) >= 2) multi_intx++;
-    for (int pin = 0; pin < 4; pin++) begin
-      if (changed[pin]) begin
-        entry = new();
-        entry.droppable = down_at(cycle + 1);
-        entry.dws.push_back({3'b001, 5'b10100, 24'd0});
-        entry.dws.push_back({COMPLETER_ID, 8'd0, (or_after[pin] ? 8'h20 : 8'h24) + 8'(pin)});
-        entry.dws.push_back(32'd0);
-        entry.dws.push_back(32'd0);
-        expected.push_back(entry);
-        intx_sent++;
-      end
-    end
+  // Directed INTx cases of the upstream slot
+  function automatic void book_intx(int source, intx_op_e op, int pin, int hold);
+    tb_packet packet;
+    packet = intx_packet();
+    packet.source = source;
+    packet.intx_op = op;
+    packet.intx_pin = 2'(pin);
+    packet.hdr[1][7:0] = ((op == INTX_ASSERT) ? 8'h20 : 8'h24) + 8'(pin);
+    packet.hold = hold;
+    to_book.push_back(packet);
   endfunction
+
+  function automatic void local_intx(bit assert_wire, int pin);
+    local_tlp_t tlp;
+    tb_expect   entry;
+    tlp = '0;
+    tlp.hdr = make_header(3'b001, 5'b10100, 0, COMPLETER_ID, 10'd0);
+    tlp.hdr[1][7:0] = (assert_wire ? 8'h20 : 8'h24) + 8'(pin);
+    tlp.hdr[2] = '0;
+    tlp.hdr[3] = '0;
+    cfg_pending.push_back(tlp);
+    entry = new();
+    entry.local_tlp = 1'b1;
+    for (int dw = 0; dw < 4; dw++) entry.dws.push_back(tlp.hdr[dw]);
+    cfg_intx.push_back(entry);
+    cfg_by_order.push_back(entry);
+  endfunction
+
+  // Wait until the case has crossed and the partner returned its credits, then
+  // compare the root's wires, the messages and the credits with the model
+  task automatic settle_intx(string name, int from, bit [3:0] wires, int messages);
+    int waited;
+    waited = 0;
+    while ((to_book.size() != 0 || crossing.size() != 0 || presenting != null ||
+            cfg_pending.size() != 0 || cfg_intx.size() != 0) && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (120) @(posedge clk);
+    if (root_wire != wires) begin
+      fail($sformatf("INTx case %s: the root sees wires %b, expected %b", name, root_wire, wires));
+    end
+    check_root($sformatf("INTx case %s:", name));
+    if (intx_messages - from != messages) begin
+      fail($sformatf(
+           "INTx case %s: %0d messages, expected %0d", name, intx_messages - from, messages));
+    end
+    if (intx_exact.size() != 0) begin
+      fail($sformatf("INTx case %s: %0d messages never sent", name, intx_exact.size()));
+    end
+    check_credits_back($sformatf("INTx case %s:", name));
+    $display("[egress slot %0d] INTx case %s: %0d messages, root wires %b", SLOT, name,
+             intx_messages - from, root_wire);
+  endtask
+
+  task automatic run_intx_cases();
+    int from;
+    wait (rst_n);
+    while (!link_egress_fc_valid) @(posedge clk);
+    repeat (20) @(posedge clk);
+    intx_exact_on = 1'b1;
+
+    // Two ports assert INTB, crossing in the other order than booked, then
+    // deassert it the same way: one Assert_INTB and one Deassert_INTB
+    from = intx_messages;
+    book_intx(2, INTX_ASSERT, 1, 60);
+    book_intx(3, INTX_ASSERT, 1, 0);
+    settle_intx("crossed assert", from, 4'b0010, 1);
+    from = intx_messages;
+    book_intx(2, INTX_DEASSERT, 1, 60);
+    book_intx(3, INTX_DEASSERT, 1, 0);
+    settle_intx("crossed deassert", from, 4'b0000, 1);
+
+    // A second source on a wire already asserted is consumed with its credit
+    from = intx_messages;
+    book_intx(1, INTX_ASSERT, 0, 0);
+    book_intx(5, INTX_ASSERT, 0, 20);
+    settle_intx("consumed assert", from, 4'b0001, 1);
+    from = intx_messages;
+    book_intx(1, INTX_DEASSERT, 0, 0);
+    book_intx(5, INTX_DEASSERT, 0, 20);
+    settle_intx("consumed deassert", from, 4'b0000, 1);
+
+    // With four posted-header credits, a port asserts every wire and its clear
+    // marker then lowers all four
+    from = intx_messages;
+    for (int pin = 0; pin < 4; pin++) book_intx(8, INTX_ASSERT, pin, 0);
+    book_intx(8, INTX_CLEAR, 0, 0);
+    settle_intx("clear of four wires", from, 4'b0000, 8);
+
+    // A clear marker lowers only the wire no other port holds
+    from = intx_messages;
+    book_intx(7, INTX_ASSERT, 0, 0);
+    book_intx(8, INTX_ASSERT, 0, 0);
+    book_intx(8, INTX_ASSERT, 1, 0);
+    book_intx(8, INTX_CLEAR, 0, 0);
+    settle_intx("clear of one wire", from, 4'b0001, 3);
+    from = intx_messages;
+    book_intx(7, INTX_CLEAR, 0, 0);
+    settle_intx("clear of the last holder", from, 4'b0000, 1);
+
+    // The bridge's own Assert_INTA against a staged Deassert_INTA of port 3.
+    // Either order leaves INTA asserted at the root with no message.
+    from = intx_messages;
+    book_intx(3, INTX_ASSERT, 0, 0);
+    settle_intx("port 3 asserts INTA", from, 4'b0001, 1);
+    intx_exact_on = 1'b0;
+    from = intx_messages;
+    book_intx(3, INTX_DEASSERT, 0, 200);
+    local_intx(1'b1, 0);
+    settle_intx("own Assert_INTA against a staged Deassert_INTA", from, 4'b0001, 0);
+    from = intx_messages;
+    local_intx(1'b0, 0);
+    settle_intx("own Deassert_INTA", from, 4'b0000, 1);
+
+    cases_done = 1'b1;
+  endtask
 
   // Build the traffic list, main path first
   initial begin
@@ -523,6 +722,7 @@ module pza_egress_bench
       packet.intx_op = INTX_NONE;
       to_book.push_back(packet);
     end
+    if (INTX_CASES) run_intx_cases();
     // Two wires of one port, then its clear marker lowers both
     if (SLOT == 0) begin
       for (int pin = 2; pin < 5; pin++) begin
@@ -592,6 +792,7 @@ module pza_egress_bench
     local_tlp_t tlp;
     tb_expect entry;
     int length;
+    wait (!INTX_CASES || cases_done);
     for (int index = 0; index < PACKETS / 8 + 1; index++) begin
       answer = '0;
       answer.egress = port_t'(SLOT);
@@ -704,6 +905,10 @@ module pza_egress_bench
         infinite[index]   = (SEED % 3 == 0) && index == CLASS_CPL;
         limit_hdr[index]  = (BACK_TO_BACK || FILL) ? 12'd64 : 12'(4 + draw() % 12);
         limit_data[index] = (BACK_TO_BACK || FILL) ? 16'd1024 : 16'(32 + draw() % 96);
+        if (INTX_CASES && index == CLASS_P) limit_hdr[index] = 12'd4;
+        session_hdr[index]  = limit_hdr[index];
+        session_data[index] = limit_data[index];
+        session_sent[index] = 0;
       end
     end else begin
       cycle <= cycle + 1;
@@ -715,6 +920,10 @@ module pza_egress_bench
         for (int index = 0; index < NUM_CLASSES; index++) begin
           limit_hdr[index]  = FILL ? 12'd64 : 12'(4 + draw() % 12);
           limit_data[index] = FILL ? 16'd1024 : 16'(32 + draw() % 96);
+          if (INTX_CASES && index == CLASS_P) limit_hdr[index] = 12'd4;
+          session_hdr[index]  = limit_hdr[index];
+          session_data[index] = limit_data[index];
+          session_sent[index] = 0;
         end
       end
       while (returns_due.size() != 0 && returns_due[0] <= cycle) begin
@@ -741,16 +950,21 @@ module pza_egress_bench
   int last_hdr;
   int last_data;
 
-  function automatic bit fits(tlp_class_e tlp_class, int data_credits);
+  // A clear marker is booked with a posted-header credit for each of the four wires
+  function automatic int hdr_of(intx_op_e op);
+    return (op == INTX_CLEAR) ? 4 : 1;
+  endfunction
+
+  function automatic bit fits(tlp_class_e tlp_class, int data_credits, intx_op_e op);
     fc_credit_t credit;
     int hdr_used;
     int data_used;
     credit = egress_sched_credit[tlp_class];
     hdr_used = (sched_book.valid && sched_book.tlp_class == tlp_class) ? last_hdr : 0;
     data_used = (sched_book.valid && sched_book.tlp_class == tlp_class) ? last_data : 0;
-    return egress_sched_class_open[tlp_class] &&
-        (credit.hdr_infinite || int'(credit.hdr) >= 1 + hdr_used) &&
-        (credit.data_infinite || int'(credit.data) >= data_credits + data_used);
+    return egress_sched_class_open[tlp_class] && (credit.hdr_infinite || int'(credit.hdr) >= hdr_of(
+        op
+    ) + hdr_used) && (credit.data_infinite || int'(credit.data) >= data_credits + data_used);
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -769,7 +983,9 @@ module pza_egress_bench
       end else if (egress_sched_local_req.valid && !sched_egress_local_accept && !fill_running &&
                    draw() % 3 == 0 &&
                    (!BACK_TO_BACK || to_book.size() == 0) && fits(
-              egress_sched_local_req.tlp_class, int'(egress_sched_local_req.data_credits)
+              egress_sched_local_req.tlp_class,
+              int'(egress_sched_local_req.data_credits),
+              egress_sched_local_req.intx_op
           )) begin
         sched_egress_local_accept <= 1'b1;
         sched_book <= '{
@@ -781,7 +997,7 @@ module pza_egress_bench
             intx_op: egress_sched_local_req.intx_op,
             intx_pin: egress_sched_local_req.intx_pin
         };
-        last_hdr  = 1;
+        last_hdr  = hdr_of(egress_sched_local_req.intx_op);
         last_data = int'(egress_sched_local_req.data_credits);
         if (egress_sched_local_req.intx_op != INTX_NONE) begin
           packet = new();
@@ -802,22 +1018,12 @@ module pza_egress_bench
             end
             void'(cfg_intx.pop_front());
           end
-          last_hdr = intx_sent;
           expect_intx(packet);
-          last_hdr = intx_sent - last_hdr;
-        end else begin
-          // With port-down the local TLPs are checked against their sources only,
-          // because which booked one a port-down dropped is not visible here.
-          if (!DOWN) begin
-            entry = new();
-            entry.local_tlp = 1'b1;
-            expected.push_back(entry);
-          end
         end
         booked++;
       end else if (to_book.size() != 0 && (!FILL || crossing.size() < FillStaged) &&
                    (BACK_TO_BACK || fill_running || draw() % 4 != 0) && fits(
-              to_book[0].tlp_class, to_book[0].data_credits
+              to_book[0].tlp_class, to_book[0].data_credits, to_book[0].intx_op
           )) begin
         packet = to_book.pop_front();
         sched_book <= '{
@@ -829,18 +1035,15 @@ module pza_egress_bench
             intx_op: packet.intx_op,
             intx_pin: packet.intx_pin
         };
-        packet.ready_cycle = cycle + 3 + ((BACK_TO_BACK || fill_running) ? 0 : draw() % 6);
+        packet.ready_cycle = cycle + 3 + packet.hold +
+            ((BACK_TO_BACK || fill_running) ? 0 : draw() % 6);
+        packet.droppable = down_at(cycle + 1);
         crossing.push_back(packet);
-        last_hdr  = 1;
+        last_hdr  = hdr_of(packet.intx_op);
         last_data = packet.data_credits;
         if (packet.intx_op != INTX_NONE) begin
-          last_hdr = intx_sent;
           expect_intx(packet);
-          last_hdr = intx_sent - last_hdr;
         end else begin
-          entry = expect_of(packet);
-          entry.droppable = down_at(cycle + 1);
-          expected.push_back(entry);
           if (packet.tlp_class == CLASS_NP) np_expected.push_back(packet);
           if (packet.tlp_class == CLASS_NP && packet.bad) bad_requests++;
         end
@@ -851,27 +1054,94 @@ module pza_egress_bench
 
   int source_stalls;
 
-  // Crossbar model: booked packets in order, beats of the strapped width, and a
-  // cut-through source that stalls inside a packet now and then
+  // Choose the next packet to cross. Packets of one source keep their booked
+  // order, and at the upstream slot a later source's packet may go first.
+  function automatic int next_crossing();
+    int first;
+    first = -1;
+    for (int index = 0; index < crossing.size(); index++) begin
+      bit earlier_same;
+      earlier_same = 1'b0;
+      for (int earlier = 0; earlier < index; earlier++) begin
+        if (crossing[earlier].source == crossing[index].source) earlier_same = 1'b1;
+      end
+      if (earlier_same || crossing[index].ready_cycle > cycle) continue;
+      if (first >= 0) return index;
+      first = index;
+      if (SLOT != 0 || BACK_TO_BACK || fill_running || draw() % 3 != 0) return first;
+    end
+    return first;
+  endfunction
+
+  // Apply an INTx message the egress takes to the transmit-order model
+  function automatic void take_intx(int source, intx_op_e op, logic [1:0] pin);
+    bit [3:0] wires_before;
+    bit [3:0] wires_after;
+    wires_before = wire_or(taken_source);
+    taken_source = applied(taken_source, source, op, pin);
+    wires_after  = wire_or(taken_source);
+    for (int line = 0; line < 4; line++) begin
+      if (intx_exact_on && wires_before[line] != wires_after[line]) begin
+        intx_exact.push_back((wires_after[line] ? 32'h20 : 32'h24) + 32'(line));
+      end
+    end
+  endfunction
+
+  // Crossbar model: packets in crossing order, beats of the strapped width, a
+  // cut-through source that stalls inside a packet now and then, and takes
+  // discarded at the output while the port is down
   always @(posedge clk or negedge rst_n) begin
     bit stalled;
+    int pick;
+    tb_packet packet;
+    tb_expect entry;
     if (!rst_n) begin
       xbar_egress_valid <= 1'b0;
+      xbar_egress_discard_valid <= 1'b0;
+      xbar_egress_discard_class <= CLASS_P;
+      xbar_egress_discard_credits <= '0;
       presenting = null;
       source_stalls = 0;
+      discarded = 0;
+      reordered = 0;
     end else begin
+      xbar_egress_discard_valid <= 1'b0;
       if (xbar_egress_valid && egress_xbar_ready) begin
+        if (SLOT == 0 && xbar_egress_first && xbar_egress_side.intx_op != INTX_NONE && !down_at(
+                cycle
+            )) begin
+          take_intx(int'(xbar_egress_side.source), xbar_egress_side.intx_op,
+                    xbar_egress_side.intx_pin);
+        end
         present_beat++;
         if (present_beat == present_beats) presenting = null;
       end
-      if (presenting == null && crossing.size() != 0 && crossing[0].ready_cycle <= cycle &&
-          (BACK_TO_BACK || fill_running || draw() % 3 != 0)) begin
-        presenting = crossing.pop_front();
-        present_beat = 0;
+      pick = -1;
+      if (presenting == null && (BACK_TO_BACK || fill_running || draw() % 3 != 0)) begin
+        pick = next_crossing();
+      end
+      if (pick >= 0 && DOWN && down_at(cycle) && down_at(cycle + 1) && draw() % 2 == 0) begin
+        packet = crossing[pick];
+        crossing.delete(pick);
+        packet.discarded = 1'b1;
+        discarded++;
+        xbar_egress_discard_valid   <= 1'b1;
+        xbar_egress_discard_class   <= packet.tlp_class;
+        xbar_egress_discard_credits <= DATA_CREDIT_W'(packet.data_credits);
+      end else if (pick >= 0) begin
+        presenting = crossing[pick];
+        crossing.delete(pick);
+        if (pick != 0) reordered++;
+        present_beat  = 0;
         present_beats = (presenting.payload_dw + W - 1) / W;
         if (present_beats == 0) present_beats = 1;
         // A bad packet may end early, as when its ingress link drops
         if (presenting.bad && draw() % 2 == 0) present_beats = 1 + draw() % present_beats;
+        if (presenting.intx_op == INTX_NONE) begin
+          entry = expect_of(presenting);
+          entry.droppable = presenting.droppable || down_at(cycle) || down_at(cycle + 1);
+          expected.push_back(entry);
+        end
       end
       if (reset_starts(cycle + 1)) begin
         lost += crossing.size() + (presenting != null);
@@ -942,6 +1212,9 @@ module pza_egress_bench
       if (cfg_intx[index].gone) cfg_intx.delete(index);
     end
     intx_source = '0;
+    taken_source = '0;
+    root_wire = '0;
+    intx_exact.delete();
   endfunction
 
   // Compare a received TLP with an expected one; a nullified TLP only by its header
@@ -992,9 +1265,15 @@ module pza_egress_bench
     end else begin
       if (down_at(cycle + 1) && !down_at(cycle)) begin
         foreach (expected[index]) expected[index].droppable = 1'b1;
+        foreach (crossing[index]) crossing[index].droppable = 1'b1;
         for (int index = 0; index < ur_accepted; index++) ur_by_order[index].droppable = 1'b1;
         for (int index = 0; index < cfg_accepted; index++) cfg_by_order[index].droppable = 1'b1;
-        if (SLOT == 0) intx_source = '0;
+        if (SLOT == 0) begin
+          intx_source = '0;
+          taken_source = '0;
+          root_wire = '0;
+          intx_exact.delete();
+        end
       end
       for (int index = 0; index < Windows; index++) begin
         if (DOWN && cycle == down_end[index] - 1 && !egress_hotplug_stopped) begin
@@ -1164,25 +1443,21 @@ module pza_egress_bench
   task automatic finish_tlp();
     tb_expect head;
     receiving.bad = egress_link_bad_end;
-    if (DOWN && take_local(receiving)) begin
+    if (SLOT == 0 && !receiving.bad && is_intx_message(receiving)) begin
+      root_message(receiving);
+    end else if (take_local(receiving)) begin
       if (receiving.bad) fail("local TLP ended bad");
     end else if (expected.size() == 0) begin
       fail("TLP with none expected");
     end else begin
       head = expected.pop_front();
-      while (head.droppable && expected.size() != 0 && !(head.local_tlp ? local_matches(
-          receiving
-      ) : same_tlp(
+      while (head.droppable && expected.size() != 0 && !same_tlp(
           head, receiving
-      ))) begin
+      )) begin
         dropped++;
         head = expected.pop_front();
       end
-      if (head.local_tlp) begin
-        if (!take_local(receiving) || receiving.bad) begin
-          fail($sformatf("local TLP %p matches neither source", receiving.dws));
-        end
-      end else if (!same_tlp(head, receiving)) begin
+      if (!same_tlp(head, receiving)) begin
         fail($sformatf(
              "TLP %0d: got %p bad %0d, expected %p bad %0d",
              received,
@@ -1207,6 +1482,17 @@ module pza_egress_bench
       poisoned_expected++;
     end
     if (!receiving.bad) begin
+      // The partner never receives more than it advertised in this session
+      session_sent[header_class_of(receiving.dws[0])]++;
+      if (!infinite[header_class_of(
+              receiving.dws[0]
+          )] && session_sent[header_class_of(
+              receiving.dws[0]
+          )] > int'(limit_hdr[header_class_of(
+              receiving.dws[0]
+          )])) begin
+        fail($sformatf("class %0d header credits exceeded", header_class_of(receiving.dws[0])));
+      end
       returns_due.push_back(cycle + 5 + draw() % 30);
       return_class.push_back(header_class_of(receiving.dws[0]));
       return_data.push_back(
@@ -1348,7 +1634,7 @@ module pza_egress_bench
               ) && egress_tracker_source == port_t'(request.source)) begin
             found = 1'b1;
             if (!request.bad) frees_due.push_back(cycle + 10 + draw() % 40);
-          end else if (!request.bad) begin
+          end else if (!request.bad && !request.discarded) begin
             fail("good request skipped by the tracker");
           end
         end
@@ -1436,6 +1722,12 @@ module pza_egress_bench
       if (withdrawn == 0) fail("no TLP was cut off by the link leaving DL_Active");
     end
     if (SLOT == 0 && !DOWN && multi_intx == 0) fail("no clear marker lowered two wires");
+    if (SLOT == 0) check_root("at the end");
+    check_credits_back("at the end");
+    if (DOWN && discarded == 0) fail("the crossbar discarded no take while the port was down");
+    if (SLOT == 0 && !DOWN && !BACK_TO_BACK && !FILL && reordered == 0) begin
+      fail("no INTx or TLP crossed ahead of an earlier booking of another port");
+    end
     if (SLOT != 0 && bad_requests == 0) fail("no non-posted request ended bad");
     if (SLOT != 0 && W < 32 && releases == 0) fail("no tracker entry was released");
     if (FILL && fill_steps != int'(FILL_EXTRA)) begin
@@ -1472,9 +1764,9 @@ module pza_egress_bench
       if (lost == 0) fail($sformatf("no TLP was in flight at the reset in cycle %0d", reset_start));
     end
     $display(
-        "[egress slot %0d mode %0d%s] %0d bookings, %0d TLPs (%0d nullified, %0d INTx, %0d packed), %0d dropped, %0d cut off, %0d errors",
-        SLOT, MODE, DOWN ? " with port-down" : "", booked, received, received_bad, intx_sent,
-        packed_starts, dropped, withdrawn, error_count);
+        "[egress slot %0d mode %0d%s] %0d bookings, %0d TLPs (%0d nullified, %0d INTx, %0d packed), %0d dropped, %0d discarded, %0d reordered, %0d cut off, %0d errors",
+        SLOT, MODE, DOWN ? " with port-down" : "", booked, received, received_bad, intx_messages,
+        packed_starts, dropped, discarded, reordered, withdrawn, error_count);
     if (!BACK_TO_BACK) begin
       $display("[egress slot %0d] crossbar source stalled %0d times inside a packet", SLOT,
                source_stalls);

@@ -6,7 +6,7 @@ module pza_egress_tb
     parameter int NETLIST_SLOT = -1
 );
 
-  localparam int Benches = 11;
+  localparam int Benches = 12;
   localparam int WatchdogCycles = 200000;
 
   // On a gate-level netlist, which has no SLOT parameter, run only the benches
@@ -234,10 +234,29 @@ module pza_egress_tb
     assign bench_errors[10] = 0;
   end
 
+  if (runs_on_netlist(0)) begin : g_upstream_intx
+    assign bench_runs[11] = 1'b1;
+    pza_egress_bench #(
+        .SLOT(0),
+        .MODE(LANE_MODE_X4),
+        .SEED(12),
+        .INTX_CASES(1'b1)
+    ) u_upstream_intx (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .done       (bench_done[11]),
+        .error_count(bench_errors[11])
+    );
+  end else begin : g_upstream_intx_skipped
+    assign bench_runs[11]   = 1'b0;
+    assign bench_done[11]   = 1'b1;
+    assign bench_errors[11] = 0;
+  end
+
   // Reset, run every slot, report
   initial begin
     $display(
-        "pza_egress_tb: upstream x16, downstream x16, x8, x4 and x4 in a wide slot, port-down, packed, tracker fill");
+        "pza_egress_tb: upstream x16, downstream x16, x8, x4 and x4 in a wide slot, port-down, packed, tracker fill, INTx cases");
     repeat (4) @(posedge clk);
     if (NETLIST_SLOT >= 0) begin
       $display("pza_egress_tb: netlist of slot %0d, running benches %b", NETLIST_SLOT, bench_runs);

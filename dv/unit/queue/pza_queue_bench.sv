@@ -29,6 +29,7 @@ module pza_queue_bench
     PHASE_POSTED_BLOCKED,
     PHASE_BROADCAST_HELD,
     PHASE_DRAIN,
+    PHASE_RELEASED,
     PHASE_RESET,
     PHASE_FINISH
   } phase_e;
@@ -73,6 +74,9 @@ module pza_queue_bench
   logic queue_egress_ur_valid;
   cpl_gen_t queue_egress_ur;
   logic egress_queue_ur_ready;
+  logic ingress_queue_ur_valid;
+  desc_t ingress_queue_ur_desc;
+  logic queue_ingress_ur_ready;
   port_mask_t hotplug_queue_drain;
   logic hotplug_queue_intx_clear;
   port_mask_t queue_hotplug_empty;
@@ -99,6 +103,9 @@ module pza_queue_bench
       .queue_ingress_free_valid(queue_ingress_free_valid),
       .queue_ingress_free_desc (queue_ingress_free_desc),
       .ingress_queue_free_ready(ingress_queue_free_ready),
+      .ingress_queue_ur_valid  (ingress_queue_ur_valid),
+      .ingress_queue_ur_desc   (ingress_queue_ur_desc),
+      .queue_ingress_ur_ready  (queue_ingress_ur_ready),
       .queue_egress_ur_valid   (queue_egress_ur_valid),
       .queue_egress_ur         (queue_egress_ur),
       .egress_queue_ur_ready   (egress_queue_ur_ready),
@@ -159,6 +166,11 @@ module pza_queue_bench
   cpl_gen_t handed_abort[$];
   int handed_abort_uid[$];
   int intx_clear_uid;
+  desc_t pending_released[$];
+  int pending_released_uid[$];
+  int ur_ready_percent;
+  int released_taken;
+  int released_stalls;
 
   task automatic fail(string message);
     $display("FAIL pza_queue_bench slot %0d cycle %0d: %s", SLOT, cycle, message);
@@ -517,7 +529,7 @@ module pza_queue_bench
 
       ingress_queue_xfer_ready <= ($urandom_range(99) < ready_percent);
       ingress_queue_xfer_lead <= (phase == PHASE_MAIN_PATH) || ($urandom_range(99) < lead_percent);
-      egress_queue_ur_ready <= ($urandom_range(99) < 60);
+      egress_queue_ur_ready <= ($urandom_range(99) < ur_ready_percent);
       ingress_queue_free_ready <= ($urandom_range(99) < 50);
     end
   end
@@ -540,6 +552,8 @@ module pza_queue_bench
     pending_uid.delete();
     pending_abort.delete();
     pending_abort_uid.delete();
+    pending_released.delete();
+    pending_released_uid.delete();
     handed_abort.delete();
     handed_abort_uid.delete();
     intx_clear_outstanding = 0;
@@ -578,6 +592,34 @@ module pza_queue_bench
       if (pending_abort.size() != 0) tracker_queue_cpl <= pending_abort[0];
     end
   end
+
+  // Offer released requests as the reader does, holding each until taken
+  always @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      ingress_queue_ur_valid <= 1'b0;
+    end else begin
+      if (ingress_queue_ur_valid && queue_ingress_ur_ready) begin
+        expect_ur.push_back(pending_released_uid.pop_front());
+        void'(pending_released.pop_front());
+        released_taken++;
+      end else if (ingress_queue_ur_valid) begin
+        released_stalls++;
+      end
+      ingress_queue_ur_valid <= pending_released.size() != 0;
+      if (pending_released.size() != 0) ingress_queue_ur_desc <= pending_released[0];
+    end
+  end
+
+  // Released request of the reader, answered with UR and never queued
+  task automatic send_released();
+    desc_t desc;
+    int uid;
+    uid  = next_uid++;
+    desc = make_desc(uid, pick_egress(), CLASS_NP, ROUTE_PORT, 0);
+    free_index.push_back(int'(desc.hdr_index));
+    pending_released.push_back(desc);
+    pending_released_uid.push_back(uid);
+  endtask
 
   // Entries of a drained egress may leave as drops or UR answers
   function automatic void expect_drain(int egress);
@@ -709,6 +751,7 @@ module pza_queue_bench
     int waited;
     waited = 0;
     while (outstanding() != 0 || expect_ur.size() != 0 || pending_desc.size() != 0
+           || pending_released.size() != 0
            || pending_abort.size() != 0 || handed_abort.size() != 0 || intx_clear_outstanding) begin
       @(posedge clk);
       waited++;
@@ -741,6 +784,10 @@ module pza_queue_bench
     lead_percent = 85;
     frees = 0;
     answers = 0;
+    ur_ready_percent = 60;
+    released_taken = 0;
+    released_stalls = 0;
+    ingress_queue_ur_desc = '0;
     synthesized_count = 0;
     posted_worst_wait = 0;
     first_request_cycle = -1;
@@ -1161,6 +1208,37 @@ module pza_queue_bench
       targets[egress] = 1'b1;
       $display("pza_queue_bench slot %0d: egress %0d drained in %0d cycles", SLOT, egress, waited);
       wait_empty("drain");
+    end
+
+    // Released requests against a stopped and then slow answer path, mixed with
+    // unsupported requests of the enqueue, so both feed the UR FIFO
+    phase = PHASE_RELEASED;
+    begin
+      int stalled_taken;
+      ur_ready_percent = 0;
+      for (int step = 0; step < 40; step++) begin
+        send_released();
+        if ($urandom_range(99) < 50) send_random(1'b1);
+        else @(posedge clk);
+      end
+      repeat (200) @(posedge clk);
+      stalled_taken = released_taken;
+      if (pending_released.size() == 0) fail("released requests never stalled on a full path");
+      if (stalled_taken > 4) begin
+        fail($sformatf("%0d released requests taken with no answer leaving", stalled_taken));
+      end
+      ur_ready_percent = 20;
+      for (int step = 0; step < 200; step++) begin
+        if ($urandom_range(99) < 30) send_released();
+        if ($urandom_range(99) < 40) send_random(1'b1);
+        else @(posedge clk);
+      end
+      wait_empty("released");
+      ur_ready_percent = 60;
+      $display("pza_queue_bench slot %0d: %0d released requests answered, %0d taken while stalled",
+               SLOT, released_taken, stalled_taken);
+      $display("pza_queue_bench slot %0d: %0d reader cycles held by back-pressure", SLOT,
+               released_stalls);
     end
 
     // Reset in mid-traffic, then send in the first cycle after reset

@@ -17,6 +17,7 @@ module pza_sched_tb;
     PHASE_RANDOM,
     PHASE_DOWN_AND_CLOSED,
     PHASE_STREAM,
+    PHASE_CLEAR_SHORT,
     PHASE_RESET,
     PHASE_DRAIN
   } phase_e;
@@ -53,6 +54,7 @@ module pza_sched_tb;
   int shown_prev_id[NUM_REQUESTERS][NUM_PORTS];
   int back_to_back;
   int stream_bookings;
+  int clear_bookings;
   port_mask_t accept_prev[NUM_PORTS];
   int hold_back_cycle[NUM_REQUESTERS];
 
@@ -239,8 +241,8 @@ module pza_sched_tb;
     if (!credit_infinite[egress][class_index]) begin
       int hdr_debit;
 
-      // An INTx booking sends a message for up to four wires, or none
-      hdr_debit = (book.intx_op != INTX_NONE) ? $urandom_range(4) : 1;
+      // A clear marker is debited one header credit for each of the four wires
+      hdr_debit = (book.intx_op == INTX_CLEAR) ? 4 : 1;
       credit_hdr[egress][class_index] -= hdr_debit;
       credit_data[egress][class_index] -= int'(book.data_credits);
       credit_hdr_owed[egress][class_index] += hdr_debit;
@@ -268,6 +270,7 @@ module pza_sched_tb;
 
     if (phase == PHASE_CREDIT_HOLD && egress == 2 && requester == 8) held_class_passed++;
     if (phase == PHASE_STREAM && egress == 0 && requester == 1) stream_bookings++;
+    if (phase == PHASE_CLEAR_SHORT && egress == 0 && book.intx_op == INTX_CLEAR) clear_bookings++;
     if (phase == PHASE_CREDIT_HOLD && egress == 2 && requester == 3) begin
       large_bookings++;
       if (large_wait > large_worst_wait) large_worst_wait = large_wait;
@@ -298,7 +301,15 @@ module pza_sched_tb;
       // Return credits and rows as the egress transmits
       for (int egress = 0; egress < NUM_PORTS; egress++) begin
         for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-          if (phase == PHASE_CREDIT_HOLD && egress == 2) begin
+          if (phase == PHASE_CLEAR_SHORT && egress == 0) begin
+            // Trickle header credits back, so a clear marker often finds fewer than four
+            if (cycle % 4 == 0 && credit_hdr_owed[egress][class_index] > 0) begin
+              credit_hdr[egress][class_index] += 1;
+              credit_hdr_owed[egress][class_index] -= 1;
+            end
+            credit_data[egress][class_index] += credit_data_owed[egress][class_index];
+            credit_data_owed[egress][class_index] = 0;
+          end else if (phase == PHASE_CREDIT_HOLD && egress == 2) begin
             if (cycle % return_period == 0 && credit_data_owed[egress][class_index] > 0) begin
               credit_data[egress][class_index] += 1;
               credit_data_owed[egress][class_index] -= 1;
@@ -398,6 +409,19 @@ module pza_sched_tb;
         end
         PHASE_STREAM: begin
           if (queues[1][0].size() < 6) add_packet(1, 0, CLASS_P, 1, 32);
+        end
+        PHASE_CLEAR_SHORT: begin
+          if (queues[3][0].size() < 2) begin
+            add_packet(3, 0, CLASS_P, 1, 0);
+            queues[3][0][queues[3][0].size()-1].intx_op = INTX_CLEAR;
+          end
+          // Pause the writes now and then, so a clear marker also meets a few
+          // credits left with nothing else asking for them
+          for (int requester = 4; requester < 8; requester++) begin
+            if (queues[requester][0].size() < 4 && cycle % 512 < 384) begin
+              add_packet(requester, 0, CLASS_P, 1, 1);
+            end
+          end
         end
         PHASE_CREDIT_HOLD: begin
           if (queues[3][2].size() < 2) add_packet(3, 2, CLASS_P, 4, 32);
@@ -555,6 +579,24 @@ module pza_sched_tb;
       if (stream_bookings < 950) fail("one ingress was booked less than once a cycle");
     end
     run_phase(PHASE_IDLE, 100);
+
+    // Clear markers to the upstream egress against one-credit writes, with header
+    // credits returned slowly
+    $display("pza_sched_tb: clear markers while posted-header credits are short");
+    for (
+        int wait_cycles = 0; queued_total() != 0 && wait_cycles < WatchdogCycles; wait_cycles++
+    ) begin
+      @(posedge clk);
+    end
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      credit_infinite[0][class_index] = 1'b0;
+    end
+    clear_bookings = 0;
+    run_phase(PHASE_CLEAR_SHORT, 3000);
+    $display("pza_sched_tb: %0d clear markers booked with four header credits each",
+             clear_bookings);
+    if (clear_bookings < 5) fail("clear markers starved while header credits were short");
+    run_phase(PHASE_IDLE, 200);
 
     // Reset in mid-traffic, then request in the first cycle after it
     $display("pza_sched_tb: reset in mid-traffic");
