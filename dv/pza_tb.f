@@ -8,3 +8,4 @@ dv/tb/pza_dv_pkg.sv
 dv/tb/pza_tb.sv
 dv/tb/pza_dv_latency_monitor.sv
 dv/tb/pza_dv_cover_monitor.sv
+dv/tb/pza_dv_throughput_monitor.sv

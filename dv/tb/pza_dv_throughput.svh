@@ -22,9 +22,10 @@ function automatic longint throughput_split_report(string prefix, int last);
   real cycles;
   longint unknown;
   unknown = 0;
-  cycles = (throughput_cycles == 0) ? 1.0 : real'(throughput_cycles);
-  $display("%s reader cycles over %0d measured cycles, and output cycles waiting with takes accepted",
-           prefix, throughput_cycles);
+  cycles  = (throughput_cycles == 0) ? 1.0 : real'(throughput_cycles);
+  $display(
+      "%s reader cycles over %0d measured cycles, and output cycles waiting with takes accepted",
+      prefix, throughput_cycles);
   for (int p = 0; p <= last; p++) begin
     $display(
         "%s   port %0d: crossing %5.1f%%, releasing %5.1f%%, waiting for an output %5.1f%%, waiting inside the reader %5.1f%%, idle %5.1f%%; output waiting %5.1f%%",
