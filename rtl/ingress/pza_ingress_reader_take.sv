@@ -7,7 +7,6 @@ module pza_ingress_reader_take
     parameter int unsigned SLOT = 0,
     parameter int unsigned HEADER_INDEX_W = 10,
     localparam int unsigned READER_BOOKINGS = slot_bookings(SLOT) - handover_bookings(SLOT),
-    localparam int unsigned ENTRY_W = $clog2(READER_BOOKINGS),
     localparam int unsigned CANDIDATES = READER_BOOKINGS + 1,
     localparam int unsigned CANDIDATE_W = $clog2(CANDIDATES),
     localparam int unsigned COUNT_W = $clog2(READER_BOOKINGS + 1)
@@ -64,7 +63,7 @@ module pza_ingress_reader_take
 
   // Take in flight, resolved by the accept in the next cycle
   logic take_valid_q;
-  logic [ENTRY_W-1:0] take_index_q;
+  logic [CANDIDATE_W-1:0] take_index_q;
 
   assign take_accepted = take_valid_q && xbar_ingress_take_accept;
 
@@ -159,13 +158,12 @@ module pza_ingress_reader_take
       older_accepted = 1'b0;
       older_refused  = 1'b0;
       for (int unsigned older = 0; older < entry; older++) begin
-        if (booking_valid_q[older] &&
-            booking_q[older].desc.egress == candidate[entry].desc.egress) begin
+        if (booking_valid_q[older] && booking_egress[older] == candidate[entry].desc.egress) begin
           older_refused = 1'b1;
-          if (!(take_valid_q && take_index_q == ENTRY_W'(older))) older_accepted = 1'b1;
+          if (!(take_valid_q && take_index_q == CANDIDATE_W'(older))) older_accepted = 1'b1;
         end
       end
-      in_flight = take_valid_q && CANDIDATE_W'(take_index_q) == CANDIDATE_W'(entry);
+      in_flight = take_valid_q && take_index_q == CANDIDATE_W'(entry);
       eligible_accepted[entry] = candidate_valid[entry] && !in_flight && !older_accepted &&
           output_near[candidate[entry].desc.egress];
       eligible_refused[entry] = candidate_valid[entry] && !in_flight && !older_refused &&
@@ -243,7 +241,7 @@ module pza_ingress_reader_take
   end
 
   // Remove the accepted booking and close the gap, then append the hand-over
-  logic [ENTRY_W-1:0] removed_index;
+  logic [CANDIDATE_W-1:0] removed_index;
   logic [COUNT_W-1:0] kept_count;
   booking_t [READER_BOOKINGS-1:0] booking_next;
   logic [READER_BOOKINGS-1:0] booking_valid_next;
@@ -254,10 +252,10 @@ module pza_ingress_reader_take
 
   always_comb begin
     for (int unsigned entry = 0; entry < READER_BOOKINGS; entry++) begin
-      if (take_accepted && ENTRY_W'(entry) >= removed_index && entry + 1 < READER_BOOKINGS) begin
+      if (take_accepted && CANDIDATE_W'(entry) >= removed_index && entry + 1 < READER_BOOKINGS) begin
         booking_next[entry] = booking_q[entry+1];
         booking_valid_next[entry] = booking_valid_q[entry+1];
-      end else if (take_accepted && ENTRY_W'(entry) >= removed_index) begin
+      end else if (take_accepted && CANDIDATE_W'(entry) >= removed_index) begin
         booking_next[entry] = booking_q[entry];
         booking_valid_next[entry] = 1'b0;
       end else begin
@@ -301,10 +299,9 @@ module pza_ingress_reader_take
     end else begin
       take_valid_q <= ingress_xbar_take.valid;
       if (take_index == CANDIDATE_W'(READER_BOOKINGS)) begin
-        take_index_q <= ENTRY_W'(kept_count);
+        take_index_q <= kept_count;
       end else begin
-        take_index_q <= ENTRY_W'(take_index) -
-            ENTRY_W'(take_accepted && ENTRY_W'(take_index) > removed_index);
+        take_index_q <= take_index - CANDIDATE_W'(take_accepted && take_index > removed_index);
       end
     end
   end

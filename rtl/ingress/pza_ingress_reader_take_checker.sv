@@ -5,7 +5,6 @@ module pza_ingress_reader_take_checker
   import pza_ingress_pkg::*;
 #(
     parameter int unsigned READER_BOOKINGS = 2,
-    localparam int unsigned ENTRY_W = $clog2(READER_BOOKINGS),
     localparam int unsigned CANDIDATE_W = $clog2(READER_BOOKINGS + 1),
     localparam int unsigned COUNT_W = $clog2(READER_BOOKINGS + 1)
 ) (
@@ -18,7 +17,7 @@ module pza_ingress_reader_take_checker
     input port_t [READER_BOOKINGS-1:0] booking_egress,
     input logic [COUNT_W-1:0] booking_count,
     input logic take_valid_q,
-    input logic [ENTRY_W-1:0] take_index_q,
+    input logic [CANDIDATE_W-1:0] take_index_q,
     input logic take_accepted,
     input logic [CANDIDATE_W-1:0] take_index,
     input port_t handover_egress,
@@ -27,15 +26,23 @@ module pza_ingress_reader_take_checker
     input logic xbar_ingress_take_accept
 );
 
-  // Find older bookings of the taken egress that stay behind
-  logic older_kept;
+  // Find the taken booking, and older bookings of its egress that stay behind
+  logic  older_kept;
+  logic  taken_valid;
+  port_t taken_egress;
 
   always_comb begin
-    older_kept = 1'b0;
+    older_kept   = 1'b0;
+    taken_valid  = 1'b0;
+    taken_egress = '0;
     for (int unsigned entry = 0; entry < READER_BOOKINGS; entry++) begin
+      if (CANDIDATE_W'(entry) == take_index) begin
+        taken_valid  = booking_valid[entry];
+        taken_egress = booking_egress[entry];
+      end
       if (CANDIDATE_W'(entry) < take_index && booking_valid[entry] &&
           booking_egress[entry] == take_egress &&
-          !(take_accepted && take_index_q == ENTRY_W'(entry))) begin
+          !(take_accepted && take_index_q == CANDIDATE_W'(entry))) begin
         older_kept = 1'b1;
       end
     end
@@ -55,7 +62,7 @@ module pza_ingress_reader_take_checker
   a_take_of_booking :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_offered && take_index < CANDIDATE_W'(READER_BOOKINGS) |->
-      booking_valid[ENTRY_W'(take_index)] && booking_egress[ENTRY_W'(take_index)] == take_egress);
+      taken_valid && taken_egress == take_egress);
 
   a_take_of_handover :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -71,7 +78,7 @@ module pza_ingress_reader_take_checker
   a_take_not_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_offered && take_valid_q && !xbar_ingress_take_accept |->
-      take_index != CANDIDATE_W'(take_index_q));
+      take_index != take_index_q);
 
   // Each egress is taken in accept order
   a_oldest_of_egress :
