@@ -528,10 +528,10 @@ between outputs and readers.
        cycle. It is read only by the testbench.
 
 The hold of a take is the number of output cycles the packet will hold the
-path. The reader scales it for a cut-through packet from a slower source, so a
-packet from an x4 port to an x16 output holds four cycles a row, and it
-saturates at 255. The pending count of an output in cycle t is the sum of the
-holds of the takes accepted before t, less the cycles crossed before t. A cycle
+path. The reader scales it for a cut-through packet from a source slower than
+the crossbar row rate, and it saturates at 255. The pending count of an output
+in cycle t is the sum of the holds of the takes whose accept was raised before
+t, less the cycles crossed before t. A cycle
 is crossed when the packet at the head of the crossing order moves a row, or
 has moved its first row and not yet its last. A packet is charged at most its
 hold, and what is left of its hold is removed with its last row, so the count
@@ -575,13 +575,13 @@ Row hold and staging depth
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A row is held from the booking until the converter takes it. In an idle
-switch that is 11 cycles for the first row of a packet. A deeper booking list
-lengthens the hold, because an output's oldest booking can wait behind the
-earlier bookings of its source. The crossbar output checker counts the rows
-each output holds in every cycle, and ``make test.tb_throughput`` with the
-plusarg ``+row_hold`` prints the result. The run below is at the x4 strap
-with every port offered 95% of its link, 76,668 cycles, with the reader still
-holding three bookings.
+switch that is 11 cycles for the first row of a packet. Under load the hold
+also covers the wait for the reader's take and for the takes accepted ahead of
+it at the output. The crossbar output checker counts the rows each output
+holds in every cycle, and ``make test.tb_throughput`` with the plusarg
+``+row_hold`` prints the result over the whole run. The run below is at the x4
+strap with every port offered 95% of its link, 69,868 cycles, with the
+crossing order set by takes.
 
 .. list-table:: Row hold under the throughput test's load
    :header-rows: 1
@@ -594,42 +594,46 @@ holding three bookings.
      - Cycles at full
      - Mean hold per row (cycles)
    * - 0 (x16)
+     - 24
+     - 24
+     - 14.0
      - 20
-     - 19
-     - 9.96
-     - 0
-     - 22.4
+     - 31.8
    * - 1 and 2 (x4)
-     - 20
-     - 20
-     - 3.3
-     - 95 and 109
-     - 29.7 and 30.1
+     - 24
+     - 24
+     - 5.0 and 6.3
+     - 85 and 170
+     - 41.7 and 49.7
    * - 3 and 4 (x4)
-     - 10
-     - 10
-     - 2.7
-     - 379 and 359
-     - 24.5
+     - 12
+     - 12
+     - 4.0 and 4.2
+     - 315 and 414
+     - 33.3 and 34.6
    * - 5 to 8 (x4)
-     - 6
-     - 6
-     - 2.0 to 2.1
-     - 1,711 to 1,904
-     - 19.1 to 19.2
+     - 8
+     - 8
+     - 3.4 to 3.5
+     - 1,687 to 1,826
+     - 28.8 to 29.1
 
-The outputs of slots 3 to 8 run full, and output 0 comes within one row of its
-20. At 95% of its link an egress takes 0.88 rows a cycle at x16, 0.44 at x8
-and 0.22 at x4, so a hold of 22 to 25 cycles needs about 19, 11 and 5 rows on
-average, and the peaks above reach the limit at every width. The depths are
-therefore set to 24 rows at slots 0 to 2, 12 at slots 3 and 4 and 8 at slots 5
-to 8 (``slot_staging_rows`` in ``pza_pkg``). Each depth fits in one 32-row
-macro column, so the deeper staging costs counter bits only, and every depth
-still holds a 512-byte packet, the largest payload. The x16 and x8 figures are
-taken at the x4 strap only, because the throughput test runs there.
+At 95% of its link an egress takes 0.88 rows a cycle at x16, 0.44 at x8 and
+0.22 at x4, and its staging must hold that rate times the mean hold of a row.
+An earlier run with 20, 10 and 6 rows, while bookings still set the
+crossing order, filled the outputs of slots 3 to 8 and brought output 0 within
+one row of its 20. The depths are therefore set to 24 rows at slots 0 to 2, 12
+at slots 3 and 4 and 8 at slots 5 to 8 (``slot_staging_rows`` in ``pza_pkg``).
+Each depth fits in one 32-row macro column, so the deeper staging costs counter
+bits only, and every depth still holds a 512-byte packet, the largest payload.
+The x16 and x8 figures are taken at the x4 strap only, because the throughput
+test runs there. The outputs of slots 5 to 8 still run full in about 2.5% of
+cycles.
 
 The fabric delay of an idle 64-byte write is 17 cycles (``make
-test.tb_latency``). The table splits it by unit as the RTL pipelines it.
+test.tb_latency``). The take and its accept overlap the reader's header and
+group row reads, so they add no cycle in an idle switch. The table splits the
+delay by unit as the RTL pipelines it.
 
 .. list-table:: Booking to first egress beat, idle 64-byte write
    :header-rows: 1

@@ -157,7 +157,7 @@ failing tests.
 | Figure | Value | Target | Make target |
 |---|---|---|---|
 | Idle latency, 64-byte write x16 to x16, first beat in to first beat out | 36 cycles (cut-through 18, queuing 1, fabric 17) | 40 cycles | `make test.tb_latency` |
-| Egress beats carrying TLP data, x4 strap, 95% offered, 40,000 cycles | 73.8% to 96.3% per egress | 90% | `make test.tb_throughput` |
+| Egress beats carrying TLP data, x4 strap, 95% offered, 40,000 cycles, crossing order set by takes | 74.8% to 96.4% per egress | 90% | `make test.tb_throughput` |
 | Egress beats carrying TLP data, x4 strap, 95% offered, 200,000 cycles, on the tree before the egress and queue changes of this release | 74.6% to 96.3% per egress | 90% | `make test-full` (`tb_throughput_full`) |
 | 128-byte writes from port 1 to port 2 at the x16 strap, offered at 95% of the link | 0.7585 a cycle, 100.0% of the offered rate | 97% of offered | `make test.tb_rate_128` |
 | 256-byte writes from port 1 into a down port, offered at 95% of the link | 100.0% of the offered rate in every phase | 97% of offered | `make test.tb_port_down_drain` |
@@ -528,10 +528,16 @@ The ingress has not been synthesized again since the change.
 Failing tests are listed with their reasons in `dv/known_issues.txt`; they run
 in CI and their failures do not fail it. Beyond those:
 
-- The throughput target is missed. In the CI form of `tb_throughput` the
-  egresses carried TLP data in 73.8% to 96.3% of their beat slots in the last
-  full CI run (egress 0 96.3%, the others 73.8% to 78.4%), and the rest of
-  each slot is booked and crossing. The 200,000-cycle form
+- `make elab` fails on `pza_top`. Yosys finds x bits in the reader's take
+  choice (`pza_ingress_reader_take.sv`), where `output_near`, nine bits wide, is
+  indexed by a booking's four-bit egress and `booking_q` by `removed_index`,
+  both without a bound. Lint of every build is clean.
+
+- The throughput target is missed. In the CI form of `tb_throughput`, with
+  the crossing order set by takes, the egresses carried TLP data in 74.8% to
+  96.4% of their beat slots (egress 0 96.4%, the others 74.8% to 80.3%), and
+  the rest of each slot is booked and crossing. Before takes, the last full CI
+  run gave 73.8% to 96.3%. The 200,000-cycle form
   (`tb_throughput_full`) gave 96.3% at
   egress 0 and 74.6% to 77.9% at the others, with the partners sending only
   65.5% to 71.8% of their links. The reader meets one cycle per row at every
