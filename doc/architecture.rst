@@ -197,20 +197,83 @@ When a transfer and a release both wait, the reader takes them in turn, and it
 alternates drains with drops in the same way.
 
 The reader holds up to ``slot_bookings(SLOT) - handover_bookings(SLOT)``
-transfers that it has taken and not yet crossed (8 at slots 0 to 2 and 7 at
-slots 3 to 8), and the ordering queue holds the other four at slots 0 to 2 and
-three elsewhere.
+bookings that it has taken from the ordering queue and not yet crossed (8 at
+slots 0 to 2 and 7 at slots 3 to 8), and the ordering queue holds the other
+four at slots 0 to 2 and three elsewhere. The bookings wait in the reader in
+accept order, and the reader takes them toward their crossbar outputs in the
+order that keeps the crossbar busy. The crossing order is set by these takes,
+not by the bookings.
+
+A take (``ingress_xbar_take``) asks the output of one egress to append the
+oldest booking of that egress to its crossing order. It carries the egress,
+the rows, the hold, the class and the data credits as booked. The hold is the
+number of output cycles the packet will hold the path. It equals the rows for
+a stored packet or a source as fast as the crossbar row rate, and the rows
+times the source's row period for a cut-through packet from a slower trained
+source, saturating at 255. The row period is rounded up to a power of two. The
+output answers with ``xbar_ingress_take_accept`` one cycle later and publishes,
+registered, the cycles of accepted work it has not yet crossed
+(``xbar_ingress_pending``).
+
+The reader takes only for an output whose pending work is no larger than its
+own accepted rows not yet crossed plus its lead of 7 cycles, oldest booking
+first. The booking handed over in a cycle can be taken in that cycle. When
+bookings have waited 16 cycles without a take, every output counts as near, so
+that a reader with a short lead is not starved by readers that keep an output
+full. The choice is worked out from flops both as if the take in flight was
+accepted and as if it was refused, and the registered accept only selects
+between the two. After an accept the next booking of the same egress can be
+taken at once, so one egress can be taken every cycle. After a refusal the
+refused booking is not offered in the next cycle, so that take goes to another
+egress. A take enters the reader's walk as a job in the cycle it is raised, so
+the header read overlaps the accept, and the job is dropped in the next cycle
+if the take was refused. The reader presents the rows of its accepted takes in
+accept order, one packet after another.
+
 Its walk queue has two entries more than its bookings, so releases still enter
 while transfers fill their share. ``ingress_queue_xfer_lead`` is high while the
 newest transfer taken is stored and no transfer waits untaken. It counts no
 bookings, because the queue and the reader each bound their own share.
 
-The first group row of a stored transfer is fetched as the transfer is taken,
-or in the next cycle, ahead of its walk entry. This is allowed only once every
-older job has all its rows fetched, because rows reach the read stage in job
-order. A job that enters an empty fetch stage is fetched in the cycle it is
-pushed. Back-to-back bookings therefore reach the crossbar with no idle cycle
-between them.
+The first group row of a stored transfer is fetched in the cycle after its
+take, once the accept is known, ahead of its walk entry. This is allowed only
+once every older job has all its rows fetched, because rows reach the read
+stage in job order. A job that enters an empty fetch stage is fetched in the
+cycle it is pushed. Back-to-back bookings therefore reach the crossbar with no
+idle cycle between them.
+
+A booking whose egress goes down is taken like any other. A down output accepts
+takes at once, discards their rows and returns their staging rows and credits,
+so no reader waits on a down egress and staging rows have one return path. The
+reader does not release such bookings itself, because that would need a second
+return path for staging rows. The crossbar raises ``xbar_ingress_discard`` with
+``xbar_ingress_ready`` for the rows it discards. When the last row of a good
+non-posted request is discarded, the reader passes the request's descriptor to
+its own ordering queue (``ingress_queue_ur_valid`` and
+``ingress_queue_ur_desc``), which answers it with UR through its UR path. The
+discard is noted at the first row, and a request that ends bad is not answered.
+The last row of a request waits while that two-entry FIFO is full.
+
+The reader reports its activity in every cycle on ``ingress_reader_state`` for
+the throughput tests.
+
+.. list-table:: Reader activity
+   :header-rows: 1
+   :widths: 30 70
+
+   * - State
+     - Cycle
+   * - ``READER_CROSSING``
+     - A row moved into the crossbar.
+   * - ``READER_RELEASING``
+     - A release step freed storage.
+   * - ``READER_WAIT_OUTPUT``
+     - A row waits for ``xbar_ingress_ready``, or bookings wait and no accepted
+       take is ahead of them.
+   * - ``READER_WAIT_INSIDE``
+     - Accepted takes or releases wait on the reader's own pipeline.
+   * - ``READER_IDLE``
+     - No booking, take or release waits.
 
 A TLP whose payload starts inside a group row shares that row with the TLP
 before it in the stream. The fetch remembers the last row it issued, and stage
@@ -265,6 +328,11 @@ bookings.
      - 46
      - 46
      - 46
+   * - 16 writes of 128 or 256 bytes to two egresses in turn, and 8 released
+       ones (20 rows, 10 steps)
+     - 28
+     - 28
+     - 28
 
 Each walk entry of the reader keeps its own copy of its header's end status.
 The store shows the status row that it writes in each header bank, and the
@@ -340,12 +408,15 @@ over nine requesters, the eight other ports and its own local queue. The
 grant goes to one ingress and the others see not-clear-to-send in the same
 cycle. Each ingress accepts one grant with its own tree and
 releases the rest in that cycle, so an egress never waits on a grant it cannot
-use. An accepted grant adds the packet to the tail of the ingress's and the
-egress's booking lists in the same cycle, so both serve bookings in accept
-order and no two packets wait on each other. An ingress reads each booking as
-soon as it is booked, so its packets cross back to back, and it holds up to
-``slot_bookings(slot)`` of them: twelve at slots 0 to 2 and ten at slots 3 to
-8. A one-row transfer holds its reader booking for seven cycles from the take
+use. An accepted grant is a booking. It debits the partner credits and
+reserves the packet's staging rows at the crossbar output, but it does not set
+the packet's place in the output's crossing order. That place is set later,
+when the ingress reader takes the booking and the output accepts the take (see
+Crossbar). If bookings also set the crossing order, a reader that reached a
+booking whose output still served earlier bookings of other ports would stop,
+and every output booked behind that reader would go idle. An ingress holds up
+to ``slot_bookings(slot)`` bookings: twelve at slots 0 to 2 and ten at slots 3
+to 8. A one-row transfer holds its reader booking for seven cycles from the take
 until its row leaves for the crossbar, so the x8 and x4 readers, which keep
 what the queue's three do not, need seven of their own to pass one-row packets
 at one a cycle. The function is defined once in ``pza_pkg``, and the
@@ -401,27 +472,122 @@ Crossbar (``pza_xbar``)
 
 Nine inputs by nine outputs of 1,024 data bits, with the header on a sideband
 in a packet's first cycle and registers at input and output. A packet takes
-max(1, ceil(payload/128 bytes)) cycles. Each output serves its bookings in
-accept order through one nine-to-one select, held from a packet's first row to
-its last. A stall of a cut-through source holds the path, and the next booked
-packet crosses in the cycle after the last row. The crossbar raises
-``xbar_ingress_ready`` for a source when the output of its oldest booking holds
-the path for it, and the ingress reader keeps a presented row until then. Each
-output stages ``slot_staging_rows(slot)`` rows of 1,024 bits in a two-port RAM
-with one write and one read per cycle, sized below from the measured row hold.
-Rows booked but not yet arrived count against the space, and a packet is
-booked only when its rows fit. The width converter after the RAM read gives 512
-or 256 bits for x8 and x4 ports, and a row is freed when the converter takes
-it.
+max(1, ceil(payload/128 bytes)) cycles. Each output stages
+``slot_staging_rows(slot)`` rows of 1,024 bits in a two-port RAM with one write
+and one read per cycle, sized below from the measured row hold. Rows booked but
+not yet arrived count against the space (``xbar_sched_rows_free``), and a
+packet is booked only when its rows fit. The width converter after the RAM read
+gives 512 or 256 bits for x8 and x4 ports, and a row is freed when the
+converter takes it.
+
+Takes and the crossing order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The order in which packets cross is set by takes. An ingress reader raises a
+take for one of its bookings toward that booking's output for one cycle. Each
+output accepts at most one take a cycle and raises the accept for its winner in
+the next cycle. The winner is picked by a round-robin tree of the same
+two-input cells as the scheduler trees (``pza_rr_arb``), so a reader that keeps
+taking for one output is accepted within nine accepts. A refused reader can
+take a booking of another output in the next cycle, and it can raise a second
+take before it sees the accept of the first, as long as the two are for
+different outputs. An accepted take joins the tail of its output's crossing
+order and the tail of its ingress's route FIFO in the same cycle. Both ends
+therefore follow one order of accept cycles, and no cycle of waits can form
+between outputs and readers.
+
+.. list-table:: Take ports of ``pza_xbar``
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``ingress_xbar_take``
+     - input
+     - One ``xbar_take_t`` per ingress: valid for one cycle, the egress, the
+       booked rows, the hold, the class and the data credits.
+   * - ``xbar_ingress_take_accept``
+     - output
+     - One bit per ingress, registered. Set in cycle t+1 when the take of
+       cycle t was accepted.
+   * - ``xbar_ingress_pending``
+     - output
+     - One ``xbar_pending_t`` per output, registered: cycles of accepted work
+       not yet crossed.
+   * - ``xbar_ingress_discard``
+     - output
+     - One bit per ingress. Qualifies ``xbar_ingress_ready``: the current
+       packet of the ingress is being discarded.
+   * - ``hotplug_xbar_down``
+     - input
+     - Registered port-down of each egress, the same signal that drains the
+       ordering queues.
+   * - ``xbar_egress_discard_valid``, ``xbar_egress_discard_class``,
+       ``xbar_egress_discard_credits``
+     - output
+     - Per egress, for one cycle: a take accepted while the egress was down,
+       with its class and data credits.
+   * - ``xbar_output_wait``
+     - output
+     - Per output: accepted takes are pending and no row moved in this
+       cycle. It is read only by the testbench.
+
+The hold of a take is the number of output cycles the packet will hold the
+path. The reader scales it for a cut-through packet from a source slower than
+the crossbar row rate, and it saturates at 255. The pending count of an output
+in cycle t is the sum of the holds of the takes whose accept was raised before
+t, less the cycles crossed before t. A cycle
+is crossed when the packet at the head of the crossing order moves a row, or
+has moved its first row and not yet its last. A packet is charged at most its
+hold, and what is left of its hold is removed with its last row, so the count
+is exact whether a packet crosses faster or slower than its hold. The count is
+kept wide enough for every staging row at the largest hold and is published
+saturated at 1,023. A reader can use it to prefer outputs that free within its
+lead.
+
+Crossing
+~~~~~~~~
+
+Each output serves its accepted takes in order through one nine-to-one select,
+held from a packet's first row to its last. A stall of a cut-through source
+holds the path, and the next accepted packet crosses in the cycle after the
+last row. The crossbar raises ``xbar_ingress_ready`` for a source when the
+packet at the head of its route FIFO holds its output's path, and the reader
+keeps a presented row until then. An accepted packet can move its first row in
+the second cycle after its take, which is the cycle after the accept.
+
+Down outputs
+~~~~~~~~~~~~
+
+While ``hotplug_xbar_down`` of an egress is asserted, its output accepts every
+take for it, one a cycle, and does not add the take to its crossing order. The
+route FIFO entry of the take is marked as a discard. When it reaches the head,
+``xbar_ingress_discard`` and ``xbar_ingress_ready`` are asserted together, the
+crossbar takes one row a cycle without holding a path, and the rows are dropped.
+The output returns the booked staging rows in the cycle of the accept and
+raises ``xbar_egress_discard_valid`` with the class and data credits, and the
+egress returns one header credit and the data credits to its partner count. No
+reader waits on a down egress. A take accepted before the egress went down
+crosses normally, and the egress handles it like any other TLP to a down port.
+
+The reader never releases a booking itself when its egress goes down. It takes
+the booking as usual and the output discards it, because a release in the
+reader would need a second return path for staging rows. A non-posted request
+discarded this way is answered with UR by the local-completion queue of its
+ingress (see Ingress transaction layer).
+
+Row hold and staging depth
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A row is held from the booking until the converter takes it. In an idle
-switch that is 11 cycles for the first row of a packet. A deeper booking list
-lengthens the hold, because an output's oldest booking can wait behind the
-earlier bookings of its source. The crossbar output checker counts the rows
-each output holds in every cycle, and ``make test.tb_throughput`` with the
-plusarg ``+row_hold`` prints the result. The run below is at the x4 strap
-with every port offered 95% of its link, 76,668 cycles, with the reader still
-holding three bookings.
+switch that is 11 cycles for the first row of a packet. Under load the hold
+also covers the wait for the reader's take and for the takes accepted ahead of
+it at the output. The crossbar output checker counts the rows each output
+holds in every cycle, and ``make test.tb_throughput`` with the plusarg
+``+row_hold`` prints the result over the whole run. The run below is at the x4
+strap with every port offered 95% of its link, 69,868 cycles, with the
+crossing order set by takes.
 
 .. list-table:: Row hold under the throughput test's load
    :header-rows: 1
@@ -434,42 +600,46 @@ holding three bookings.
      - Cycles at full
      - Mean hold per row (cycles)
    * - 0 (x16)
+     - 24
+     - 24
+     - 14.0
      - 20
-     - 19
-     - 9.96
-     - 0
-     - 22.4
+     - 31.8
    * - 1 and 2 (x4)
-     - 20
-     - 20
-     - 3.3
-     - 95 and 109
-     - 29.7 and 30.1
+     - 24
+     - 24
+     - 5.0 and 6.3
+     - 85 and 170
+     - 41.7 and 49.7
    * - 3 and 4 (x4)
-     - 10
-     - 10
-     - 2.7
-     - 379 and 359
-     - 24.5
+     - 12
+     - 12
+     - 4.0 and 4.2
+     - 315 and 414
+     - 33.3 and 34.6
    * - 5 to 8 (x4)
-     - 6
-     - 6
-     - 2.0 to 2.1
-     - 1,711 to 1,904
-     - 19.1 to 19.2
+     - 8
+     - 8
+     - 3.4 to 3.5
+     - 1,687 to 1,826
+     - 28.8 to 29.1
 
-The outputs of slots 3 to 8 run full, and output 0 comes within one row of its
-20. At 95% of its link an egress takes 0.88 rows a cycle at x16, 0.44 at x8
-and 0.22 at x4, so a hold of 22 to 25 cycles needs about 19, 11 and 5 rows on
-average, and the peaks above reach the limit at every width. The depths are
-therefore set to 24 rows at slots 0 to 2, 12 at slots 3 and 4 and 8 at slots 5
-to 8 (``slot_staging_rows`` in ``pza_pkg``). Each depth fits in one 32-row
-macro column, so the deeper staging costs counter bits only, and every depth
-still holds a 512-byte packet, the largest payload. The x16 and x8 figures are
-taken at the x4 strap only, because the throughput test runs there.
+At 95% of its link an egress takes 0.88 rows a cycle at x16, 0.44 at x8 and
+0.22 at x4, and its staging must hold that rate times the mean hold of a row.
+An earlier run with 20, 10 and 6 rows, while bookings still set the
+crossing order, filled the outputs of slots 3 to 8 and brought output 0 within
+one row of its 20. The depths are therefore set to 24 rows at slots 0 to 2, 12
+at slots 3 and 4 and 8 at slots 5 to 8 (``slot_staging_rows`` in ``pza_pkg``).
+Each depth fits in one 32-row macro column, so the deeper staging costs counter
+bits only, and every depth still holds a 512-byte packet, the largest payload.
+The x16 and x8 figures are taken at the x4 strap only, because the throughput
+test runs there. The outputs of slots 5 to 8 still run full in about 2.5% of
+cycles.
 
 The fabric delay of an idle 64-byte write is 17 cycles (``make
-test.tb_latency``). The table splits it by unit as the RTL pipelines it.
+test.tb_latency``). The take and its accept overlap the reader's header and
+group row reads, so they add no cycle in an idle switch. The table splits the
+delay by unit as the RTL pipelines it.
 
 .. list-table:: Booking to first egress beat, idle 64-byte write
    :header-rows: 1

@@ -24,6 +24,8 @@ rtl/ingress/pza_ingress_reader_fetch.sv
 rtl/ingress/pza_ingress_reader_release.sv
 rtl/ingress/pza_ingress_reader_output.sv
 rtl/ingress/pza_ingress_reader_start.sv
+rtl/ingress/pza_ingress_reader_step.sv
+rtl/ingress/pza_ingress_reader_take.sv
 rtl/ingress/pza_ingress_reader.sv
 rtl/ingress/pza_ingress_credit.sv
 rtl/ingress/pza_ingress.sv
@@ -36,6 +38,7 @@ rtl/sched/pza_sched_credit.sv
 rtl/sched/pza_sched_egress.sv
 rtl/sched/pza_sched.sv
 rtl/xbar/pza_xbar_pkg.sv
+rtl/xbar/pza_xbar_accept.sv
 rtl/xbar/pza_xbar_output.sv
 rtl/xbar/pza_xbar.sv
 rtl/egress/pza_egress_pkg.sv

@@ -30,10 +30,10 @@ What is built, and what the tests show of it:
 | Lane map and memory bank pool, per strap | `rtl/pza_lane_map.sv`, `rtl/pza_bank_pool.sv` | top-level tests at x16, x8 and x4 |
 | Receive marker alignment on the strapped lanes | `rtl/pza_rx_align.sv` | top-level tests at every strap, bound checker |
 | Data link layer: sequence numbers, LCRC lanes, Ack/Nak with coalescing within the AckNak latency limit, replay buffer, replay timer and REPLAY_NUM rollover, InitFC/UpdateFC, Scaled Flow Control, PM_Enter_L1, transmit packing with a TLP starting in the beat where the previous one ends | `rtl/link/` | 67 tests of its own (`dv/link`), Ack/Nak models (`model/`) |
-| Ingress: wire-rate header and payload store in 16-byte granules (20 KiB and 224 headers per quad), header placement in the bank with the most free entries, header checks, routing, configuration write commit, dedicated credits per class with the link's Scaled Flow Control state, a release queue for every TLP that leaves without a transfer, a reader that reads a group row shared by two TLPs once | `rtl/ingress/` | `ingress_unit`, `ingress_reader_rate`, top-level tests at every strap, `tb_credit_rate_unscaled` |
+| Ingress: wire-rate header and payload store in 16-byte granules (20 KiB and 224 headers per quad), header placement in the bank with the most free entries, header checks, routing, configuration write commit, dedicated credits per class with the link's Scaled Flow Control state, a release queue for every TLP that leaves without a transfer, a reader that reads a group row shared by two TLPs once, takes its bookings toward the crossbar outputs that free within its lead (oldest first, each egress in accept order) and passes non-posted requests discarded at a down output to its ordering queue for UR | `rtl/ingress/` | `ingress_unit`, `ingress_reader_rate`, top-level tests at every strap, `tb_credit_rate_unscaled` |
 | Ordering queues: linked queues per egress and class, posted stamps, RO, IDO, broadcast ring with a place per egress, UR answers, drain | `rtl/queue/` | `pza_queue_tb` |
 | Fabric scheduler: RTS/CTS trees of two-input round-robin cells, accept trees with one accept per ingress every cycle, pipelined credit eligibility, class hold | `rtl/sched/` | `pza_sched_tb`, proofs in `formal/sched` |
-| Crossbar: one held nine-to-one select per output, back-pressure to the ingress reader, up to twelve bookings per ingress at slots 0 to 2 and ten at slots 3 to 8, staging in a two-port RAM, width conversion | `rtl/xbar/`, `rtl/ingress/pza_ingress_reader*.sv` | `xbar_unit`, top-level tests |
+| Crossbar: crossing order set by the readers' takes, one accepted per output and cycle by a round-robin tree, an exact pending count per output, one held nine-to-one select per output, discard at a down output with staging rows and partner credits returned, up to twelve bookings per ingress at slots 0 to 2 and ten at slots 3 to 8, staging in a two-port RAM, width conversion | `rtl/xbar/`, `rtl/ingress/pza_ingress_reader*.sv` | `xbar_unit`, top-level tests |
 | Egress: partner credits, local TLP queue, INTx aggregation, tracker allocation, port-down stop, packed stream to the link layer | `rtl/egress/` | `egress_unit`, `tb_intx` |
 | Configuration: nine Type 1 bridges with PM, MSI, PCI Express with Slot registers and AER, routing table; VGA and ISA decode hardwired off | `rtl/cfg/` | `pza_cfg_tb`, `tb_config` |
 | Hot-plug and containment: port-down causes, drain, 256-entry trackers with completer-abort sweep and age-out | `rtl/hotplug/` | `hotplug_unit_x16`, `hotplug_unit_x4`, `tb_surprise_down`, `tb_hotplug`, proofs in `formal/tracker` |
@@ -157,7 +157,7 @@ failing tests.
 | Figure | Value | Target | Make target |
 |---|---|---|---|
 | Idle latency, 64-byte write x16 to x16, first beat in to first beat out | 36 cycles (cut-through 18, queuing 1, fabric 17) | 40 cycles | `make test.tb_latency` |
-| Egress beats carrying TLP data, x4 strap, 95% offered, 40,000 cycles | 73.8% to 96.3% per egress | 90% | `make test.tb_throughput` |
+| Egress beats carrying TLP data, x4 strap, 95% offered, 40,000 cycles, crossing order set by takes | 74.8% to 96.4% per egress | 90% | `make test.tb_throughput` |
 | Egress beats carrying TLP data, x4 strap, 95% offered, 200,000 cycles, on the tree before the egress and queue changes of this release | 74.6% to 96.3% per egress | 90% | `make test-full` (`tb_throughput_full`) |
 | 128-byte writes from port 1 to port 2 at the x16 strap, offered at 95% of the link | 0.7585 a cycle, 100.0% of the offered rate | 97% of offered | `make test.tb_rate_128` |
 | 256-byte writes from port 1 into a down port, offered at 95% of the link | 100.0% of the offered rate in every phase | 97% of offered | `make test.tb_port_down_drain` |
@@ -528,10 +528,16 @@ The ingress has not been synthesized again since the change.
 Failing tests are listed with their reasons in `dv/known_issues.txt`; they run
 in CI and their failures do not fail it. Beyond those:
 
-- The throughput target is missed. In the CI form of `tb_throughput` the
-  egresses carried TLP data in 73.8% to 96.3% of their beat slots in the last
-  full CI run (egress 0 96.3%, the others 73.8% to 78.4%), and the rest of
-  each slot is booked and crossing. The 200,000-cycle form
+- `make elab` fails on `pza_top`. Yosys finds x bits in the reader's take
+  choice (`pza_ingress_reader_take.sv`), where `output_near`, nine bits wide, is
+  indexed by a booking's four-bit egress and `booking_q` by `removed_index`,
+  both without a bound. Lint of every build is clean.
+
+- The throughput target is missed. In the CI form of `tb_throughput`, with
+  the crossing order set by takes, the egresses carried TLP data in 74.8% to
+  96.4% of their beat slots (egress 0 96.4%, the others 74.8% to 80.3%), and
+  the rest of each slot is booked and crossing. Before takes, the last full CI
+  run gave 73.8% to 96.3%. The 200,000-cycle form
   (`tb_throughput_full`) gave 96.3% at
   egress 0 and 74.6% to 77.9% at the others, with the partners sending only
   65.5% to 71.8% of their links. The reader meets one cycle per row at every
