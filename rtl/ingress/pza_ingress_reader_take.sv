@@ -155,8 +155,13 @@ module pza_ingress_reader_take
       logic older_accepted;
       logic older_refused;
       logic in_flight;
+      logic near;
       older_accepted = 1'b0;
-      older_refused  = 1'b0;
+      older_refused = 1'b0;
+      near = 1'b0;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (candidate[entry].desc.egress == port_t'(port)) near = output_near[port];
+      end
       for (int unsigned older = 0; older < entry; older++) begin
         if (booking_valid_q[older] && booking_egress[older] == candidate[entry].desc.egress) begin
           older_refused = 1'b1;
@@ -164,12 +169,22 @@ module pza_ingress_reader_take
         end
       end
       in_flight = take_valid_q && take_index_q == CANDIDATE_W'(entry);
-      eligible_accepted[entry] = candidate_valid[entry] && !in_flight && !older_accepted &&
-          output_near[candidate[entry].desc.egress];
-      eligible_refused[entry] = candidate_valid[entry] && !in_flight && !older_refused &&
-          output_near[candidate[entry].desc.egress];
+      eligible_accepted[entry] = candidate_valid[entry] && !in_flight && !older_accepted && near;
+      eligible_refused[entry] = candidate_valid[entry] && !in_flight && !older_refused && near;
     end
   end
+
+  // Select with a mux over the entries that exist, because the index range is
+  // wider than the candidates
+  function automatic booking_t candidate_at(booking_t [CANDIDATES-1:0] entries,
+                                            logic [CANDIDATE_W-1:0] index);
+    booking_t selected;
+    selected = '0;
+    for (int unsigned entry = 0; entry < CANDIDATES; entry++) begin
+      if (index == CANDIDATE_W'(entry)) selected = entries[entry];
+    end
+    return selected;
+  endfunction
 
   // Pick the oldest of each set
   function automatic logic [CANDIDATE_W-1:0] oldest(logic [CANDIDATES-1:0] eligible);
@@ -207,9 +222,9 @@ module pza_ingress_reader_take
   assign index_refused  = oldest(eligible_refused);
 
   always_comb begin
-    take_if_accepted = take_of(candidate[index_accepted], row_shift_q);
+    take_if_accepted = take_of(candidate_at(candidate, index_accepted), row_shift_q);
     take_if_accepted.valid = (eligible_accepted != '0);
-    take_if_refused = take_of(candidate[index_refused], row_shift_q);
+    take_if_refused = take_of(candidate_at(candidate, index_refused), row_shift_q);
     take_if_refused.valid = (eligible_refused != '0);
   end
 
@@ -226,7 +241,7 @@ module pza_ingress_reader_take
       take_index = index_refused;
     end
     ingress_xbar_take.valid = ingress_xbar_take.valid && take_allowed;
-    take_desc = candidate[take_index].desc;
+    take_desc = candidate_at(candidate, take_index).desc;
   end
 
   // Count cycles in which bookings wait and none is taken
@@ -248,7 +263,7 @@ module pza_ingress_reader_take
 
   assign removed_index = take_index_q;
   assign kept_count = booking_count_q - COUNT_W'(take_accepted);
-  assign accepted_rows = booking_q[removed_index].desc.rows;
+  assign accepted_rows = candidate_at(candidate, removed_index).desc.rows;
 
   always_comb begin
     for (int unsigned entry = 0; entry < READER_BOOKINGS; entry++) begin
