@@ -114,6 +114,12 @@ tb_config_ARGS := +test=tb_config +lane_mode=0
 TESTS += tb_cover_replay:pza_tb:dv/pza_tb.f
 tb_cover_replay_ARGS := +test=tb_cover_replay +lane_mode=0 +max_cycles=1000000
 
+TESTS += tb_replay_rollover_x16:pza_tb:dv/pza_tb.f
+tb_replay_rollover_x16_ARGS := +test=tb_replay_rollover +lane_mode=0 +replay_port=1
+
+TESTS += tb_replay_rollover_x4:pza_tb:dv/pza_tb.f
+tb_replay_rollover_x4_ARGS := +test=tb_replay_rollover +lane_mode=2 +replay_port=5 +replay_writes=128
+
 TESTS += tb_cover_tracker:pza_tb:dv/pza_tb.f
 tb_cover_tracker_ARGS := +test=tb_cover_tracker +lane_mode=0
 

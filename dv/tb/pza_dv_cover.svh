@@ -135,8 +135,7 @@ typedef enum int {
 class pza_cover;
   static local pza_cover collector;
   int unsigned port_ack_delay[9];  // Ack delay of each partner, for events seen at the ports
-  longint last_duplicate[9] = '{default: -1};  // last cycle each partner received a duplicate
-  longint now;
+  int replays_in_row[9];  // switch replays each partner saw since its last Ack of a new TLP
 
   // Sampled values
   int route_case;

@@ -21,7 +21,6 @@ module pza_dv_cover_monitor
   localparam int ACCESS_WINDOW = 2;
   // Two pclk periods in clk cycles, because an access after the core reset starts on pclk
   localparam int CORE_ACCESS_WINDOW = 11;
-  localparam int REPLAY_WINDOW = 5000;
 
   int core_resets;
   int apb_resets;
@@ -62,14 +61,15 @@ module pza_dv_cover_monitor
       end else core_access_window--;
     end
 
-    // Retrain Link also pulses the request, so only a pulse during a replay of the switch
-    // counts as a REPLAY_NUM rollover
+    // Retrain Link also pulses the request, so a pulse counts as a REPLAY_NUM rollover only
+    // once the partner has seen three replays since it last acknowledged a new TLP
     if (rst_n === 1'b1)
       for (int quad = 0; quad < NUM_QUADS; quad++) begin
-        int port = port_of_quad(quad);
+        // Declare the port automatic, because a static initializer runs only once and would
+        // give every quad the port of quad 0
+        automatic int port = port_of_quad(quad);
         if (phy_retrain_req[quad] === 1'b1 && retrain_q[quad] !== 1'b1 &&
-            points.last_duplicate[port] >= 0 && points.now - points.last_duplicate[port] < REPLAY_WINDOW)
-        begin
+            points.replays_in_row[port] >= 3) begin
           points.sample_replay(REPLAY_ROLLOVER_RETRAIN, points.port_ack_delay[port]);
           points.sample_error(ERROR_KIND_REPLAY_ROLLOVER);
         end

@@ -358,7 +358,6 @@ class pza_env;
     bit hot_reset_now = hot_reset_requested[p] && !seen_hot_reset_request[p];
     for (int c = 0; c < 3; c++) if (!partner.class_fits(fc_class_e'(c), 1, 0)) starved = 1;
     points.port_ack_delay[p] = partner.ack_delay_max;
-    points.now = cycle;
 
     // Nak from the switch, with the TLPs behind the bad one out of sequence
     if (partner.naks_received != seen_naks_received[p]) begin
@@ -385,7 +384,6 @@ class pza_env;
 
     // Duplicates from a replay of the switch; without a recent Nak its timer ran out
     if (partner.duplicates != seen_duplicates[p]) begin
-      points.last_duplicate[p] = cycle;
       points.sample_replay(REPLAY_DUPLICATE, partner.ack_delay_max);
       if (last_nak_sent[p] < 0 || cycle - last_nak_sent[p] > int'(partner.ack_delay_max) + 200) begin
         points.sample_replay(REPLAY_SWITCH_TIMER, partner.ack_delay_max);

@@ -1,6 +1,7 @@
 // Link partner data link layer
 
 typedef class pza_ref_model;
+typedef class pza_cover;
 
 localparam int unsigned BEAT_DW = 32;
 
@@ -143,6 +144,20 @@ class pza_link_partner;
   int replay_count;
   int replays;
   int replay_num;
+
+  // Replays of the peer seen on the wire, and its retrain requests. A replay starts with a
+  // duplicate that does not follow the TLP received before it.
+  int peer_replays;
+  int peer_replays_in_row;  // since the last Ack or Nak that acknowledged a new TLP
+  longint peer_replay_cycle[$];
+  bit [11:0] last_rx_seq;
+  bit last_rx_seq_valid;
+  bit [11:0] last_ack_sent = 12'hFFF;
+  bit retrain_level;
+  int retrain_requests;
+  longint retrain_cycle[$];
+  int retrain_replays_in_row[$];  // peer_replays_in_row when each request rose
+  longint active_cycle = -1;  // last cycle the link reached DL_Active
 
   // Receive data link layer
   bit [11:0] next_rx_seq;
@@ -301,9 +316,12 @@ class pza_link_partner;
     replay_timer_start = -1;
     replay_num = 0;
     next_rx_seq = 0;
-    ack_pending = 0;
+    last_rx_seq_valid = 0;
+    last_ack_sent = 12'hFFF;
+    set_replays_in_row(0);
+    ack_pending   = 0;
     nak_scheduled = 0;
-    nak_pending = 0;
+    nak_pending   = 0;
     wire_queue.delete();
     tlp_open = 0;
     last_beat_cycle = -1;
@@ -374,6 +392,7 @@ class pza_link_partner;
       note($sformatf("drops DLLP %08x", body));
       return;
     end
+    if (body[31:24] == 8'h00 || body[31:24] == 8'h10) ack_sent(body[11:0]);
     item = '{data: body, tlp_start: 0, dllp_start: 1, end_flag: 0, bad_end: 0, owner: -1};
     wire_queue.push_back(item);
     item = '{
@@ -517,6 +536,7 @@ class pza_link_partner;
       end
       if (dl_state == 2 && init2_sent && fi2) begin
         dl_state = 3;
+        active_cycle = cycle;
         queued_at_active = tx_queue.size();
         note("DL_Active");
       end
@@ -963,6 +983,35 @@ class pza_link_partner;
            ));
   endfunction
 
+  // An Ack or Nak that acknowledges a new TLP clears the peer's REPLAY_NUM
+  function void ack_sent(bit [11:0] seq);
+    if (seq != last_ack_sent) set_replays_in_row(0);
+    last_ack_sent = seq;
+  endfunction
+
+  // Publish the count to the cover monitor, which judges retrain requests by it
+  function void set_replays_in_row(int count);
+    pza_cover points;
+    peer_replays_in_row = count;
+    if (!check_switch_rules) return;
+    points = pza_cover::get();
+    points.replays_in_row[port] = count;
+  endfunction
+
+  // Take phy_retrain_req of the peer once per cycle; a request is a one-cycle pulse
+  function void take_retrain(bit level);
+    if (level && retrain_level) fail("phy_retrain_req is high for more than one cycle");
+    if (level && !retrain_level) begin
+      retrain_requests++;
+      retrain_cycle.push_back(cycle);
+      retrain_replays_in_row.push_back(peer_replays_in_row);
+      note($sformatf(
+           "peer requests retraining, after %0d replays since the last new Ack", peer_replays_in_row
+           ));
+    end
+    retrain_level = level;
+  endfunction
+
   function void handle_acknak(bit nak, bit [11:0] seq);
     bit [11:0] outstanding = next_tx_seq - 12'd1 - acked_seq;
     bit [11:0] advance = seq - acked_seq;
@@ -1025,6 +1074,20 @@ class pza_link_partner;
     end
     if (!link_up || dl_state < 2) return;
     if (dl_state == 2) fi2 = 1;
+
+    // Count a replay of the peer where a duplicate breaks the run of sequence numbers
+    if (last_rx_seq_valid && seq != 12'(last_rx_seq + 1) && seq != next_rx_seq &&
+        12'(next_rx_seq - seq) <= 12'd2048) begin
+      peer_replays++;
+      peer_replay_cycle.push_back(rx_frame_start);
+      set_replays_in_row(peer_replays_in_row + 1);
+      note($sformatf(
+           "peer replays from seq %03x, replay %0d since the last new Ack", seq, peer_replays_in_row
+           ));
+    end
+    last_rx_seq = seq;
+    last_rx_seq_valid = 1;
+
     if (seq == next_rx_seq) begin
       pza_tlp tlp = new();
       fc_class_e fc_class;

@@ -39,6 +39,7 @@ package pza_dv_pkg;
   `include "tb_port_down_drain.svh"
   `include "tb_rate_128.svh"
   `include "tb_cover_replay.svh"
+  `include "tb_replay_rollover.svh"
   `include "tb_cover_tracker.svh"
   `include "tb_cover_port_down.svh"
   `include "tb_cover_forwarding.svh"

@@ -97,10 +97,10 @@ module pza_tb;
   );
 
   // Trained width and rate of each port, and its share of beat slots
-  int port_lanes[9] = '{16, 16, 16, 16, 16, 16, 16, 16, 16};
-  int port_rate[9] = '{5, 5, 5, 5, 5, 5, 5, 5, 5};
+  int port_lanes [9] = '{16, 16, 16, 16, 16, 16, 16, 16, 16};
+  int port_rate  [9] = '{5, 5, 5, 5, 5, 5, 5, 5, 5};
   int rate_credit[9];
-  bit rate_slot[9];
+  bit rate_slot  [9];
 
   // Lane rate in units of 0.5 GT/s
   function automatic int rate_weight(int rate);
@@ -409,6 +409,11 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_replay_rollover": begin
+        tb_replay_rollover test;
+        test = new(env, apb);
+        test.run();
+      end
       "tb_cover_tracker": begin
         tb_cover_tracker test;
         test = new(env, apb);
@@ -575,6 +580,12 @@ module pza_tb;
         port_rx_end[p] <= beat.end_flag;
         port_rx_bad_end[p] <= beat.bad_end;
       end
+
+      // Show each partner the retrain requests of its port
+      if (!use_model_switch && !env.switch_unused)
+        for (int p = 0; p < 9; p++)
+        if (env.model.active(p))
+          env.partners[p].take_retrain(phy_retrain_req[first_quad(mode_index, p)] === 1'b1);
 
       // Count cycles in core reset with an output of the clk domain high
       if (rst_n === 1'b0 && (phy_tx_valid !== '0 || phy_tx_data !== '0 ||

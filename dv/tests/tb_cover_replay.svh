@@ -57,6 +57,7 @@ class tb_cover_replay extends pza_test_base;
     int naks_before[2];
     int replays_before[2];
     int duplicates_before;
+    int retrains_before;
     int waited;
     string delay = $sformatf("Ack delay %0d to %0d cycles", low, high);
 
@@ -111,7 +112,8 @@ class tb_cover_replay extends pza_test_base;
 
     // Four replays of the same TLPs roll REPLAY_NUM over, and the replay goes on
     begin_case({"Acks withheld by port 1 until the switch has replayed four times, ", delay});
-    duplicates_before  = endpoint.duplicates;
+    duplicates_before = endpoint.duplicates;
+    retrains_before = endpoint.retrain_requests;
     endpoint.hold_acks = 1;
     send_writes(0, 1, WRITES_PER_REPLAY, 16);
     waited = 0;
@@ -120,9 +122,10 @@ class tb_cover_replay extends pza_test_base;
       waited += 100;
     end
     progress($sformatf(
-             "port 1 received %0d duplicates in %0d cycles",
+             "port 1 received %0d duplicates in %0d cycles, and saw %0d retrain requests",
              endpoint.duplicates - duplicates_before,
-             waited
+             waited,
+             endpoint.retrain_requests - retrains_before
              ));
     if (endpoint.duplicates - duplicates_before < 4 * WRITES_PER_REPLAY)
       env.fail("the switch replayed fewer than four times while Acks were withheld");
