@@ -8,7 +8,13 @@ class tb_resets extends pza_test_base;
   localparam bit [11:0] P2P_MASK = 12'h0C0;
   localparam bit [11:0] UNMAPPED = 12'h01C;
   localparam int QUIET_LIMIT = 4000;
+  localparam int DROP_LIMIT = 2000;
+  localparam int ROUTE_MARGIN = 50;
+  // A queued TLP follows the DLLPs the partner sends on entering DL_Active within a beat or two
+  localparam int FIRST_BEAT_LIMIT = 4;
   bit hold_traffic;
+  bit hold_upstream_writes;
+  int first_writes;
   pza_tlp peer_sent[$];
 
   function new(pza_env test_env, pza_apb test_apb);
@@ -70,7 +76,8 @@ class tb_resets extends pza_test_base;
       env.wait_cycles(1);
       void'(env.agents[0].write(port_memory_base(1 + i % 2) + 64'(64 * i), 16));
       void'(env.agents[0].read(port_memory_base(1 + i % 2) + 64'(64 * i), 16));
-      if (env.partners[1].link_up) void'(env.agents[1].write(64'h1000_0000 + 64'(64 * i), 16));
+      if (env.partners[1].link_up && !hold_upstream_writes)
+        void'(env.agents[1].write(64'h1000_0000 + 64'(64 * i), 16));
     end
   endtask
 
@@ -114,6 +121,59 @@ class tb_resets extends pza_test_base;
     env.wait_completion(env.agents[0], read_request, 5000, completion);
     read_status = completion == null ? 3'b111 : completion.status;
   endtask
+
+  // Requests that partner p has queued or sent without an Ack
+  function int requests_unacknowledged(int p);
+    pza_link_partner partner = env.partners[p];
+    int count = 0;
+    foreach (partner.tx_queue[i]) if (!partner.tx_queue[i].is_cpl()) count++;
+    foreach (partner.replay_buffer[i]) if (!partner.replay_buffer[i].tlp.is_cpl()) count++;
+    return count;
+  endfunction
+
+  // Wait until the PHY model has taken the link of port p down
+  task wait_link_drop(int p, string what);
+    int waited = 0;
+    while (env.partners[p].link_up && waited < DROP_LIMIT) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (env.partners[p].link_up)
+      env.fail($sformatf(
+               "the link of port %0d did not drop within %0d cycles of %s", p, DROP_LIMIT, what));
+  endtask
+
+  // Queue a write of port 1 while its link is down, so it goes out in the first cycle of
+  // DL_Active, when the specification lets the partner send
+  function pza_tlp queue_first_write();
+    first_writes++;
+    return env.agents[1].write(64'h1000_0000 + 64'h0080_0000 + 64'(64'h1000 * first_writes), 16);
+  endfunction
+
+  // The first write of port 1 must have waited for DL_Active, gone out at once and reached the
+  // root, as the model routes it, with no replay
+  function void check_first_write(pza_tlp first, int replays_before, string what);
+    pza_link_partner partner = env.partners[1];
+    longint delay = first.first_cycle - partner.active_cycle;
+    progress($sformatf(
+             "the first write of port 1 after %s went on the wire %0d cycles after DL_Active, %0d TLPs were waiting",
+             what,
+             delay,
+             partner.queued_at_active
+             ));
+    if (partner.queued_at_active == 0 || delay < 0 || delay > FIRST_BEAT_LIMIT)
+      env.fail($sformatf(
+               "the first write of port 1 after %s was not sent in the first cycles of DL_Active (%0d cycles after it, %0d TLPs waiting)",
+               what,
+               delay,
+               partner.queued_at_active
+               ));
+    check_no_replay(1, replays_before, $sformatf("the first write of port 1 after %s", what));
+    if (!env.agents[0].memory.exists(
+            first.address
+        ) || env.agents[0].memory[first.address] != first.payload[0])
+      env.fail($sformatf("the first write of port 1 after %s did not reach the root", what));
+  endfunction
 
   // A good TLP is acknowledged within the AckNak latency, so the partner never has to replay it
   function void check_no_replay(int p, int replays_before, string what);
@@ -199,7 +259,7 @@ class tb_resets extends pza_test_base;
                    ));
 
         // Queue the first write before the link returns, so it is the first TLP after DL_Active
-        first = env.agents[1].write(64'h1000_0000 + 64'h0080_0000, 16);
+        first = queue_first_write();
         replays_before = env.partners[1].replays;
         env.hold_link_down[1] = 0;
       end
@@ -208,11 +268,7 @@ class tb_resets extends pza_test_base;
     env.wait_cycles(200);
     env.port_settled(1);
     env.drain(40000);
-    check_no_replay(1, replays_before, "the first write of port 1 after its DL_Down");
-    if (!env.agents[0].memory.exists(
-            first.address
-        ) || env.agents[0].memory[first.address] != first.payload[0])
-      env.fail("the first write of port 1 after its DL_Down did not reach the root");
+    check_first_write(first, replays_before, "its DL_Down");
     progress("bridge 1 keeps its registers through the DL_Down");
     for (int r = 6; r < 12; r++) config_read(1, bridge_target(1), 12'(4 * r), value);
   endtask
@@ -225,6 +281,8 @@ class tb_resets extends pza_test_base;
     longint set_done, clear_sent;
     int late = 0;
     int arrived = 0;
+    pza_tlp first;
+    int replays_before;
 
     begin_case($sformatf("%s of bridge 1 alone, while port 2 writes to port 1", what));
     fork
@@ -241,6 +299,11 @@ class tb_resets extends pza_test_base;
         if (status != 0) env.fail($sformatf("setting %s completed with status %0d", what, status));
         set_done = env.cycle;
         hold_traffic = 0;
+
+        // Queue the first write of port 1 once its link is down, which clears its queue
+        wait_link_drop(1, what);
+        first = queue_first_write();
+        replays_before = env.partners[1].replays;
         env.wait_cycles(300);
         clear_sent = env.cycle;
         write_then_read(1, offset, 32'h0, byte_enable, write_status, read_status);
@@ -261,6 +324,7 @@ class tb_resets extends pza_test_base;
     env.wait_cycles(200);
     env.port_settled(1);
     env.drain(40000);
+    check_first_write(first, replays_before, what);
 
     // Writes that went on the wire after the set had committed and before the clearing write
     // was sent were routed while the port was down, so they are dropped, never delivered later
@@ -309,7 +373,22 @@ class tb_resets extends pza_test_base;
     begin_case("Secondary Bus Reset of the upstream bridge alone in mid-traffic");
     fork
       traffic(1000);
-      env.wait_cycles(300);
+      begin
+        env.wait_cycles(300);
+
+        // Stop the writes of port 1 and let them be acknowledged and routed while the root's
+        // traffic goes on. A write routed after the commit meets Bus Master Enable clear in the
+        // reset bridge and is dropped, and the model, which resets its bridges only when the
+        // write has completed, would still expect it at the root.
+        hold_upstream_writes = 1;
+        for (int waited = 0; requests_unacknowledged(1) > 0 && waited < QUIET_LIMIT; waited++)
+        env.wait_cycles(1);
+        if (requests_unacknowledged(1) > 0)
+          env.fail(
+              $sformatf(
+              "port 1 still had requests unacknowledged %0d cycles after it stopped", QUIET_LIMIT));
+        env.wait_cycles(ROUTE_MARGIN);
+      end
     join_any
     disable fork;
     expect_traffic("the Secondary Bus Reset of the upstream bridge");
@@ -365,6 +444,7 @@ class tb_resets extends pza_test_base;
                  "the link of port %0d never dropped, so no hot reset was requested on it", p));
     for (int p = 1; p < 9; p++) if (env.model.active(p)) env.port_settled(p);
     env.drain(40000);
+    hold_upstream_writes = 0;
     enumerate();
     if (!enumerated) return;
     traffic(40);
@@ -409,7 +489,8 @@ class tb_resets extends pza_test_base;
     if (hot_reset) env.hot_reset[0] = 0;
     else env.partners[0].set_link(1);
     env.wait_completion(env.agents[0], request, 5000, completion);
-    check_no_replay(0, replays_before, $sformatf("the first configuration read after the %s", what));
+    check_no_replay(0, replays_before, $sformatf("the first configuration read after the %s", what
+                    ));
     if (completion == null || completion.status != 0)
       env.fail($sformatf(
                "the first configuration read after the %s got no successful completion", what));
