@@ -24,9 +24,9 @@ class tb_contain_cut_through extends tb_containment;
     while (sending) begin
       env.wait_cycles(16);
       if (!sending) break;
-      root_writes.push_back(env.agents[0].write(
-                            port_memory_base(sink) + 64'h0080_0000 + 64'(64 * (next_write % 4096)), 16
-                            ));
+      root_writes.push_back(
+          env.agents[0].write(
+          port_memory_base(sink) + 64'h0080_0000 + 64'(64 * (next_write % 4096)), 16));
       root_arrivals.push_back(-1);
       if (next_write % 2 == 0)
         void'(env.agents[1].write(
@@ -38,9 +38,8 @@ class tb_contain_cut_through extends tb_containment;
   endtask
 
   function bit arrived_at(int p, pza_tlp tlp);
-    return env.agents[p].memory.exists(
-        tlp.address
-    ) && env.agents[p].memory[tlp.address] == tlp.payload[0];
+    return env.agents[p].memory.exists(tlp.address) &&
+        env.agents[p].memory[tlp.address] == tlp.payload[0];
   endfunction
 
   function bit arrived(pza_tlp tlp);
@@ -81,7 +80,7 @@ class tb_contain_cut_through extends tb_containment;
   // egress has started it and not ended it at the trigger.
   task shot(int index, int offset, bit into_victim, output bit met);
     pza_tlp write;
-    pza_tlp reads[$];
+    pza_tlp reads [$];
     longint sync_cycle, trigger_cycle, quiet_cycles;
     longint rise, drop_cycle, nullified_cycle, answer_cycle, start_cycle, end_cycle;
     int nullified_before, drops_before, nullified;
@@ -94,7 +93,9 @@ class tb_contain_cut_through extends tb_containment;
                index,
                victim,
                offset,
-               into_victim ? "from the root to it" : $sformatf("from it to port %0d", sink)
+               into_victim ? "from the root to it" : $sformatf(
+                   "from it to port %0d", sink
+               )
                ));
     met = 0;
 
@@ -147,10 +148,12 @@ class tb_contain_cut_through extends tb_containment;
         env.wait_cycles(write_delay);
         if (into_victim)
           write = env.agents[0].write(
-              port_memory_base(victim) + 64'h0040_0000 + 64'(512 * index), WRITE_DW);
+              port_memory_base(victim) + 64'h0040_0000 + 64'(512 * index), WRITE_DW
+          );
         else
           write = env.agents[victim].write(
-              port_memory_base(sink) + 64'h0040_0000 + 64'(512 * index), WRITE_DW);
+              port_memory_base(sink) + 64'h0040_0000 + 64'(512 * index), WRITE_DW
+          );
       end
 
       // Watch the sink, the victim's link and the tracked reads until QUIET and the link drop
@@ -225,8 +228,9 @@ class tb_contain_cut_through extends tb_containment;
                  ));
     end
     if (into_victim && nullified > 0)
-      env.fail($sformatf("port %0d saw %0d nullified TLPs, none was sent from port %0d", sink,
-                         nullified, victim));
+      env.fail(
+          $sformatf(
+          "port %0d saw %0d nullified TLPs, none was sent from port %0d", sink, nullified, victim));
 
     // The crossing must end while the victim's link is still up
     if (drop_cycle < 0) env.fail($sformatf("the link of port %0d never dropped", victim));
@@ -257,16 +261,24 @@ class tb_contain_cut_through extends tb_containment;
              sink
              ));
     if (checked == 0)
-      env.fail($sformatf("no root write to port %0d was sent while port %0d was held up", sink,
-                         victim));
+      env.fail($sformatf(
+               "no root write to port %0d was sent while port %0d was held up", sink, victim));
     if (blocked > 0)
       env.fail($sformatf(
-               "%0d root writes to port %0d waited for the link of port %0d to drop", blocked, sink,
-               victim));
+               "%0d root writes to port %0d waited for the link of port %0d to drop",
+               blocked,
+               sink,
+               victim
+               ));
 
     // Every tracked read is answered within the containment limit
-    progress($sformatf("%0d tracked reads, the last answered after %s", reads.size(), cycles_text(
-             answer_cycle < 0 ? -1 : answer_cycle - trigger_cycle)));
+    progress($sformatf(
+             "%0d tracked reads, the last answered after %s",
+             reads.size(),
+             cycles_text(
+                 answer_cycle < 0 ? -1 : answer_cycle - trigger_cycle
+             )
+             ));
     if (answer_cycle < 0 || answer_cycle - trigger_cycle > QUIET_LIMIT)
       env.fail($sformatf(
                "tracked requests of port %0d not all answered within %0d cycles of the trigger",
@@ -285,8 +297,8 @@ class tb_contain_cut_through extends tb_containment;
   // Time the cut-through request of isolated writes from the victim to the sink
   task request_phase();
     int early, late;
-    begin_case($sformatf("cut-through request of 512-byte writes from port %0d to port %0d",
-                         victim, sink));
+    begin_case($sformatf(
+               "cut-through request of 512-byte writes from port %0d to port %0d", victim, sink));
     env.latency_split.measuring = 1;
     for (int i = 0; i < 4; i++) begin
       void'(env.agents[victim].write(
@@ -369,10 +381,10 @@ class tb_contain_cut_through extends tb_containment;
       seen = met;
     end
     if (!seen)
-      env.fail($sformatf(
-               "the trigger never met a root write while the egress of port %0d was sending it",
-               victim
-               ));
+      env.fail(
+          $sformatf(
+          "the trigger never met a root write while the egress of port %0d was sending it", victim
+          ));
 
     begin_case($sformatf("port %0d carries traffic again after the last release", victim));
     for (int i = 0; i < 20; i++) begin

@@ -43,7 +43,8 @@ class tb_contain_link_up extends tb_containment;
     pza_tlp tracked[$];
 
     begin_case($sformatf(
-               "containment of port %0d by software under 95%% load, with its link kept up", victim));
+               "containment of port %0d by software under 95%% load, with its link kept up", victim
+               ));
     env.phy_down_delay[victim] = NEVER;
     env.agents[victim].hold_answers = 1;
     for (int p = 0; p <= last; p++) begin
@@ -62,10 +63,10 @@ class tb_contain_link_up extends tb_containment;
 
     // Snapshot the reads the endpoint holds, then contain the port
     foreach (victim_requests[i])
-    if (env.agents[0].outstanding.exists(
-            int'(victim_requests[i].tag)
-        ) && env.agents[0].outstanding[int'(victim_requests[i].tag)] == victim_requests[i])
-      tracked.push_back(victim_requests[i]);
+      if (env.agents[0].outstanding.exists(
+              int'(victim_requests[i].tag)
+          ) && env.agents[0].outstanding[int'(victim_requests[i].tag)] == victim_requests[i])
+        tracked.push_back(victim_requests[i]);
     progress($sformatf("%0d reads held at port %0d; triggering containment", tracked.size(), victim
              ));
     if (tracked.size() == 0) env.fail("no request was tracked at the victim when it was contained");
@@ -88,26 +89,31 @@ class tb_contain_link_up extends tb_containment;
         end
       end
       begin
-        while (env.cycle - trigger_cycle < 3 * QUIET_LIMIT && unanswered(tracked) > 0)
-          env.wait_cycles(1);
+        while (env.cycle - trigger_cycle < 3 * QUIET_LIMIT && unanswered(
+            tracked
+        ) > 0)
+        env.wait_cycles(1);
         if (unanswered(tracked) == 0) answer_cycle = env.cycle;
       end
     join
     progress($sformatf(
              "QUIET after %s in %0d reads, %0d reads to port %0d unanswered as that read began; every tracked read answered after %s",
-             quiet_cycle < 0 ? "never" : $sformatf("%0d cycles", quiet_cycle - trigger_cycle),
+             quiet_cycle < 0 ? "never" : $sformatf(
+                 "%0d cycles", quiet_cycle - trigger_cycle
+             ),
              reads,
              pending_at_quiet,
              victim,
-             answer_cycle < 0 ? "never" : $sformatf("%0d cycles", answer_cycle - trigger_cycle)
+             answer_cycle < 0 ? "never" : $sformatf(
+                 "%0d cycles", answer_cycle - trigger_cycle
+             )
              ));
 
     if (quiet_cycle < 0 || quiet_cycle - trigger_cycle > QUIET_LIMIT)
-      env.fail($sformatf(
-               "CONTAIN_STATUS[%0d].QUIET not set within %0d cycles of the trigger",
-               victim,
-               QUIET_LIMIT
-               ));
+      env.fail(
+          $sformatf(
+          "CONTAIN_STATUS[%0d].QUIET not set within %0d cycles of the trigger", victim, QUIET_LIMIT
+          ));
     if (answer_cycle < 0 || answer_cycle - trigger_cycle > QUIET_LIMIT)
       env.fail($sformatf(
                "tracked reads of port %0d not all answered within %0d cycles of the trigger",

@@ -268,8 +268,12 @@ class tb_containment extends pza_test_base;
     progress($sformatf(
              "port %0d quiet after %s, every tracked read answered after %s (limit %0d cycles)",
              victim,
-             cycles_text(quiet_cycles),
-             cycles_text(answer_cycles),
+             cycles_text(
+                 quiet_cycles
+             ),
+             cycles_text(
+                 answer_cycles
+             ),
              QUIET_LIMIT
              ));
     if (count_trigger == count_start)

@@ -24,8 +24,13 @@ class tb_corner_bus_reset extends pza_test_base;
   task send_checked(int ingress, pza_tlp tlp, string reason);
     pza_route route = env.model.route(ingress, tlp.copy());
     if (route.reason != reason) begin
-      env.fail($sformatf("the model routes %s from port %0d as '%s', the case needs '%s'",
-                         tlp.describe(), ingress, route.reason, reason));
+      env.fail($sformatf(
+               "the model routes %s from port %0d as '%s', the case needs '%s'",
+               tlp.describe(),
+               ingress,
+               route.reason,
+               reason
+               ));
       return;
     end
     if (tlp.is_posted() || tlp.is_cpl()) env.partners[ingress].send(tlp);
@@ -57,14 +62,15 @@ class tb_corner_bus_reset extends pza_test_base;
       queued.push_back(env.agents[SOURCE].write(peer_address(i), 16));
     env.wait_cycles(400);
     foreach (queued[i]) early_delivered += delivered(queued[i]);
-    progress($sformatf("%0d of %0d peer writes delivered before the reset", early_delivered,
-                       QUEUED_WRITES));
+    progress($sformatf(
+             "%0d of %0d peer writes delivered before the reset", early_delivered, QUEUED_WRITES));
     if (early_delivered == QUEUED_WRITES) env.fail("no peer write was held in the switch");
 
     begin_case("root sets Secondary Bus Reset of bridge 2 with peer writes queued to it");
     config_access(1, 1, bridge_target(TARGET), BRIDGE_CONTROL, 32'h0040_0000, ignored, status,
                   4'b1100);
-    if (status != 0) env.fail($sformatf("setting Secondary Bus Reset completed with status %0d", status));
+    if (status != 0)
+      env.fail($sformatf("setting Secondary Bus Reset completed with status %0d", status));
     waited = 0;
     while (env.partners[TARGET].link_up && waited < 2000) begin
       env.wait_cycles(1);
@@ -77,8 +83,9 @@ class tb_corner_bus_reset extends pza_test_base;
 
     begin_case("writes, completions and reads toward port 2 while it is in reset");
     for (int i = 0; i < LATE_WRITES; i++) begin
-      pza_tlp write = pza_tlp::mem_write(peer_address(QUEUED_WRITES + i), '{$urandom(), $urandom()},
-                                         env.agents[SOURCE].requester());
+      pza_tlp write = pza_tlp::mem_write(
+          peer_address(QUEUED_WRITES + i), '{$urandom(), $urandom()}, env.agents[SOURCE].requester()
+      );
       late.push_back(write);
       send_checked(SOURCE, write, "egress port down");
     end
@@ -89,11 +96,14 @@ class tb_corner_bus_reset extends pza_test_base;
       send_checked(0, pza_tlp::completion(request, root_id, 3'b000, 12'd4, 7'd0, '{$urandom()}),
                    "egress port down");
       request.requester_id = {8'(port_bus(TARGET) + 1), 8'h00};
-      send_checked(SOURCE, pza_tlp::completion(request, {port_bus(SOURCE), 8'h00}, 3'b000, 12'd4,
-                                               7'd0, '{}), "egress port down");
+      send_checked(SOURCE, pza_tlp::completion(
+                   request, {port_bus(SOURCE), 8'h00}, 3'b000, 12'd4, 7'd0, '{}),
+                   "egress port down");
     end
-    send_checked(SOURCE, pza_tlp::mem_read(peer_address(41), 4, env.agents[SOURCE].requester(),
-                                           env.agents[SOURCE].allocate_tag()), "egress port down");
+    send_checked(
+        SOURCE, pza_tlp::mem_read(
+        peer_address(41), 4, env.agents[SOURCE].requester(), env.agents[SOURCE].allocate_tag()),
+        "egress port down");
     send_checked(0, pza_tlp::mem_read(peer_address(42), 4, root_id, env.agents[0].allocate_tag()),
                  "egress port down");
     env.drain(10000);
@@ -101,15 +111,16 @@ class tb_corner_bus_reset extends pza_test_base;
     begin_case("root clears Secondary Bus Reset and port 2 comes back");
     config_access(1, 1, bridge_target(TARGET), BRIDGE_CONTROL, 32'h0000_0000, ignored, status,
                   4'b1100);
-    if (status != 0) env.fail($sformatf("clearing Secondary Bus Reset completed with status %0d", status));
+    if (status != 0)
+      env.fail($sformatf("clearing Secondary Bus Reset completed with status %0d", status));
     env.wait_link_active(20000);
     env.wait_cycles(200);
     env.port_settled(TARGET);
     env.drain(20000);
     foreach (late[i]) late_delivered += delivered(late[i]);
     if (late_delivered > 0)
-      env.fail($sformatf("%0d writes sent while Secondary Bus Reset was set reached port 2",
-                         late_delivered));
+      env.fail($sformatf(
+               "%0d writes sent while Secondary Bus Reset was set reached port 2", late_delivered));
 
     begin_case("peer writes reach port 2 again");
     for (int i = 0; i < 8; i++) after.push_back(env.agents[SOURCE].write(peer_address(60 + i), 16));

@@ -29,8 +29,13 @@ class tb_corner_errors extends pza_test_base;
       for (int k = 0; k < 15; k++) begin
         apb.read(COUNT_BASE + 12'(128 * p) + 12'h20 + 12'(4 * k), value, slave_error);
         if (slave_error || value != 32'(counters.errors[p][k]))
-          env.fail($sformatf("port %0d ERROR[%0d] counter %0d, the model counts %0d", p, k, value,
-                             counters.errors[p][k]));
+          env.fail($sformatf(
+                   "port %0d ERROR[%0d] counter %0d, the model counts %0d",
+                   p,
+                   k,
+                   value,
+                   counters.errors[p][k]
+                   ));
       end
     progress("error counters checked against the model");
   endtask
@@ -38,22 +43,27 @@ class tb_corner_errors extends pza_test_base;
   // Set or clear Bridge Control SERR# Enable, leaving Secondary Bus Reset clear
   task serr_enable(int p, bit enable);
     bit [31:0] ignored;
-    bit [2:0] status;
+    bit [ 2:0] status;
     config_access(1, p != 0, bridge_target(p), BRIDGE_CONTROL, {14'd0, enable, 17'd0}, ignored,
                   status, 4'b1100);
     if (status != 0)
-      env.fail($sformatf("Bridge Control write of bridge %0d completed with status %0d", p, status));
+      env.fail($sformatf("Bridge Control write of bridge %0d completed with status %0d", p, status
+               ));
   endtask
 
   // Send ERR_COR, ERR_NONFATAL and ERR_FATAL from port p; the model decides where they go
   task send_errors(int p, bit expect_forwarded);
     foreach (ERR_CODES[i]) begin
-      pza_tlp message = pza_tlp::message(3'b000, ERR_CODES[i], env.agents[p].requester(), '{});
+      pza_tlp   message = pza_tlp::message(3'b000, ERR_CODES[i], env.agents[p].requester(), '{});
       pza_route route = env.model.route(p, message.copy());
       if ((route.outcome == OUT_PORT) != expect_forwarded)
-        env.fail($sformatf("the model routes %s from port %0d as '%s', the case needs it %s",
-                           message.describe(), p, route.reason,
-                           expect_forwarded ? "forwarded" : "dropped"));
+        env.fail($sformatf(
+                 "the model routes %s from port %0d as '%s', the case needs it %s",
+                 message.describe(),
+                 p,
+                 route.reason,
+                 expect_forwarded ? "forwarded" : "dropped"
+                 ));
       counters.count(env.model, p, message, route);
       env.partners[p].send(message);
       env.wait_cycles(20);
@@ -69,10 +79,11 @@ class tb_corner_errors extends pza_test_base;
     config_read(1, bridge_target(p), SECONDARY_STATUS, value);
     progress($sformatf("bridge %0d Received System Error %0b, model %0b", p, value[30], expected));
     if (value[30] != expected)
-      env.fail($sformatf("bridge %0d Received System Error reads %0b, expected %0b", p, value[30],
-                         expected));
+      env.fail($sformatf(
+               "bridge %0d Received System Error reads %0b, expected %0b", p, value[30], expected));
     config_access(1, 1, bridge_target(p), SECONDARY_STATUS, 32'h4000_0000, value, status, 4'b1000);
-    if (status != 0) env.fail($sformatf("clearing Secondary Status of bridge %0d got status %0d", p, status));
+    if (status != 0)
+      env.fail($sformatf("clearing Secondary Status of bridge %0d got status %0d", p, status));
   endtask
 
   task run_case(string label, bit upstream_enable, bit downstream_enable, int p);
@@ -84,8 +95,10 @@ class tb_corner_errors extends pza_test_base;
     forwarded_before = env.agents[0].messages.size();
     send_errors(p, forwarded);
     if (forwarded && env.agents[0].messages.size() - forwarded_before != 3)
-      env.fail($sformatf("the root received %0d of 3 ERR messages",
-                         env.agents[0].messages.size() - forwarded_before));
+      env.fail($sformatf(
+               "the root received %0d of 3 ERR messages",
+               env.agents[0].messages.size() - forwarded_before
+               ));
     check_received_error(p);
   endtask
 

@@ -12,8 +12,8 @@ class tb_corner_intx extends pza_test_base;
 
   function void expect_wire(int wire_index, bit assert_wire);
     bit [7:0] code = 8'(assert_wire ? 8'h20 + wire_index : 8'h24 + wire_index);
-    env.scoreboard.expect_switch_message(0, pza_tlp::message(3'b100, code, env.model.bridge_id(0),
-                                                             '{}));
+    env.scoreboard.expect_switch_message(0, pza_tlp::message(
+                                         3'b100, code, env.model.bridge_id(0), '{}));
   endfunction
 
   task intx(int p, int pin, bit assert_pin);
@@ -73,18 +73,24 @@ class tb_corner_intx extends pza_test_base;
     begin_case("Assert_INTA and Deassert_INTA from the root are Malformed and dropped");
     for (int p = 0; p < 3; p++) messages_before[p] = env.agents[p].messages.size();
     for (int code = 8'h20; code < 8'h28; code += 4) begin
-      pza_tlp message = pza_tlp::message(3'b100, 8'(code), root_id, '{});
+      pza_tlp   message = pza_tlp::message(3'b100, 8'(code), root_id, '{});
       pza_route route = env.model.route(0, message.copy());
       if (route.error_kind != ERROR_MALFORMED_TLP)
-        env.fail($sformatf("the model routes %s from the root as '%s', not Malformed",
-                           message.describe(), route.reason));
+        env.fail($sformatf(
+                 "the model routes %s from the root as '%s', not Malformed",
+                 message.describe(),
+                 route.reason
+                 ));
       env.partners[0].send(message);
       env.wait_cycles(200);
     end
     env.drain(5000);
     for (int p = 0; p < 3; p++)
       if (env.agents[p].messages.size() != messages_before[p])
-        env.fail($sformatf("port %0d received %0d messages after the root's INTx", p,
-                           env.agents[p].messages.size() - messages_before[p]));
+        env.fail($sformatf(
+                 "port %0d received %0d messages after the root's INTx",
+                 p,
+                 env.agents[p].messages.size() - messages_before[p]
+                 ));
   endtask
 endclass

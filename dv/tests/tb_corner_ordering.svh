@@ -45,23 +45,29 @@ class tb_corner_ordering extends pza_test_base;
       config_access(1, 1, {port_bus(1), 8'h00}, 12'(12'h010 + 4 * i), 32'h1000_0000 * i, ignored,
                     status);
       if (status != 0)
-        env.fail($sformatf("configuration write %0d to endpoint 1 completed with status %0d", i,
-                           status));
+        env.fail($sformatf(
+                 "configuration write %0d to endpoint 1 completed with status %0d", i, status));
     end
-    progress($sformatf("%0d of %0d writes at the root, %0d passes by the rule %s",
-                       root.writes_received - writes_before, WRITES, passes() - passes_before,
-                       RULE));
+    progress($sformatf(
+             "%0d of %0d writes at the root, %0d passes by the rule %s",
+             root.writes_received - writes_before,
+             WRITES,
+             passes() - passes_before,
+             RULE
+             ));
     if (root.writes_received - writes_before >= WRITES)
       env.fail("every posted write reached the root before the completions, so nothing was held");
     if (passes() - passes_before < 3)
-      env.fail($sformatf("%0d of 3 completions without data passed the held posted writes",
-                         passes() - passes_before));
+      env.fail($sformatf(
+               "%0d of 3 completions without data passed the held posted writes",
+               passes() - passes_before
+               ));
 
     begin_case("root returns its posted credits");
     env.partners[0].hold_release[FC_P] = 0;
     env.drain(20000);
     if (root.writes_received - writes_before != WRITES)
-      env.fail($sformatf("%0d of %0d writes reached the root", root.writes_received - writes_before,
-                         WRITES));
+      env.fail($sformatf(
+               "%0d of %0d writes reached the root", root.writes_received - writes_before, WRITES));
   endtask
 endclass

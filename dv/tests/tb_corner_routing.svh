@@ -26,8 +26,13 @@ class tb_corner_routing extends pza_test_base;
       for (int k = 0; k < 15; k++) begin
         apb.read(COUNT_BASE + 12'(128 * p) + 12'h20 + 12'(4 * k), value, slave_error);
         if (slave_error || value != 32'(counters.errors[p][k]))
-          env.fail($sformatf("port %0d ERROR[%0d] counter %0d, the model counts %0d", p, k, value,
-                             counters.errors[p][k]));
+          env.fail($sformatf(
+                   "port %0d ERROR[%0d] counter %0d, the model counts %0d",
+                   p,
+                   k,
+                   value,
+                   counters.errors[p][k]
+                   ));
       end
     progress("error counters checked against the model");
   endtask
@@ -41,8 +46,13 @@ class tb_corner_routing extends pza_test_base;
     pza_route route = env.model.route(ingress, tlp.copy());
     if (route.reason != reason || (egress >= 0 && (route.outcome != OUT_PORT || route.egress != egress)))
     begin
-      env.fail($sformatf("case %s: the model routes %s as '%s', the case needs '%s'", label,
-                         tlp.describe(), route.reason, reason));
+      env.fail($sformatf(
+               "case %s: the model routes %s as '%s', the case needs '%s'",
+               label,
+               tlp.describe(),
+               route.reason,
+               reason
+               ));
       return;
     end
     counters.count(env.model, ingress, tlp, route);
@@ -87,11 +97,11 @@ class tb_corner_routing extends pza_test_base;
     end
     env.agents[completer].release_answers();
     env.drain(10000);
-    progress($sformatf("%0d poisoned completions from port %0d to port %0d", poisoned, completer,
-                       requester));
+    progress($sformatf(
+             "%0d poisoned completions from port %0d to port %0d", poisoned, completer, requester));
     if (poisoned != reads.size())
-      env.fail($sformatf("port %0d held %0d answers to %0d reads", completer, poisoned,
-                         reads.size()));
+      env.fail($sformatf("port %0d held %0d answers to %0d reads", completer, poisoned, reads.size()
+               ));
   endtask
 
   task run();
@@ -109,7 +119,8 @@ class tb_corner_routing extends pza_test_base;
 
     begin_case("messages without data by ID to a peer, downstream and upstream");
     send_checked("Msg by ID to a peer", 1, id_message(1, port2_bus), "by ID to a peer", 2);
-    send_checked("Msg by ID from port 2 to port 1", 2, id_message(2, port1_bus), "by ID to a peer", 1);
+    send_checked("Msg by ID from port 2 to port 1", 2, id_message(2, port1_bus), "by ID to a peer",
+                 1);
     send_checked("Msg by ID to port 1", 0, id_message(0, port1_bus), "by ID downstream", 1);
     send_checked("Msg by ID upstream", 2, id_message(2, 16'h0000), "by ID upstream", 0);
     env.drain(10000);

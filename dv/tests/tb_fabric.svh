@@ -149,7 +149,8 @@ class tb_fabric extends pza_test_base;
     flood_stop = 1;
     env.keep_received[egress] = 0;
     progress($sformatf(
-             "port %0d carried TLP data in %0.1f%% of its beat slots", egress, 100.0 * utilization));
+             "port %0d carried TLP data in %0.1f%% of its beat slots", egress, 100.0 * utilization
+             ));
 
     // Eight x4 sources offer several times what one x4 egress carries, so it must stay busy
     if (sources == 8 && utilization < contention_floor)
@@ -268,7 +269,8 @@ class tb_fabric extends pza_test_base;
         env.fail($sformatf(
                  "port %0d sent its write to port %0d without a gap inside it", ingress, egress));
       if (!kept_at(egress, write))
-        env.fail($sformatf("the write from port %0d never reached port %0d whole", ingress, egress));
+        env.fail($sformatf("the write from port %0d never reached port %0d whole", ingress, egress
+                 ));
     end
     if (env.partners[egress].nullified_received != nullified_before)
       env.fail($sformatf(
@@ -282,7 +284,7 @@ class tb_fabric extends pza_test_base;
 
   // Check when each pair's writes were requested against the forwarding mode of the model
   function void check_forwarding(int ingresses[$], int egresses[$], int count,
-                                  bit check_cut_through);
+                                 bit check_cut_through);
     foreach (ingresses[k]) begin
       int ingress = ingresses[k];
       int egress = egresses[k];
@@ -294,9 +296,13 @@ class tb_fabric extends pza_test_base;
       progress($sformatf(
                "port %0d (x%0d) to port %0d (x%0d), %s: %0d of %0d requested before the last beat, %0d after",
                ingress,
-               env.model.link_lanes(ingress),
+               env.model.link_lanes(
+                   ingress
+               ),
                egress,
-               env.model.link_lanes(egress),
+               env.model.link_lanes(
+                   egress
+               ),
                mode,
                early,
                count,
@@ -319,7 +325,7 @@ class tb_fabric extends pza_test_base;
                  count
                  ));
       env.latency_split.early_requests[ingress][egress] = 0;
-      env.latency_split.late_requests[ingress][egress] = 0;
+      env.latency_split.late_requests[ingress][egress]  = 0;
     end
   endfunction
 
@@ -328,7 +334,7 @@ class tb_fabric extends pza_test_base;
   // shows store-and-forward only. The trained and rate phases check cut-through on longer writes.
   task forwarding_phase();
     int ingresses[$];
-    int egresses[$];
+    int egresses [$];
     if (last >= 3) begin
       ingresses = '{0, 1, 2, 3};
       egresses  = '{1, 0, 3, 2};
@@ -345,8 +351,15 @@ class tb_fabric extends pza_test_base;
 
   // Retrain a downstream port at a width below its strap, or at a lower rate code
   task train(int p, int lanes, int rate = 5);
-    progress($sformatf("port %0d retrains at x%0d and rate code %0d, its strap being x%0d", p,
-                       lanes, rate, env.model.port_width(p)));
+    progress($sformatf(
+             "port %0d retrains at x%0d and rate code %0d, its strap being x%0d",
+             p,
+             lanes,
+             rate,
+             env.model.port_width(
+                 p
+             )
+             ));
     env.drain(20000);
     env.hold_link_down[p] = 1;
     env.wait_cycles(20);
@@ -361,13 +374,14 @@ class tb_fabric extends pza_test_base;
     env.wait_link_active(20000);
     env.wait_cycles(300);
     env.port_settled(p);
-    if (!env.partners[p].active()) env.fail($sformatf("port %0d did not come back at x%0d", p, lanes));
+    if (!env.partners[p].active())
+      env.fail($sformatf("port %0d did not come back at x%0d", p, lanes));
   endtask
 
   // Writes between links trained below their strap, which decide cut-through by trained lanes
   task trained_phase();
     int ingresses[$] = '{trained_wide, trained_narrow, trained_wide};
-    int egresses[$] = '{trained_narrow, trained_wide, 0};
+    int egresses [$] = '{trained_narrow, trained_wide, 0};
     train(trained_wide, 2);
     train(trained_narrow, 1);
     progress("isolated 512-byte writes between ports trained at x2 and x1 and the root");
@@ -382,7 +396,7 @@ class tb_fabric extends pza_test_base;
   // the root they store and forward.
   task rate_phase();
     int ingresses[$] = '{trained_wide, trained_narrow, trained_wide};
-    int egresses[$] = '{trained_narrow, trained_wide, 0};
+    int egresses [$] = '{trained_narrow, trained_wide, 0};
     train(trained_wide, env.model.port_width(trained_wide), 2);
     train(trained_narrow, env.model.port_width(trained_narrow), 2);
     progress("isolated 512-byte writes between two ports at 5 GT/s and from one to the root");
@@ -413,14 +427,14 @@ class tb_fabric extends pza_test_base;
     latency_record_t booking;
     pza_tlp write;
     if (drop_link)
-      progress($sformatf(
-               "a 512-byte write from port %0d to port %0d loses its link after 120 DWs",
-               source,
-               target
-               ));
+      progress(
+          $sformatf(
+          "a 512-byte write from port %0d to port %0d loses its link after 120 DWs", source, target
+          ));
     else progress($sformatf("a 512-byte write from port %0d to port %0d ends bad", source, target));
     if (!env.model.cuts_through(source, target))
-      env.fail($sformatf("the model does not cut through from port %0d to port %0d", source, target));
+      env.fail($sformatf("the model does not cut through from port %0d to port %0d", source, target
+               ));
     if (drop_link) env.partners[source].drop_link_after_dws = 120;
     else env.partners[source].nullify_next = 1;
     write = env.agents[source].write(address_in(target, 64 + int'(drop_link), 512), 128);

@@ -116,14 +116,17 @@ class tb_ordering extends pza_test_base;
     end
     env.drain(60000);
     progress($sformatf(
-             "%0d passing pairs in the random traffic", env.scoreboard.legal_passes - passes_before));
+             "%0d passing pairs in the random traffic", env.scoreboard.legal_passes - passes_before
+             ));
     report_passes();
     if (env.scoreboard.legal_passes == passes_before)
-      env.fail("no TLP of the random traffic passed an earlier one, so the held credits blocked nothing");
+      env.fail(
+          "no TLP of the random traffic passed an earlier one, so the held credits blocked nothing");
   endtask
 
   function void report_passes();
     foreach (env.scoreboard.passes_by_rule[rule])
-      progress($sformatf("%0d passes so far by the rule %s", env.scoreboard.passes_by_rule[rule], rule));
+    progress($sformatf("%0d passes so far by the rule %s", env.scoreboard.passes_by_rule[rule], rule
+             ));
   endfunction
 endclass

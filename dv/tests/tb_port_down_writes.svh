@@ -66,7 +66,7 @@ class tb_port_down_writes extends pza_test_base;
   function bit source_blocked();
     pza_link_partner link = env.partners[SOURCE];
     foreach (link.tx_queue[i])
-      if (!link.class_fits(link.tx_queue[i].fc_class(), 1, link.tx_queue[i].data_credits())) return 1;
+    if (!link.class_fits(link.tx_queue[i].fc_class(), 1, link.tx_queue[i].data_credits())) return 1;
     return 0;
   endfunction
 
@@ -95,30 +95,48 @@ class tb_port_down_writes extends pza_test_base;
     string what = set ? "setting" : "clearing";
     pza_tlp request, completion;
     env.agents[0].completions.delete();
-    request = pza_tlp::cfg_request(1, 1, bridge_target(TARGET), LINK_CONTROL,
-                                   pza_ref_model::byte_swap(set ? 32'h0000_0010 : 32'h0), 4'b0011,
-                                   root_id, env.agents[0].allocate_tag());
+    request = pza_tlp::cfg_request(
+        1,
+        1,
+        bridge_target(
+            TARGET
+        ),
+        LINK_CONTROL,
+        pza_ref_model::byte_swap(
+            set ? 32'h0000_0010 : 32'h0
+        ),
+        4'b0011,
+        root_id,
+        env.agents[0].allocate_tag()
+    );
     env.agents[0].request(request);
     env.wait_completion(env.agents[0], request, 5000, completion);
     answered = completion != null;
     if (completion == null)
-      progress($sformatf("the %s write %s, on the wire at cycle %0d, is not answered; the root still queues %0d TLPs",
-                         what, request.describe(), request.first_cycle, env.partners[0].tx_queue.size()));
+      progress($sformatf(
+               "the %s write %s, on the wire at cycle %0d, is not answered; the root still queues %0d TLPs",
+               what,
+               request.describe(),
+               request.first_cycle,
+               env.partners[0].tx_queue.size()
+               ));
     else if (completion.status != 0)
-      env.fail($sformatf("%s Link Disable of bridge %0d completed with status %0d", what, TARGET,
-                         completion.status));
+      env.fail(
+          $sformatf(
+          "%s Link Disable of bridge %0d completed with status %0d", what, TARGET, completion.status
+          ));
   endtask
 
   // Take the target down for a number of cycles and bring it back, with the peer stream running
   task down_round(int round, int length);
     longint set_done, clear_sent, waited;
-    bit answered;
-    int late_writes = 0;
-    int late_reads = 0;
+    bit  answered;
+    int  late_writes = 0;
+    int  late_reads = 0;
     real backlog;
 
-    begin_case($sformatf("round %0d: port %0d down by Link Disable for %0d cycles", round, TARGET,
-                         length));
+    begin_case($sformatf(
+               "round %0d: port %0d down by Link Disable for %0d cycles", round, TARGET, length));
 
     // Hold the peer stream while the setting write is in flight, because the model applies it
     // when the write goes on the wire and the switch only at its commit
@@ -127,8 +145,9 @@ class tb_port_down_writes extends pza_test_base;
 
     // Let Set_Slot_Power_Limit of the last link-up arrive first, because port_down forgets it
     waited = 0;
-    while (env.scoreboard.switch_messages.exists(TARGET) &&
-           env.scoreboard.switch_messages[TARGET].size() > 0 && waited < 3000) begin
+    while (env.scoreboard.switch_messages.exists(
+        TARGET
+    ) && env.scoreboard.switch_messages[TARGET].size() > 0 && waited < 3000) begin
       env.wait_cycles(1);
       waited++;
     end
@@ -139,7 +158,7 @@ class tb_port_down_writes extends pza_test_base;
     // drain them from the commit on, before the link drops
     env.scoreboard.port_down(TARGET, '{});
     link_disable(1, answered);
-    set_done = env.cycle;
+    set_done  = env.cycle;
     hold_peer = 0;
     if (!answered) begin
       stuck = 1;
@@ -156,8 +175,8 @@ class tb_port_down_writes extends pza_test_base;
       waited++;
     end
     if (env.partners[TARGET].link_up) begin
-      env.fail($sformatf("the link of port %0d is still up 2000 cycles after Link Disable was set",
-                         TARGET));
+      env.fail($sformatf(
+               "the link of port %0d is still up 2000 cycles after Link Disable was set", TARGET));
       return;
     end
     if (env.cycle - set_done < length) env.wait_cycles(int'(length - (env.cycle - set_done)));
@@ -213,8 +232,9 @@ class tb_port_down_writes extends pza_test_base;
       pza_tlp tlp = peer_writes[i];
       foreach (down_from[round]) begin
         if (tlp.first_cycle < down_from[round] || tlp.first_cycle >= down_until[round]) continue;
-        if (env.agents[TARGET].memory.exists(tlp.address) &&
-            env.agents[TARGET].memory[tlp.address] == tlp.payload[0]) begin
+        if (env.agents[TARGET].memory.exists(
+                tlp.address
+            ) && env.agents[TARGET].memory[tlp.address] == tlp.payload[0]) begin
           arrived++;
           if (arrived <= 5)
             env.fail($sformatf(
@@ -259,8 +279,13 @@ class tb_port_down_writes extends pza_test_base;
     feeding = 0;
     env.wait_cycles(4);
     env.drain(60000);
-    progress($sformatf("%0d peer writes, %0d peer reads, %0d reads to the root, %0d root reads sent",
-                       peer_writes.size(), peer_reads.size(), busy_reads, busy_completions));
+    progress($sformatf(
+             "%0d peer writes, %0d peer reads, %0d reads to the root, %0d root reads sent",
+             peer_writes.size(),
+             peer_reads.size(),
+             busy_reads,
+             busy_completions
+             ));
     check_late_writes();
   endtask
 endclass
