@@ -69,6 +69,18 @@ tb_throughput_ARGS := +test=tb_throughput +lane_mode=2 +max_cycles=400000 +row_h
 TESTS_FULL += tb_throughput_full:pza_tb:dv/pza_tb.f
 tb_throughput_full_ARGS := +test=tb_throughput +lane_mode=2 +measure_cycles=200000 +max_cycles=1000000 +row_hold
 
+TESTS += tb_throughput_x16:pza_tb:dv/pza_tb.f
+tb_throughput_x16_ARGS := +test=tb_throughput +lane_mode=0 +max_cycles=400000 +row_hold
+
+TESTS += tb_throughput_x8:pza_tb:dv/pza_tb.f
+tb_throughput_x8_ARGS := +test=tb_throughput +lane_mode=1 +max_cycles=400000 +row_hold
+
+TESTS_FULL += tb_throughput_x16_full:pza_tb:dv/pza_tb.f
+tb_throughput_x16_full_ARGS := +test=tb_throughput +lane_mode=0 +measure_cycles=200000 +max_cycles=1000000 +row_hold
+
+TESTS_FULL += tb_throughput_x8_full:pza_tb:dv/pza_tb.f
+tb_throughput_x8_full_ARGS := +test=tb_throughput +lane_mode=1 +measure_cycles=200000 +max_cycles=1000000 +row_hold
+
 TESTS += tb_credit_rate_scaled:pza_tb:dv/pza_tb.f
 tb_credit_rate_scaled_ARGS := +test=tb_credit_rate +lane_mode=0 +scaled_fc
 
