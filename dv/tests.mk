@@ -81,6 +81,18 @@ tb_throughput_x16_full_ARGS := +test=tb_throughput +lane_mode=0 +measure_cycles=
 TESTS_FULL += tb_throughput_x8_full:pza_tb:dv/pza_tb.f
 tb_throughput_x8_full_ARGS := +test=tb_throughput +lane_mode=1 +measure_cycles=200000 +max_cycles=1000000 +row_hold
 
+TESTS += tb_lost_request_x16:pza_tb:dv/pza_tb.f
+tb_lost_request_x16_ARGS := +test=tb_lost_request +lane_mode=0
+
+TESTS += tb_lost_request_x4:pza_tb:dv/pza_tb.f
+tb_lost_request_x4_ARGS := +test=tb_lost_request +lane_mode=2
+
+TESTS += tb_intx_order:pza_tb:dv/pza_tb.f
+tb_intx_order_ARGS := +test=tb_intx_order +lane_mode=2
+
+TESTS += tb_intx_order_two_headers:pza_tb:dv/pza_tb.f
+tb_intx_order_two_headers_ARGS := +test=tb_intx_order +lane_mode=2 +root_posted_headers=2
+
 TESTS += tb_credit_rate_scaled:pza_tb:dv/pza_tb.f
 tb_credit_rate_scaled_ARGS := +test=tb_credit_rate +lane_mode=0 +scaled_fc
 

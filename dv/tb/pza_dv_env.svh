@@ -162,6 +162,7 @@ class pza_env;
   bit apb_reset_request;
   bit hold_link_down[9];  // test keeps a link down
   bit hot_reset[9];  // PHY signals hot reset on the port and holds its link down
+  bit hold_tx_ready[9];  // PHY holds transmit ready low, so the switch's TLPs to the port wait
   int relink_delay = 40;
   int link_drops[9];
   bit link_disable_requested[9];  // phy_link_disable_req and phy_hot_reset_req of the port

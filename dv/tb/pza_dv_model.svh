@@ -27,6 +27,101 @@ class pza_route;
   string reason;
 endclass
 
+// INTx virtual wires of the upstream port
+class pza_intx_wires;
+  bit [3:0] device_pins[9];  // Assert_INTx state each downstream device has sent
+  bit bridge_pin[9];  // INTA of each downstream bridge itself
+  bit [3:0] root_wires;  // wire state the root has been sent
+  int source_changes[4];  // source events on each wire since the last settle
+  int messages[4];  // Assert_INTx and Deassert_INTx seen by the root since then
+
+  static function int wire_of(int p, int pin);
+    return (pin + p - 1) % 4;
+  endfunction
+
+  static function string wire_name(int wire_index);
+    string names[4] = '{"INTA", "INTB", "INTC", "INTD"};
+    return names[wire_index];
+  endfunction
+
+  static function bit is_intx(pza_tlp tlp);
+    return tlp.is_msg() && tlp.kind[2:0] == 3'b100 && tlp.msg_code >= 8'h20 &&
+        tlp.msg_code <= 8'h27;
+  endfunction
+
+  // OR of every source on each wire
+  function bit [3:0] wires();
+    bit [3:0] state = 0;
+    for (int p = 1; p < 9; p++) begin
+      for (int pin = 0; pin < 4; pin++) if (device_pins[p][pin]) state[wire_of(p, pin)] = 1;
+      if (bridge_pin[p]) state[wire_of(p, 0)] = 1;
+    end
+    return state;
+  endfunction
+
+  // Record an Assert_INTx or Deassert_INTx that device p put on its link
+  function void device_message(int p, pza_tlp tlp);
+    int pin = int'(tlp.msg_code[1:0]);
+    bit level = !tlp.msg_code[2];
+    if (device_pins[p][pin] == level) return;
+    device_pins[p][pin] = level;
+    source_changes[wire_of(p, pin)]++;
+  endfunction
+
+  function void bridge_level(int p, bit level);
+    if (bridge_pin[p] == level) return;
+    bridge_pin[p] = level;
+    source_changes[wire_of(p, 0)]++;
+  endfunction
+
+  // The clear marker of a port that went down lowers every pin its device held
+  function void port_down(int p);
+    for (int pin = 0; pin < 4; pin++) if (device_pins[p][pin]) source_changes[wire_of(p, pin)]++;
+    device_pins[p] = 0;
+  endfunction
+
+  // An upstream hot reset or DL_Down clears every source and sends nothing
+  function void upstream_reset();
+    device_pins = '{default: 0};
+    bridge_pin = '{default: 0};
+    root_wires = 0;
+    source_changes = '{default: 0};
+    messages = '{default: 0};
+  endfunction
+
+  // Check one INTx message the root received; an empty string means it is legal
+  function string root_message(pza_tlp tlp);
+    int wire_index = int'(tlp.msg_code[1:0]);
+    bit level = !tlp.msg_code[2];
+    messages[wire_index]++;
+    if (root_wires[wire_index] == level)
+      return $sformatf(
+          "%s repeats the state %0b of %s", tlp.describe(), level, wire_name(wire_index)
+      );
+    root_wires[wire_index] = level;
+    if (messages[wire_index] > source_changes[wire_index])
+      return $sformatf(
+          "%0d messages on %s for %0d changes of its sources",
+          messages[wire_index],
+          wire_name(
+              wire_index
+          ),
+          source_changes[wire_index]
+      );
+    return "";
+  endfunction
+
+  // Once the switch is quiet the root's wires must show the OR of the sources
+  function string settle();
+    string text = "";
+    if (root_wires != wires())
+      text = $sformatf("root wires INTD to INTA %04b, OR of the sources %04b", root_wires, wires());
+    source_changes = '{default: 0};
+    messages = '{default: 0};
+    return text;
+  endfunction
+endclass
+
 class pza_ref_model;
   int lane_mode;
   int vendor_id;
@@ -39,6 +134,7 @@ class pza_ref_model;
   bit [8:0] port_down;
   int trained_lanes[9];  // 0 is the strap width
   int trained_rate[9];  // rate code of phy_link_rate, 0 is 32 GT/s
+  pza_intx_wires intx;
 
   // Identity registers take the parameter defaults of pza_top unless the build overrides them
   function new(int mode);
@@ -65,6 +161,7 @@ class pza_ref_model;
     end
     captured_bus = 0;
     port_down = 0;
+    intx = new();
   endfunction
 
   function int port_width(int p);

@@ -29,6 +29,8 @@ package pza_dv_pkg;
   `include "tb_intx.svh"
   `include "tb_hotplug.svh"
   `include "tb_throughput.svh"
+  `include "tb_lost_request.svh"
+  `include "tb_intx_order.svh"
   `include "tb_credit_rate.svh"
   `include "tb_header_banks.svh"
   `include "tb_port_down_writes.svh"

@@ -28,6 +28,8 @@ class pza_scoreboard;
   bit port_uncertain[9];  // port going down or coming back, so its TLPs may be lost or answered
   longint upstream_reset_order = -1;  // root requests recorded before it get no answer
   longint last_port_down_cycle = -1;
+  bit intx_checked;  // INTx messages at the root are checked against the wire model
+  bit require_tracker_answers;  // a request a down port took must get its completer abort
 
   // Pending expectations by egress and content key, and per stream in order
   pza_expect by_key[string];
@@ -123,6 +125,7 @@ class pza_scoreboard;
     accepted++;
     cover_route(ingress, tlp, route);
     pza_cover::get().sample_route(tlp, route);
+    if (ingress != 0 && pza_intx_wires::is_intx(tlp)) model.intx.device_message(ingress, tlp);
     if (tlp.is_cfg() && tlp.has_data() && route.outcome == OUT_ANSWER) cover_config_write(route);
     if (ingress != 0 && tlp.is_cpl()) begin
       string key = answer_key(ingress, tlp.requester_id, tlp.tag);
@@ -160,6 +163,12 @@ class pza_scoreboard;
     pza_expect item;
     if (egress == 0 && tlp.is_msg() && tlp.msg_code >= 8'h20 && tlp.msg_code <= 8'h27)
       cover_intx(tlp);
+    if (intx_checked && egress == 0 && pza_intx_wires::is_intx(tlp)) begin
+      string text = model.intx.root_message(tlp);
+      if (text != "") fail(text);
+      answered++;
+      return;
+    end
     if (by_key.exists(key)) begin
       item = by_key[key];
       by_key.delete(key);
@@ -235,6 +244,8 @@ class pza_scoreboard;
     pza_expect pending[$];
     port_uncertain[p] = 1;
     last_port_down_cycle = cycle;
+    if (p == 0) model.intx.upstream_reset();
+    else model.intx.port_down(p);
     if (switch_messages.exists(p)) switch_messages[p].delete();
     foreach (by_key[key])
     if (by_key[key].egress == p || by_key[key].ingress == p && is_in(
@@ -274,7 +285,7 @@ class pza_scoreboard;
     answer.source = item.source;
     answer.expected = model.make_answer(item.source, p, 3'b100);
     answer.is_answer = 1;
-    answer.optional = 1;
+    answer.optional = !require_tracker_answers;
     answer.reason = $sformatf("tracker of port %0d", p);
     answer.tracker_port = p;
     answer.alternative_ids.push_back(model.bridge_id(item.ingress));
@@ -304,6 +315,7 @@ class pza_scoreboard;
     pza_expect stale[$];
     string keys[$];
     upstream_reset_order = next_order;
+    model.intx.upstream_reset();
     foreach (answers[key]) if (answers[key].egress == 0) stale.push_back(answers[key]);
     foreach (by_key[key]) if (by_key[key].egress == 0) stale.push_back(by_key[key]);
     foreach (stale[i]) withdraw(stale[i]);

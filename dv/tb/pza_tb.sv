@@ -97,10 +97,10 @@ module pza_tb;
   );
 
   // Trained width and rate of each port, and its share of beat slots
-  int port_lanes[9] = '{16, 16, 16, 16, 16, 16, 16, 16, 16};
-  int port_rate[9] = '{5, 5, 5, 5, 5, 5, 5, 5, 5};
+  int port_lanes [9] = '{16, 16, 16, 16, 16, 16, 16, 16, 16};
+  int port_rate  [9] = '{5, 5, 5, 5, 5, 5, 5, 5, 5};
   int rate_credit[9];
-  bit rate_slot[9];
+  bit rate_slot  [9];
 
   // Lane rate in units of 0.5 GT/s
   function automatic int rate_weight(int rate);
@@ -344,6 +344,16 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_lost_request": begin
+        tb_lost_request test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_intx_order": begin
+        tb_intx_order test;
+        test = new(env, apb);
+        test.run();
+      end
       "tb_throughput": begin
         tb_throughput test;
         test = new(env, apb);
@@ -480,7 +490,7 @@ module pza_tb;
       // Draw the ready the switch sees at the next edge, with the beat it shows now
       for (int p = 0; p < 9; p++) begin
         next_tx_ready[p] = ((cycle + 5 * p + 1) % 13 != 12) && rate_slot[p] &&
-            ($urandom_range(99) >= tx_stall_percent);
+            ($urandom_range(99) >= tx_stall_percent) && !env.hold_tx_ready[p];
       end
 
       for (int p = 0; p < 9; p++) begin
