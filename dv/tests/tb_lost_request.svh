@@ -252,7 +252,7 @@ class tb_lost_request extends pza_test_base;
 
   task run();
     bit up;
-    int leads[4] = '{-1, 0, 3, 9};
+    int leads[8] = '{-1, 0, 1, 2, 3, 5, 9, 14};
     begin_case("bring-up and enumeration");
     env.scoreboard.require_tracker_answers = 1;
     set_partner_credits(64, 256, 64, 256);
@@ -264,10 +264,10 @@ class tb_lost_request extends pza_test_base;
     env.drain(20000);
 
     foreach (leads[i]) take_down(i, 0, leads[i]);
-    foreach (leads[i]) take_down(4 + i, 1, leads[i]);
+    foreach (leads[i]) take_down(8 + i, 1, leads[i]);
 
     begin_case($sformatf("port %0d carries reads again", victim));
-    for (int i = 0; i < 16; i++) void'(env.agents[0].read(read_address(8, i), 16));
+    for (int i = 0; i < 16; i++) void'(env.agents[0].read(read_address(16, i), 16));
     env.drain(20000);
   endtask
 endclass
