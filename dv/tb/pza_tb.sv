@@ -344,6 +344,16 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_lost_request": begin
+        tb_lost_request test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_intx_order": begin
+        tb_intx_order test;
+        test = new(env, apb);
+        test.run();
+      end
       "tb_throughput": begin
         tb_throughput test;
         test = new(env, apb);
@@ -485,7 +495,7 @@ module pza_tb;
       // Draw the ready the switch sees at the next edge, with the beat it shows now
       for (int p = 0; p < 9; p++) begin
         next_tx_ready[p] = ((cycle + 5 * p + 1) % 13 != 12) && rate_slot[p] &&
-            ($urandom_range(99) >= tx_stall_percent);
+            ($urandom_range(99) >= tx_stall_percent) && !env.hold_tx_ready[p];
       end
 
       for (int p = 0; p < 9; p++) begin
