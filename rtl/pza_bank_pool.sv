@@ -3,16 +3,16 @@
 module pza_bank_pool
   import pza_pkg::*;
 (
-  input  logic clk,
-  input  lane_mode_e strap_lane_mode,
+    input logic clk,
+    input lane_mode_e strap_lane_mode,
 
-  // Replay buffer banks, [slot][bank of the slot]
-  input  replay_mem_req_t [NUM_PORTS-1:0][MAX_DW/QUAD_DW-1:0] slot_replay_req,
-  output logic [NUM_PORTS-1:0][MAX_DW/QUAD_DW-1:0][REPLAY_ROW_BITS-1:0] slot_replay_rdata,
+    // Replay buffer banks, [slot][bank of the slot]
+    input replay_mem_req_t [NUM_PORTS-1:0][MAX_DW/QUAD_DW-1:0] slot_replay_req,
+    output logic [NUM_PORTS-1:0][MAX_DW/QUAD_DW-1:0][REPLAY_ROW_BITS-1:0] slot_replay_rdata,
 
-  // Receive banks
-  input  rx_mem_req_t [NUM_PORTS-1:0][MAX_DW/QUAD_DW-1:0] slot_rx_req,
-  output rx_mem_rsp_t [NUM_PORTS-1:0][MAX_DW/QUAD_DW-1:0] slot_rx_rsp
+    // Receive banks
+    input  rx_mem_req_t [NUM_PORTS-1:0][MAX_DW/QUAD_DW-1:0] slot_rx_req,
+    output rx_mem_rsp_t [NUM_PORTS-1:0][MAX_DW/QUAD_DW-1:0] slot_rx_rsp
 );
 
   localparam int unsigned NUM_MODES = 4;  // strap value 3 maps like x4
@@ -71,15 +71,15 @@ module pza_bank_pool
   // Banks of each quad
   for (genvar quad = 0; quad < NUM_QUADS; quad++) begin : g_bank
     pza_ram_1p #(
-      .WIDTH(REPLAY_ROW_BITS),
-      .DEPTH(REPLAY_ROWS)
+        .WIDTH(REPLAY_ROW_BITS),
+        .DEPTH(REPLAY_ROWS)
     ) u_replay (
-      .clk(clk),
-      .read_enable(quad_replay_req[quad].enable & ~quad_replay_req[quad].write),
-      .write_enable(quad_replay_req[quad].enable & quad_replay_req[quad].write),
-      .address(quad_replay_req[quad].addr),
-      .write_data(quad_replay_req[quad].data),
-      .read_data(quad_replay_rdata[quad])
+        .clk(clk),
+        .read_enable(quad_replay_req[quad].enable & ~quad_replay_req[quad].write),
+        .write_enable(quad_replay_req[quad].enable & quad_replay_req[quad].write),
+        .address(quad_replay_req[quad].addr),
+        .write_data(quad_replay_req[quad].data),
+        .read_data(quad_replay_rdata[quad])
     );
 
     for (genvar sub_bank = 0; sub_bank < SUB_BANKS; sub_bank++) begin : g_payload
@@ -88,30 +88,30 @@ module pza_bank_pool
       assign request = quad_rx_req[quad].payload[sub_bank];
 
       pza_ram_2p #(
-        .WIDTH(RX_GRANULE_BITS),
-        .DEPTH(RX_SUB_ROWS)
+          .WIDTH(RX_GRANULE_BITS),
+          .DEPTH(RX_SUB_ROWS)
       ) u_payload (
-        .clk(clk),
-        .read_enable(request.read),
-        .read_address(request.read_addr),
-        .read_data(quad_rx_rsp[quad].payload[sub_bank]),
-        .write_enable(request.write),
-        .write_address(request.write_addr),
-        .write_data(request.write_data)
+          .clk(clk),
+          .read_enable(request.read),
+          .read_address(request.read_addr),
+          .read_data(quad_rx_rsp[quad].payload[sub_bank]),
+          .write_enable(request.write),
+          .write_address(request.write_addr),
+          .write_data(request.write_data)
       );
     end
 
     pza_ram_2p #(
-      .WIDTH(RX_GROUP_BITS),
-      .DEPTH(RX_GROUP_ROWS)
+        .WIDTH(RX_GROUP_BITS),
+        .DEPTH(RX_GROUP_ROWS)
     ) u_group (
-      .clk(clk),
-      .read_enable(quad_rx_req[quad].group.read),
-      .read_address(quad_rx_req[quad].group.read_addr),
-      .read_data(quad_rx_rsp[quad].group),
-      .write_enable(quad_rx_req[quad].group.write),
-      .write_address(quad_rx_req[quad].group.write_addr),
-      .write_data(quad_rx_req[quad].group.write_data)
+        .clk(clk),
+        .read_enable(quad_rx_req[quad].group.read),
+        .read_address(quad_rx_req[quad].group.read_addr),
+        .read_data(quad_rx_rsp[quad].group),
+        .write_enable(quad_rx_req[quad].group.write),
+        .write_address(quad_rx_req[quad].group.write_addr),
+        .write_data(quad_rx_req[quad].group.write_data)
     );
 
     for (genvar hdr_bank = 0; hdr_bank < RX_HDR_BANKS; hdr_bank++) begin : g_hdr
@@ -120,17 +120,17 @@ module pza_bank_pool
       assign request = quad_rx_req[quad].hdr[hdr_bank];
 
       pza_ram_2p #(
-        .WIDTH(RX_HDR_BITS),
-        .DEPTH(RX_HDR_ROWS),
-        .FLOP_BITS(HEADER_FLOP_BITS)
+          .WIDTH(RX_HDR_BITS),
+          .DEPTH(RX_HDR_ROWS),
+          .FLOP_BITS(HEADER_FLOP_BITS)
       ) u_hdr (
-        .clk(clk),
-        .read_enable(request.read),
-        .read_address(request.read_addr),
-        .read_data(quad_rx_rsp[quad].hdr[hdr_bank]),
-        .write_enable(request.write),
-        .write_address(request.write_addr),
-        .write_data(request.write_data)
+          .clk(clk),
+          .read_enable(request.read),
+          .read_address(request.read_addr),
+          .read_data(quad_rx_rsp[quad].hdr[hdr_bank]),
+          .write_enable(request.write),
+          .write_address(request.write_addr),
+          .write_data(request.write_data)
       );
     end
   end

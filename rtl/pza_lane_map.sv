@@ -3,51 +3,51 @@
 module pza_lane_map
   import pza_pkg::*;
 (
-  input  lane_mode_e strap_lane_mode,
+    input lane_mode_e strap_lane_mode,
 
-  // PHY side, per quad
-  input  logic [NUM_QUADS-1:0] phy_rx_valid,
-  input  logic [NUM_QUADS-1:0][QUAD_BITS-1:0] phy_rx_data,
-  input  logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_rx_tlp_start,
-  input  logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_rx_dllp_start,
-  input  logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_rx_end,
-  input  logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_rx_bad_end,
-  output logic [NUM_QUADS-1:0] phy_tx_valid,
-  output logic [NUM_QUADS-1:0][QUAD_BITS-1:0] phy_tx_data,
-  output logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_tx_tlp_start,
-  output logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_tx_dllp_start,
-  output logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_tx_end,
-  output logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_tx_bad_end,
-  input  logic [NUM_QUADS-1:0] phy_tx_ready,
-  input  logic [NUM_QUADS-1:0] phy_link_up,
-  input  link_width_t [NUM_QUADS-1:0] phy_link_width,
-  input  link_rate_t [NUM_QUADS-1:0] phy_link_rate,
-  input  logic [NUM_QUADS-1:0] phy_hot_reset,
-  output logic [NUM_QUADS-1:0] phy_retrain_req,
-  output logic [NUM_QUADS-1:0] phy_link_disable_req,
-  output logic [NUM_QUADS-1:0] phy_hot_reset_req,
+    // PHY side, per quad
+    input logic [NUM_QUADS-1:0] phy_rx_valid,
+    input logic [NUM_QUADS-1:0][QUAD_BITS-1:0] phy_rx_data,
+    input logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_rx_tlp_start,
+    input logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_rx_dllp_start,
+    input logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_rx_end,
+    input logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_rx_bad_end,
+    output logic [NUM_QUADS-1:0] phy_tx_valid,
+    output logic [NUM_QUADS-1:0][QUAD_BITS-1:0] phy_tx_data,
+    output logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_tx_tlp_start,
+    output logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_tx_dllp_start,
+    output logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_tx_end,
+    output logic [NUM_QUADS-1:0][QUAD_DW-1:0] phy_tx_bad_end,
+    input logic [NUM_QUADS-1:0] phy_tx_ready,
+    input logic [NUM_QUADS-1:0] phy_link_up,
+    input link_width_t [NUM_QUADS-1:0] phy_link_width,
+    input link_rate_t [NUM_QUADS-1:0] phy_link_rate,
+    input logic [NUM_QUADS-1:0] phy_hot_reset,
+    output logic [NUM_QUADS-1:0] phy_retrain_req,
+    output logic [NUM_QUADS-1:0] phy_link_disable_req,
+    output logic [NUM_QUADS-1:0] phy_hot_reset_req,
 
-  // Slot side, a slot narrower than x16 uses the low DWs
-  output port_mask_t slot_rx_valid,
-  output logic [NUM_PORTS-1:0][MAX_BITS-1:0] slot_rx_data,
-  output logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_rx_tlp_start,
-  output logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_rx_dllp_start,
-  output logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_rx_end,
-  output logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_rx_bad_end,
-  input  port_mask_t slot_tx_valid,
-  input  logic [NUM_PORTS-1:0][MAX_BITS-1:0] slot_tx_data,
-  input  logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_tx_tlp_start,
-  input  logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_tx_dllp_start,
-  input  logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_tx_end,
-  input  logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_tx_bad_end,
-  output port_mask_t slot_tx_ready,
-  output port_mask_t slot_link_up,
-  output link_width_t [NUM_PORTS-1:0] slot_link_width,
-  output link_rate_t [NUM_PORTS-1:0] slot_link_rate,
-  output port_mask_t slot_hot_reset,
-  input  port_mask_t slot_retrain_req,
-  input  port_mask_t slot_link_disable_req,
-  input  port_mask_t slot_hot_reset_req
+    // Slot side, a slot narrower than x16 uses the low DWs
+    output port_mask_t slot_rx_valid,
+    output logic [NUM_PORTS-1:0][MAX_BITS-1:0] slot_rx_data,
+    output logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_rx_tlp_start,
+    output logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_rx_dllp_start,
+    output logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_rx_end,
+    output logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_rx_bad_end,
+    input port_mask_t slot_tx_valid,
+    input logic [NUM_PORTS-1:0][MAX_BITS-1:0] slot_tx_data,
+    input logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_tx_tlp_start,
+    input logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_tx_dllp_start,
+    input logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_tx_end,
+    input logic [NUM_PORTS-1:0][MAX_DW-1:0] slot_tx_bad_end,
+    output port_mask_t slot_tx_ready,
+    output port_mask_t slot_link_up,
+    output link_width_t [NUM_PORTS-1:0] slot_link_width,
+    output link_rate_t [NUM_PORTS-1:0] slot_link_rate,
+    output port_mask_t slot_hot_reset,
+    input port_mask_t slot_retrain_req,
+    input port_mask_t slot_link_disable_req,
+    input port_mask_t slot_hot_reset_req
 );
 
   localparam int unsigned NUM_MODES = 4;  // strap value 3 maps like x4
@@ -56,10 +56,10 @@ module pza_lane_map
   // Per-quad marker bundle
   typedef struct packed {
     logic [QUAD_BITS-1:0] data;
-    logic [QUAD_DW-1:0] tlp_start;
-    logic [QUAD_DW-1:0] dllp_start;
-    logic [QUAD_DW-1:0] end_marker;
-    logic [QUAD_DW-1:0] bad_end;
+    logic [QUAD_DW-1:0]   tlp_start;
+    logic [QUAD_DW-1:0]   dllp_start;
+    logic [QUAD_DW-1:0]   end_marker;
+    logic [QUAD_DW-1:0]   bad_end;
   } quad_beat_t;
 
   // Control signals of a port's first quad
@@ -86,23 +86,23 @@ module pza_lane_map
   // Bundle the quads
   for (genvar quad = 0; quad < NUM_QUADS; quad++) begin : g_quad_rx
     assign quad_rx[quad] = '{
-        data: phy_rx_data[quad],
-        tlp_start: phy_rx_tlp_start[quad],
-        dllp_start: phy_rx_dllp_start[quad],
-        end_marker: phy_rx_end[quad],
-        bad_end: phy_rx_bad_end[quad]
-    };
+            data: phy_rx_data[quad],
+            tlp_start: phy_rx_tlp_start[quad],
+            dllp_start: phy_rx_dllp_start[quad],
+            end_marker: phy_rx_end[quad],
+            bad_end: phy_rx_bad_end[quad]
+        };
   end
 
   for (genvar slot = 0; slot < NUM_PORTS; slot++) begin : g_slot_tx
     for (genvar index = 0; index < SLOT_MAX_QUADS; index++) begin : g_index
       assign slot_tx[slot][index] = '{
-          data: slot_tx_data[slot][index*QUAD_BITS+:QUAD_BITS],
-          tlp_start: slot_tx_tlp_start[slot][index*QUAD_DW+:QUAD_DW],
-          dllp_start: slot_tx_dllp_start[slot][index*QUAD_DW+:QUAD_DW],
-          end_marker: slot_tx_end[slot][index*QUAD_DW+:QUAD_DW],
-          bad_end: slot_tx_bad_end[slot][index*QUAD_DW+:QUAD_DW]
-      };
+              data: slot_tx_data[slot][index*QUAD_BITS+:QUAD_BITS],
+              tlp_start: slot_tx_tlp_start[slot][index*QUAD_DW+:QUAD_DW],
+              dllp_start: slot_tx_dllp_start[slot][index*QUAD_DW+:QUAD_DW],
+              end_marker: slot_tx_end[slot][index*QUAD_DW+:QUAD_DW],
+              bad_end: slot_tx_bad_end[slot][index*QUAD_DW+:QUAD_DW]
+          };
     end
   end
 
@@ -124,13 +124,13 @@ module pza_lane_map
 
       if (USED != 0) begin : g_status
         assign mode_slot_status[mode_index][slot] = '{
-            valid: phy_rx_valid[FIRST],
-            tx_ready: phy_tx_ready[FIRST],
-            link_up: phy_link_up[FIRST],
-            width: phy_link_width[FIRST],
-            rate: phy_link_rate[FIRST],
-            hot_reset: phy_hot_reset[FIRST]
-        };
+                valid: phy_rx_valid[FIRST],
+                tx_ready: phy_tx_ready[FIRST],
+                link_up: phy_link_up[FIRST],
+                width: phy_link_width[FIRST],
+                rate: phy_link_rate[FIRST],
+                hot_reset: phy_hot_reset[FIRST]
+            };
       end else begin : g_no_status
         assign mode_slot_status[mode_index][slot] = '0;
       end

@@ -24,8 +24,8 @@ package pza_pkg;
   // Lane strap, sampled when rst_n is released
   typedef enum logic [1:0] {
     LANE_MODE_X16 = 2'd0,
-    LANE_MODE_X8 = 2'd1,
-    LANE_MODE_X4 = 2'd2
+    LANE_MODE_X8  = 2'd1,
+    LANE_MODE_X4  = 2'd2
   } lane_mode_e;
 
   // Slot widths in DWs: slot 0 to 2 are x16, 3 and 4 x8, 5 to 8 x4
@@ -156,10 +156,10 @@ package pza_pkg;
 
   // Completion status
   typedef enum logic [2:0] {
-    CPL_SC = 3'b000,
-    CPL_UR = 3'b001,
+    CPL_SC  = 3'b000,
+    CPL_UR  = 3'b001,
     CPL_CRS = 3'b010,
-    CPL_CA = 3'b100
+    CPL_CA  = 3'b100
   } cpl_status_e;
 
   // Header field access
@@ -265,8 +265,8 @@ package pza_pkg;
 
   // Traffic classes of flow control and ordering
   typedef enum logic [1:0] {
-    CLASS_P = 2'd0,
-    CLASS_NP = 2'd1,
+    CLASS_P   = 2'd0,
+    CLASS_NP  = 2'd1,
     CLASS_CPL = 2'd2
   } tlp_class_e;
 
@@ -351,10 +351,10 @@ package pza_pkg;
   // Fields a switch-generated completion needs from its request
   typedef struct packed {
     logic [15:0] requester_id;
-    logic [9:0] tag;
-    logic [2:0] tc;
-    logic [2:0] attr;
-    logic [6:0] lower_address;
+    logic [9:0]  tag;
+    logic [2:0]  tc;
+    logic [2:0]  attr;
+    logic [6:0]  lower_address;
     logic [11:0] byte_count;
   } cpl_info_t;
 

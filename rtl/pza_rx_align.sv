@@ -8,30 +8,30 @@
 module pza_rx_align
   import pza_pkg::*;
 #(
-  parameter int unsigned DW = MAX_DW,
-  localparam int unsigned BITS = DW * DW_BITS,
-  localparam int unsigned LANE_DW_W = $clog2(DW + 1)
+    parameter int unsigned DW = MAX_DW,
+    localparam int unsigned BITS = DW * DW_BITS,
+    localparam int unsigned LANE_DW_W = $clog2(DW + 1)
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic [LANE_DW_W-1:0] strap_lane_dw,
-  input  logic link_align_flush,
+    input logic clk,
+    input logic rst_n,
+    input logic [LANE_DW_W-1:0] strap_lane_dw,
+    input logic link_align_flush,
 
-  // Link layer side
-  input  logic link_align_valid,
-  input  logic [BITS-1:0] link_align_data,
-  input  logic [DW-1:0] link_align_dw_valid,
-  input  logic [DW-1:0] link_align_start,
-  input  logic [DW-1:0] link_align_end,
-  input  logic [DW-1:0] link_align_end_good,
+    // Link layer side
+    input logic link_align_valid,
+    input logic [BITS-1:0] link_align_data,
+    input logic [DW-1:0] link_align_dw_valid,
+    input logic [DW-1:0] link_align_start,
+    input logic [DW-1:0] link_align_end,
+    input logic [DW-1:0] link_align_end_good,
 
-  // Ingress side, end and result on the last TLP DW
-  output logic align_ingress_valid,
-  output logic [BITS-1:0] align_ingress_data,
-  output logic [DW-1:0] align_ingress_dw_valid,
-  output logic [DW-1:0] align_ingress_start,
-  output logic [DW-1:0] align_ingress_end,
-  output logic [DW-1:0] align_ingress_end_good
+    // Ingress side, end and result on the last TLP DW
+    output logic align_ingress_valid,
+    output logic [BITS-1:0] align_ingress_data,
+    output logic [DW-1:0] align_ingress_dw_valid,
+    output logic [DW-1:0] align_ingress_start,
+    output logic [DW-1:0] align_ingress_end,
+    output logic [DW-1:0] align_ingress_end_good
 );
 
   logic [BITS-1:0] held_data_q;
@@ -60,7 +60,7 @@ module pza_rx_align
       shifted_good[index] = lane_last[index] ? link_align_valid & link_align_end_good[0] :
           held_good_q[index+1];
     end
-    shifted_end[DW-1] = link_align_valid & link_align_end[0];
+    shifted_end[DW-1]  = link_align_valid & link_align_end[0];
     shifted_good[DW-1] = link_align_valid & link_align_end_good[0];
   end
 

@@ -169,10 +169,10 @@ class pza_latency_split;
 
     // Count cut-through TLPs that have ended since their first egress beat
     foreach (arriving_tlps[i])
-      if (arriving_tlps[i].last_cycle < arriving_tlps[i].first_cycle) begin
-        still_records.push_back(arriving_records[i]);
-        still_tlps.push_back(arriving_tlps[i]);
-      end else count_request(arriving_records[i], arriving_tlps[i]);
+    if (arriving_tlps[i].last_cycle < arriving_tlps[i].first_cycle) begin
+      still_records.push_back(arriving_records[i]);
+      still_tlps.push_back(arriving_tlps[i]);
+    end else count_request(arriving_records[i], arriving_tlps[i]);
     arriving_records = still_records;
     arriving_tlps = still_tlps;
 

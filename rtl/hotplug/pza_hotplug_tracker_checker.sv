@@ -161,7 +161,7 @@ module pza_hotplug_tracker_checker
   for (genvar slot = 0; slot < PREFETCH; slot++) begin : g_prefetch
     logic [INDEX_W-1:0] slot_entry;
 
-    assign slot_entry = prefetch_entry[PREFETCH_W'(int'(prefetch_read) + slot)];
+    assign slot_entry = prefetch_entry[PREFETCH_W'(int'(prefetch_read)+slot)];
 
     a_prefetch_reserved :
     assert property (@(posedge clk) disable iff (!rst_n)

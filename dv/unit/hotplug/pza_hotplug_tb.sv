@@ -674,7 +674,8 @@ module pza_hotplug_tb;
     ingress_hotplug_held[0] = 1'b1;
     force_link_down[0] = 1'b0;
     wait_cycles(4 * RelinkCycles);
-    if (!hotplug_upstream_discard) fail("upstream discard ended while port 0's ingress held headers");
+    if (!hotplug_upstream_discard)
+      fail("upstream discard ended while port 0's ingress held headers");
     ingress_hotplug_held[0] = 1'b0;
     wait_cycles(4);
     if (hotplug_upstream_discard) fail("upstream discard did not end");
