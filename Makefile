@@ -14,6 +14,9 @@ FLOW_HOME ?= /opt/orfs/flow
 FORMAT_FLAGS := --indentation_spaces=2 --column_limit=100
 export BUILD SEED BUILD_JOBS KNOWN_ISSUES
 
+# Record the wall and CPU time of a job under $(BUILD)/times, by its target
+TIMED = scripts/timed.sh $@
+
 # Model builds and mutant runs take part in the job server, which makes make -n
 # run them too, so a dry run leaves the prefix off and only prints them
 JOB_SERVER_PREFIX := $(if $(findstring n,$(firstword -$(MAKEFLAGS))),,+)
@@ -53,16 +56,16 @@ define build_rules
 lint.$2: check-lists
 	@$$(call require,verilator)
 	@$$(call require,slang)
-	@scripts/lint.sh $1 $2 ""
+	@$$(TIMED) scripts/lint.sh $1 $2 ""
 
 lint.$2.checkers: check-lists
 	@$$(call require,verilator)
 	@$$(call require,slang)
-	@scripts/lint.sh $1 $2 $(CHECKERS.$1)
+	@$$(TIMED) scripts/lint.sh $1 $2 $(CHECKERS.$1)
 
 elab.$2: check-lists
 	@$$(call require,yosys)
-	@scripts/elab.sh $1 $2 $(BUILD)/elab/$2.log
+	@$$(TIMED) scripts/elab.sh $1 $2 $(BUILD)/elab/$2.log
 endef
 
 define shape_rules
@@ -70,12 +73,12 @@ define shape_rules
 lint.$(call shape_name,$1): check-lists
 	@$$(call require,verilator)
 	@$$(call require,slang)
-	@scripts/lint.sh rtl/lib.f $(call shape_field,$1,1) "" $(ASAP7_DEFINES) \
+	@$$(TIMED) scripts/lint.sh rtl/lib.f $(call shape_field,$1,1) "" $(ASAP7_DEFINES) \
 	  -GWIDTH=$(call shape_field,$1,2) -GDEPTH=$(call shape_field,$1,3)
 
 elab.$(call shape_name,$1): check-lists
 	@$$(call require,yosys)
-	@scripts/elab.sh rtl/lib.f $(call shape_field,$1,1) $(BUILD)/elab/$(call shape_name,$1).log \
+	@$$(TIMED) scripts/elab.sh rtl/lib.f $(call shape_field,$1,1) $(BUILD)/elab/$(call shape_name,$1).log \
 	  -DPZA_ASAP7 -G WIDTH=$(call shape_field,$1,2) -G DEPTH=$(call shape_field,$1,3) $(ASAP7_LIBERTY)
 endef
 
@@ -115,18 +118,21 @@ export CCACHE_DIR
 # six times faster while each run stays under a minute.
 OPTIMIZED_TOPS := pza_tb
 
-# A model build shares this make's job slots with the C++ compile it starts
+# Every model counts lines, branches, cover properties and covergroup bins,
+# and each test runs once on it. Its result decides the test stage and its
+# data goes to the coverage stage, so no test runs twice. A model build shares
+# this make's job slots with the C++ compile it starts.
 define model_rule
 .PHONY: sim.$1
 sim.$1:
-	$(JOB_SERVER_PREFIX)@scripts/test.sh build $1 $(call test_field,$2,2) $(call test_field,$2,3) \
+	$(JOB_SERVER_PREFIX)@$$(TIMED) scripts/test.sh build $1 $(call test_field,$2,2) $(call test_field,$2,3) \
 	  $(if $(filter $(call test_field,$2,2),$(OPTIMIZED_TOPS)),-O1,-O0)
 endef
 
 define test_rule
 .PHONY: test.$1
 test.$1: sim.$(call model_key,$1)
-	@scripts/test.sh run $1 $(call model_key,$1) $(call test_field,$1,2) $$($1_ARGS)
+	@$$(TIMED) scripts/test.sh run $1 $(call model_key,$1) $(call test_field,$1,2) $$($1_ARGS)
 endef
 
 $(foreach key,$(MODEL_KEYS),$(eval $(call model_rule,$(key),$(call first_test_of,$(key)))))
@@ -176,19 +182,22 @@ help:
 # The whole-switch models and the Yosys and Verilator reads of pza_top take the
 # longest, so their jobs are named first and start first
 SWITCH_MODELS := $(addprefix sim.,$(filter pza_tb-%,$(MODEL_KEYS)))
-CI_FIRST = $(SWITCH_MODELS) $(addprefix coverage.sim.,$(filter pza_tb-%,$(COVERAGE_MODEL_KEYS))) \
-           $(filter %.pza_top,$(ELAB_JOBS)) $(filter lint.pza_top%,$(LINT_JOBS))
+CI_FIRST = $(SWITCH_MODELS) $(filter %.pza_top,$(ELAB_JOBS)) $(filter lint.pza_top%,$(LINT_JOBS))
 
 # Results of earlier runs are removed first, so that a job that never ran
 # cannot pass in the summary
 test_results = $(addprefix $(BUILD)/test/,$1)
 MUTANT_RESULTS = $(BUILD)/mutants/*.verdict $(BUILD)/mutants/*.proof
 
+# Print the time of every stage once all of them have ended, failed or not
 ci:
 	@rm -rf $(call test_results,$(TEST_NAMES)) $(MUTANT_RESULTS) $(BUILD)/formal/*.result \
-	  $(BUILD)/coverage/test
-	+@$(STAGE_MAKE) MUTANTS_AFTER="$(SWITCH_MODELS)" $(CI_FIRST) stage.test stage.lint stage.elab \
-	  stage.formal stage.coverage stage.mutants vectors-check
+	  $(BUILD)/times
+	+@status=0; \
+	$(STAGE_MAKE) MUTANTS_AFTER="$(SWITCH_MODELS)" $(CI_FIRST) stage.test stage.lint stage.elab \
+	  stage.formal stage.coverage stage.mutants vectors-check || status=$$?; \
+	scripts/times.py || status=1; \
+	exit $$status
 
 lint elab:
 	+@$(STAGE_MAKE) stage.$@
@@ -209,7 +218,7 @@ check-lists:
 	@[[ -n "$(RTL_LISTS)" ]] || { echo "$@: no file list rtl/*.f" >&2; exit 1; }
 	@[[ -z "$(UNLISTED)" ]] || { echo "$@: $(UNLISTED) has no top in BUILDS" >&2; exit 1; }
 
-stage.lint: $(LINT_JOBS)
+stage.lint: format-check $(LINT_JOBS)
 	@echo "lint: clean, $(elapsed) after the start"
 
 stage.elab: $(ELAB_JOBS)
@@ -251,10 +260,13 @@ format:
 	@$(call require,verible-verilog-format)
 	verible-verilog-format --inplace $(FORMAT_FLAGS) $(SV_FILES)
 
+# Verify only, which names every file that needs formatting and changes none
 format-check:
 	@$(call require,verible-verilog-format)
-	@verible-verilog-format --inplace --verify $(FORMAT_FLAGS) $(SV_FILES) || \
+	@echo "format-check: $(words $(SV_FILES)) files"
+	@$(TIMED) verible-verilog-format --inplace --verify $(FORMAT_FLAGS) $(SV_FILES) || \
 	  { echo "$@: run make format" >&2; exit 1; }
+	@echo "format-check: every file is formatted, $(elapsed) after the start"
 
 # Pinned, because the committed vectors name the cocotbext-pcie version
 PYTHON_PACKAGES := cocotbext-pcie==0.2.16 cocotb==2.1.0
@@ -278,7 +290,7 @@ vectors-check:
 	@[[ -f $(VECTOR_SCRIPT) ]] || { echo "$@: $(VECTOR_SCRIPT) is missing" >&2; exit 1; }
 	@[[ -x $(VENV)/bin/python ]] || { echo "$@: no $(VENV), run make venv first" >&2; exit 1; }
 	rm -rf $(BUILD)/vectors
-	$(VENV)/bin/python $(VECTOR_SCRIPT) --out $(BUILD)/vectors
+	$(TIMED) $(VENV)/bin/python $(VECTOR_SCRIPT) --out $(BUILD)/vectors
 	@for file in $(BUILD)/vectors/*; do \
 	  diff -q $$file $(VECTOR_CASES)/$$(basename $$file) >/dev/null || \
 	    { echo "$@: $(VECTOR_CASES)/$$(basename $$file) differs from a fresh run, run make vectors" >&2; exit 1; }; \
@@ -305,13 +317,13 @@ define mutant_rule
 .PHONY: mutant.$1
 mutant.$1: $(if $(call test_field,$(call mutant_test,$1),2),sim.$(call model_key,$(call mutant_test,$1))) \
   | $(MUTANTS_AFTER)
-	$(JOB_SERVER_PREFIX)@scripts/mutants.py job $1
+	$(JOB_SERVER_PREFIX)@$$(TIMED) scripts/mutants.py job $1
 endef
 
 define proof_rule
 .PHONY: mutant-proof.$1
 mutant-proof.$1: | $(MUTANTS_AFTER)
-	@scripts/mutants.py prove $1
+	@$$(TIMED) scripts/mutants.py prove $1
 endef
 
 $(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_rule,$(row))))
@@ -359,7 +371,7 @@ define formal_rule
 formal.$(call task_label,$1):
 	@$$(call require,yosys)
 	@$$(call require,sby)
-	@formal/prove.py task $(call task_harness,$1) $(call task_name,$1) --timeout \
+	@$$(TIMED) formal/prove.py task $(call task_harness,$1) $(call task_name,$1) --timeout \
 	  $(or $(FORMAL_LIMIT.$(call harness_name,$(call task_harness,$1))),$(FORMAL_LIMIT_DEFAULT))
 endef
 
@@ -377,9 +389,7 @@ stage.formal: $(FORMAL_JOBS)
 
 # Coverage: the unit tests and the switch tests below, which together reach the
 # control and path logic at the x16 and x4 straps and the cover points of the
-# test plan, run again on models that count lines, branches, cover properties
-# and covergroup bins. The test models stay without the counters, because a
-# model with them runs differently from the same seed.
+# test plan. Their runs in the test stage are merged, and none runs again.
 COVERAGE_SWITCH_TESTS ?= tb_main_x16 tb_main_x4 tb_config tb_surprise_down tb_link_faults \
                          tb_window_move tb_intx tb_routing tb_ordering tb_main_x16_scaled \
                          tb_fabric_x4 tb_fabric_trained_x4 tb_fabric_rate_x16 tb_containment \
@@ -389,36 +399,19 @@ COVERAGE_SWITCH_TESTS ?= tb_main_x16 tb_main_x4 tb_config tb_surprise_down tb_li
                          tb_corner_bus_reset tb_cover_replay
 COVERAGE_TESTS := $(foreach name,$(TEST_NAMES),$(if $(filter dv/pza_tb.f,$(call test_field,$(name),3)),,\
                     $(name))) $(filter $(TEST_NAMES),$(COVERAGE_SWITCH_TESTS))
-COVERAGE_MODEL_KEYS := $(sort $(foreach name,$(COVERAGE_TESTS),$(call model_key,$(name))))
-
-define coverage_model_rule
-.PHONY: coverage.sim.$1
-coverage.sim.$1:
-	$(JOB_SERVER_PREFIX)@TEST_VARIANT=coverage scripts/test.sh build $1 $(call test_field,$2,2) $(call test_field,$2,3) \
-	  $(if $(filter $(call test_field,$2,2),$(OPTIMIZED_TOPS)),-O1,-O0)
-endef
-
-define coverage_test_rule
-.PHONY: coverage.test.$1
-coverage.test.$1: coverage.sim.$(call model_key,$1)
-	@TEST_VARIANT=coverage scripts/test.sh run $1 $(call model_key,$1) $(call test_field,$1,2) $$($1_ARGS)
-endef
-
-$(foreach key,$(COVERAGE_MODEL_KEYS),$(eval $(call coverage_model_rule,$(key),$(call first_test_of,$(key)))))
-$(foreach name,$(COVERAGE_TESTS),$(eval $(call coverage_test_rule,$(name))))
-COVERAGE_RUNS := $(addprefix coverage.test.,$(call longest_first,$(COVERAGE_TESTS)))
 
 coverage:
-	@rm -rf $(BUILD)/coverage/test
-	+@$(STAGE_MAKE) $(addprefix coverage.sim.,$(filter pza_tb-%,$(COVERAGE_MODEL_KEYS))) stage.coverage
+	@rm -rf $(call test_results,$(COVERAGE_TESTS))
+	+@$(STAGE_MAKE) $(filter $(SWITCH_MODELS),$(addprefix sim.,$(foreach name,$(COVERAGE_TESTS),\
+	  $(call model_key,$(name))))) stage.coverage
 
-stage.coverage: $(COVERAGE_RUNS)
+stage.coverage: $(addprefix test.,$(call longest_first,$(COVERAGE_TESTS)))
 	@$(call require,verilator_coverage)
 	@[[ -z "$(filter-out $(TEST_NAMES),$(COVERAGE_SWITCH_TESTS))" ]] || \
 	  { echo "coverage: $(filter-out $(TEST_NAMES),$(COVERAGE_SWITCH_TESTS)) is not a registered test"; \
 	    echo "coverage: 0 runs merged, 1 failures"; exit 1; }
 	@echo "coverage: every run ended $(elapsed) after the start"
-	@scripts/coverage.py $(COVERAGE_TESTS)
+	@$(TIMED) scripts/coverage.py $(COVERAGE_TESTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -147,6 +147,7 @@ def main():
     build = os.environ.get("BUILD", "build")
     known_issues_file = os.environ.get("KNOWN_ISSUES", "dv/known_issues.txt")
     folder = os.path.join(build, "coverage")
+    runs = os.path.join(build, "test")
     os.makedirs(folder, exist_ok=True)
     try:
         known = read_known_issues(known_issues_file)
@@ -161,9 +162,9 @@ def main():
     data = []
     print(f"coverage: {len(arguments.tests)} test runs")
     for name in arguments.tests:
-        result_file = os.path.join(folder, "test", name, "result")
+        result_file = os.path.join(runs, name, "result")
         result = open(result_file).read().strip() if os.path.exists(result_file) else "NOT RUN"
-        data_file = os.path.join(folder, "test", name, "coverage.dat")
+        data_file = os.path.join(runs, name, "coverage.dat")
         if result != "PASS":
             problems.append((f"coverage-run-{name}",
                              f"{name} ended {result}, so its data is left out"))

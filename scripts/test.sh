@@ -8,22 +8,14 @@ known_issues=${KNOWN_ISSUES:-dv/known_issues.txt}
 mode=$1
 shift
 
-# The coverage variant keeps its own models and runs, which count lines,
-# branches and cover properties
 sim_folder=$build/sim
 test_folder=$build/test
-coverage_options=()
-prefix=
-if [[ ${TEST_VARIANT:-} == coverage ]]; then
-  sim_folder=$build/coverage/sim
-  test_folder=$build/coverage/test
-  coverage_options=(--coverage-line --coverage-user)
-  prefix="coverage "
-fi
 
 case $mode in
   build)
-    # Build one model from random initial state with assertions on
+    # Build one model from random initial state with assertions on. Every
+    # model counts lines, branches, cover properties and covergroup bins, so
+    # that one run of a test gives both its result and its coverage.
     key=$1
     top=$2
     list=$3
@@ -38,8 +30,8 @@ case $mode in
     mkdir -p "$directory"
     echo "$optimization" > "$directory/optimization"
     echo NOBUILD > "$directory/status"
-    [[ -f $list ]] || { echo "[$prefix$key] FAIL: file list $list is missing"; exit 0; }
-    echo "[$prefix$key] building $top from $list at $optimization"
+    [[ -f $list ]] || { echo "[$key] FAIL: file list $list is missing"; exit 0; }
+    echo "[$key] building $top from $list at $optimization"
 
     # Compile in the calling make's job slots when it shares them, so one large
     # model gets every core that the other builds leave idle; else on BUILD_JOBS
@@ -54,14 +46,14 @@ case $mode in
 
     start=$(date +%s)
     if verilator --cc --exe --main --assert --timing -Wno-fatal --x-assign unique \
-      --x-initial unique "${coverage_options[@]}" --Mdir "$directory" --top-module "$top" \
+      --x-initial unique --coverage-line --coverage-user --Mdir "$directory" --top-module "$top" \
       -f "$list" >"$directory/build.log" 2>&1; then
       verilated=$(date +%s)
-      echo "[$prefix$key] verilated in $((verilated - start)) s, compiling"
+      echo "[$key] verilated in $((verilated - start)) s, compiling"
       if make --no-print-directory "${compile_jobs[@]}" -C "$directory" -f "V$top.mk" \
         "${compile_options[@]}" >>"$directory/build.log" 2>&1; then
         echo OK > "$directory/status"
-        echo "[$prefix$key] built in $(($(date +%s) - start)) s (C++ $(($(date +%s) - verilated)) s)"
+        echo "[$key] built in $(($(date +%s) - start)) s (C++ $(($(date +%s) - verilated)) s)"
 
         # Keep only the model and its notes, because the sources and objects of
         # every model and mutant copy together would fill the disk. ccache
@@ -69,12 +61,12 @@ case $mode in
         find "$directory" -type f ! -name "V$top" ! -name build.log ! -name status \
           ! -name optimization -delete
       else
-        tail -n 20 "$directory/build.log" | sed "s/^/[$prefix$key] /"
-        echo "[$prefix$key] FAIL: C++ build error, log in $directory/build.log"
+        tail -n 20 "$directory/build.log" | sed "s/^/[$key] /"
+        echo "[$key] FAIL: C++ build error, log in $directory/build.log"
       fi
     else
-      tail -n 20 "$directory/build.log" | sed "s/^/[$prefix$key] /"
-      echo "[$prefix$key] FAIL: build error, log in $directory/build.log"
+      tail -n 20 "$directory/build.log" | sed "s/^/[$key] /"
+      echo "[$key] FAIL: build error, log in $directory/build.log"
     fi
     ;;
 
@@ -89,29 +81,27 @@ case $mode in
     mkdir -p "$directory"
     if [[ $(cat "$sim_folder/$key/status" 2>/dev/null) != OK ]]; then
       echo NOBUILD > "$directory/result"
-      echo "[$prefix$name] FAIL: its model $key did not build"
+      echo "[$name] FAIL: its model $key did not build"
       exit 0
     fi
     echo FAIL > "$directory/result"
-    echo "[$prefix$name] running $top with seed $seed $*"
+    echo "[$name] running $top with seed $seed $*"
     status=0
     start=$(date +%s)
-    data=()
-    [[ ${#coverage_options[@]} -gt 0 ]] && data=("+verilator+coverage+file+$directory/coverage.dat")
     timeout "${TEST_TIMEOUT:-900}" "$sim_folder/$key/V$top" +verilator+rand+reset+2 \
-      "+verilator+seed+$seed" "${data[@]}" "$@" 2>&1 | tee "$directory/run.log" | sed "s/^/[$prefix$name] /" ||
+      "+verilator+seed+$seed" "+verilator+coverage+file+$directory/coverage.dat" "$@" 2>&1 | tee "$directory/run.log" | sed "s/^/[$name] /" ||
       status=$?
     seconds=$(($(date +%s) - start))
     echo "$seconds" > "$directory/seconds"
     if [[ $status -eq 0 ]] && grep -q '^PASS' "$directory/run.log" &&
       ! grep -qE '^FAIL|%Error|%Fatal' "$directory/run.log"; then
       echo PASS > "$directory/result"
-      echo "[$prefix$name] PASS in $seconds s"
+      echo "[$name] PASS in $seconds s"
     elif [[ $status -eq 124 ]]; then
       echo TIMEOUT > "$directory/result"
-      echo "[$prefix$name] FAIL: wall-clock time-out after $seconds s, log in $directory/run.log"
+      echo "[$name] FAIL: wall-clock time-out after $seconds s, log in $directory/run.log"
     else
-      echo "[$prefix$name] FAIL (exit $status) in $seconds s, log in $directory/run.log"
+      echo "[$name] FAIL (exit $status) in $seconds s, log in $directory/run.log"
     fi
     ;;
 
