@@ -19,7 +19,8 @@ TIMED = scripts/timed.sh $@
 
 # Model builds and mutant runs take part in the job server, which makes make -n
 # run them too, so a dry run leaves the prefix off and only prints them
-JOB_SERVER_PREFIX := $(if $(findstring n,$(firstword -$(MAKEFLAGS))),,+)
+DRY_RUN := $(findstring n,$(firstword -$(MAKEFLAGS)))
+JOB_SERVER_PREFIX := $(if $(DRY_RUN),,+)
 
 # Shipped builds, each a file list and its top
 LIB_TOPS := pza_ram_1p pza_ram_2p pza_sync_2ff pza_reset_sync pza_fifo pza_fifo_ram pza_rr_arb
@@ -102,10 +103,11 @@ MODEL_KEYS := $(sort $(foreach name,$(ALL_TEST_NAMES),$(call model_key,$(name)))
 first_test_of = $(firstword $(foreach name,$(ALL_TEST_NAMES),$(if $(filter $1,$(call model_key,$(name))),$(name))))
 
 # Start the longest runs first. They set the critical path of make test and
-# make ci, so each begins as soon as its model is built. Run times in seconds
-# from make ci on 8 cores: 310, 305, 305, 165, 90, 80, 70, 50, 40.
-LONG_TESTS := tb_containment tb_port_down_drain_x4 tb_port_down_drain_granule tb_resets tb_resets_x8 tb_resets_x4 tb_cover_replay tb_fabric_x8 tb_fabric_x4 tb_routing tb_intx \
-              tb_throughput tb_config tb_link_faults
+# make ci, so each begins as soon as its model is built. CPU seconds from make
+# ci on two cores: 136, 116, 107, 102, 83, 82, 80, 63, 58, 57, 53, 53, 51, 49.
+LONG_TESTS := tb_resets_x4 tb_intx tb_throughput tb_config tb_resets_x8 tb_cover_replay \
+              tb_fabric_x4 tb_link_faults tb_fabric_x16 tb_resets tb_port_down_drain_x4 \
+              tb_fabric_x8 tb_port_down_drain_granule tb_port_down_drain
 longest_first = $(foreach name,$(LONG_TESTS),$(filter $(name),$1)) $(filter-out $(LONG_TESTS),$1)
 
 # Compiler cache for the models, kept in the build folder so that it works
@@ -196,7 +198,7 @@ ci:
 	+@status=0; \
 	$(STAGE_MAKE) MUTANTS_AFTER="$(SWITCH_MODELS)" $(CI_FIRST) stage.test stage.lint stage.elab \
 	  stage.formal stage.coverage stage.mutants vectors-check || status=$$?; \
-	scripts/times.py || status=1; \
+	$(if $(DRY_RUN),,scripts/times.py || status=1;) \
 	exit $$status
 
 lint elab:

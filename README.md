@@ -61,9 +61,10 @@ issues.
 
 | Command | What it does |
 |---|---|
-| `make ci` | The test command: vectors check, lint, test, elab, formal, coverage and mutants, as CI runs them |
-| `bash .ci/run` | Installs what is missing (Debian packages with ccache, a Python environment with cocotbext-pcie) and runs `make ci` on every core |
-| `make lint` | Verilator `-Wall` and slang on every shipped build (`rtl/lib.f`, `rtl/link.f`, `rtl/pza.f`) |
+| `make ci` | The test command: vectors check, lint, test, elab, formal, coverage and mutants, as CI runs them, followed by the wall and CPU time of each stage and of the 20 largest jobs |
+| `bash .ci/run` | Installs what is missing (Debian packages with ccache, a Python environment with cocotbext-pcie) and runs `make ci` on every core that it may use |
+| `make lint` | The Verible format check, and Verilator `-Wall` and slang on every shipped build (`rtl/lib.f`, `rtl/link.f`, `rtl/pza.f`) |
+| `make format-check` | Names every `.sv` and `.svh` file under `rtl/` and `dv/` that `verible-verilog-format` would change, and fails if there is one (`make format` formats them in place) |
 | `make test` | Every registered test, on fixed seeds, assertions on, random initial state (`JOBS=2` by default) |
 | `make test.NAME` | One test, for example `make test.tb_main_x16` |
 | `make test-full` | The full-length runs that CI shortens, for example the 200,000-cycle throughput run (outside CI) |
@@ -78,31 +79,69 @@ issues.
 | `make pnr DESIGN=pza_egress SLOT=5` | OpenROAD flow layout of one unit or module through detailed route from the synthesis of `make synth`, then the wire, rule and timing checks of the routed block at WC and BC (outside CI) |
 | `make gate-reset` | The synthesized `pza_egress` netlist in Icarus with the ASAP7 cell models, from unknown state through reset, checking that every control output is known (`SLOT=5 GATE_STAGE=route` takes the routed netlist of `make pnr`) |
 | `make formal` | Every task of the SymbiYosys harnesses in `formal/`, and the check that each proved property is also a concurrent assertion in a simulated checker |
-| `make coverage` | Lines, branches and cover points of the RTL over the unit tests and the switch tests of `COVERAGE_SWITCH_TESTS` |
+| `make coverage` | Runs the unit tests and the switch tests of `COVERAGE_SWITCH_TESTS`, and merges their lines, branches and cover points of the RTL |
 | `make equiv` | Only the proofs of `formal/mutants.txt`, one after another, each showing a surviving mutant equivalent to the original from reset (`make mutants` runs them too) |
 
-Each stage splits into jobs: one per model build, test run, coverage run, lint
-or elaboration of a build, formal task, mutant, and mutant row's proofs. `make ci` runs the jobs of
-all seven stages in one make job server of `JOBS` slots, so the stages overlap
-and a model's C++ compile takes every slot that the other jobs leave free. The
-whole-switch model, the Yosys read of `pza_top` and its two Verilator lint runs
-start first, and the longest top-level runs (`LONG_TESTS` in the Makefile)
-start as soon as the model is built. Each stage ends with a summary line that
-gives the seconds since the start.
+Each stage splits into jobs: one per model build, test run, lint or
+elaboration of a build, formal task, mutant, and mutant row's proofs, and one
+for the format check. `make ci` runs the jobs of all seven stages in one make
+job server of `JOBS` slots, so the stages overlap and a model's C++ compile
+takes every slot that the other jobs leave free. The whole-switch model
+starts first, and the longest top-level runs (`LONG_TESTS` in the Makefile)
+start as soon as it is built. The Yosys read of `pza_top` and its two
+Verilator lint runs are named next, but in the last run make started them
+only after the unit models. Each stage ends with a summary line that gives the seconds
+since the start. When every stage has ended, `make ci` prints one block with
+the wall time and CPU minutes of each stage and the 20 jobs that took the most
+CPU time, from the records that each job leaves in `build/times`. A model
+build is listed as its own stage, because the test, coverage and mutant
+stages share it.
 
-The whole-switch model compiles its evaluation code at `-O1`, and the unit
-models compile at `-O0` because their runs are short. Every model compiles
-through ccache with its cache in `build/ccache`, so a mutant's copy of a unit
-model recompiles only the files that its changed line touches. A mutant waits
-for its test's model in the main tree, which fills the cache for it.
+Every test runs once. Its model is built with assertions on and with
+counters for lines, branches, cover properties and covergroup bins, and the
+same run decides the test and gives its coverage data. The whole-switch model
+compiles its evaluation code at `-O1`, and the unit models compile at `-O0`
+because their runs are short. Every model compiles through ccache with its
+cache in `build/ccache`, so a mutant's copy of a unit model recompiles only
+the files that its changed line touches. A mutant waits for its test's model
+in the main tree, which fills the cache for it.
 
-The last full run of `.ci/run`, on a clean clone with an empty HOME on an
-8-core build machine with 23 GB of memory, ended in 1,952 s with all seven
-stages and the whole mutant table, on this tree with the receive group table
-banked by row parity, a change that was then taken out because
-`tb_resets_x4` failed with it (the only failure of that run). The vectors
-stage ended 388 s after the start, formal 595 s, the test stage 1,817 s, the
-coverage runs 1,821 s and the mutants with their proofs 1,937 s. Each model
+Note that a seed gives the same run only on the same model. Verilator draws
+`$urandom` for every `initial` and `always` process from one generator per
+thread, and seeds a forked process from it, so the stimulus depends on the
+order in which processes run within a time step. That order is set when the
+model is compiled, and the coverage counters change it (the crossbar unit
+test, for example, delivers 481 packets at the x8 strap without the counters
+and 483 with them, on seed 1). Because every run now uses the counting model,
+the test result and the coverage always come from the same stimulus.
+
+The last full run, `taskset -c 0,1 bash .ci/run` on a clean tree with an
+empty HOME, ran `make ci` with two jobs and ended in 6,438 s (107 minutes)
+with 133.6 CPU minutes. It was taken on a shared eight-core machine pinned to
+two cores, while other users kept the load average near 15, so every job got
+about half a core (the whole-switch model took 2,192 s for 19.7 CPU minutes).
+No run was made on a two-core machine of its own, where the CPU time alone
+would take at least 67 minutes. Its only failure was the format check, which
+found 15 files of the tree not yet formatted. The table gives the block that `make ci` printed.
+
+| Stage | Jobs | First job started (s) | Last job ended (s) | CPU minutes |
+|---|---|---|---|---|
+| models | 17 | 1 | 2,193 | 32.1 |
+| lint, with the format check | 25 | 1,641 | 2,665 | 3.8 |
+| elab | 15 | 1,734 | 2,579 | 5.9 |
+| formal | 9 | 1,784 | 1,853 | 0.7 |
+| vectors | 1 | 1,875 | 1,877 | 0.0 |
+| test | 132 | 1,452 | 4,661 | 35.7 |
+| coverage merge | 1 | 6,402 | 6,408 | 0.1 |
+| mutants, with their proofs | 50 | 4,661 | 6,424 | 55.3 |
+| all | 250 | 0 | 6,424 | 133.6 |
+
+The largest jobs were the whole-switch model (19.7 CPU minutes), the proofs
+of rows 4 and 8 (5.9 each), the Yosys read of `pza_top` (5.7) and the mutants
+of rows 17, 37 and 44 (3.5 to 3.8 each). The longest test, `tb_resets_x4`,
+took 2.3. The summary recipes of the stages, the coverage merge among them,
+ran only near the end, after the mutants, although every run that the merge
+reads had ended at 4,661 s. Why make held them back has not been traced. Each model
 keeps only its binary and each mutant copy is removed after its verdict,
 which keeps the build folder small.
 
@@ -123,7 +162,7 @@ file fails the stage. The stage prints a line per row and then the count of
 each outcome. The rows that came back, the rows that were repointed and the
 rows that left are described under Mutants in the switch testbench guide.
 
-In that run the proofs took 10 s (row 17) to 542 s (row 8) each, on one core
+In that run the proofs took 14 s (row 17) to 399 s (row 4) each, one job
 each, within the 600 s limit of a proof.
 
 The formal stage runs each task of every harness in `formal/` as one job on
@@ -134,14 +173,11 @@ well. Every assertion of a harness must carry a label, and
 `formal/properties.txt` must pair it with a concurrent assertion in a checker
 that a testbench compiles.
 
-The coverage stage runs every unit test and the switch tests of
-`COVERAGE_SWITCH_TESTS`, which reach the control and path logic at the x16 and
-x4 straps and the cases of the test plan in `dv/README.rst`, a second time on
-models that count lines, branches, cover properties and covergroup bins. A
-model with counters runs differently from the same seed, so the test models
-are built without them and a coverage run can differ from the test stage's run
-of the same test. A coverage run that fails is left out of the figures and
-fails the stage. The stage reports lines and branches per unit and for the
+The coverage stage merges the test stage's runs of every unit test and of the
+switch tests of `COVERAGE_SWITCH_TESTS`, which reach the control and path
+logic at the x16 and x4 straps and the cases of the test plan in
+`dv/README.rst`. A run that fails is left out of the figures and fails the
+stage. The stage reports lines and branches per unit and for the
 whole RTL, and how often each cover point was reached. Every unit and the
 whole RTL must reach 90% of their lines and of their branches, every cover
 point must be reached, and every covergroup of the test plan must be in the
@@ -171,10 +207,10 @@ failing tests.
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
 | SymbiYosys harnesses of the scheduler and the trackers | 9 tasks proved (bounded tasks to depth 12, 22 and 30, covers to depth 16 and 22) | | `make formal` |
-| Mutant rows of `dv/mutants.tsv` against their tests, and the proofs of `formal/mutants.txt`, in the `.ci/run` above | 48 rows: 36 killed, 7 proved equivalent (4, 8, 17, 19, 26, 27 and 46), 0 waived, 0 survived, 5 gone; the table of this tree has 47 rows, with row 34 back on its line and row 48 (row 34's fault on the banked reader's rewritten line) out | every row killed or proved, at most two waived | `make mutants` |
-| Proofs of `formal/mutants.txt` in the same run | every listed row proved, rows 4 (three widths) and 8 (two slots) in 532 s and 542 s, the others in 10 s to 298 s | 600 s each | `make mutants`, `make equiv` |
-| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the `.ci/run` above | 98.3% of lines and 98.8% of branches, every unit at 94.9% of lines and 96.2% of branches or more | 90% | `make coverage` |
-| Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the `.ci/run` above | 251 of 261, with the run of `tb_resets_x4` left out because it failed there, which cost its four x4 reset bins (reached in the run before); the others are listed in `dv/known_issues.txt` | every one | `make coverage` |
+| Mutant rows of `dv/mutants.tsv` against their tests, and the proofs of `formal/mutants.txt`, in the `.ci/run` above | 47 rows: 36 killed, 7 proved equivalent (4, 8, 17, 19, 26, 27 and 46), 0 waived, 0 survived, 4 gone | every row killed or proved, at most two waived | `make mutants` |
+| Proofs of `formal/mutants.txt` in the same run | every listed row proved, rows 4 (three widths) and 8 (two slots) in 399 s and 397 s, the others in 14 s to 230 s | 600 s each | `make mutants`, `make equiv` |
+| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the `.ci/run` above | 98.3% of lines and 98.7% of branches, every unit at 94.9% of lines and 96.2% of branches or more | 90% | `make coverage` |
+| Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the `.ci/run` above | 255 of 261, the six others listed in `dv/known_issues.txt` | every one | `make coverage` |
 
 The two throughput figures come from the CI form of the test and from the
 200,000-cycle form that `make test-full` runs.
