@@ -9,7 +9,8 @@ below was shown with a failing case and holds for the plan as it stood before
 the fix. R1 to R14 come from the first review, R15 to R19 from the second, and
 R20 to R23 from a review of the changed receive buffer credits, crossbar
 staging and transmit packing. R27 comes from the review of the change that
-takes the first TLP of a session in FC_INIT2. Each was fixed in the
+takes the first TLP of a session in FC_INIT2, and R29 to R31 from the review
+of the change that sets the crossing order when a reader takes a booking. Each was fixed in the
 architecture as the table says, and the interface specification describes the
 RTL as built. The tests
 of R19, R20 and R22 still fail on their rates and are listed as known issues.
@@ -40,8 +41,10 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
        nothing is sent. Each such message leaks a credit until the upstream
        posted path hangs.
      - serious, hang
-     - The INTx aggregation decides at booking. A message that changes no
-       wire is consumed without a credit and is not sent.
+     - The INTx aggregation decides in transmit order, where crossed and
+       local TLPs merge (see R30). A message that changes no wire is
+       consumed there, is not sent, and returns the credit it was booked
+       with.
      - ``egress_unit``, ``tb_intx``
    * - R3
      - A configuration write reaches route lookup while the configuration
@@ -334,3 +337,44 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
        40,000 cells whole.
      - ``make budget`` (``syn/budget.txt``), ``make synth``; ``make pnr``
        for the layout limit
+   * - R29
+     - The root's read to port 5 is booked and taken, then port 5 goes down
+       by surprise. The read is thrown away at the crossbar output after it
+       left the ordering queue and before the tracker saw it, so no
+       completion is ever sent and the root times out.
+     - serious, lost request
+     - A take accepted by an output whose egress is down is discarded there,
+       its staging rows and partner credits are returned, and a non-posted
+       request discarded this way goes back from its reader to its own
+       ordering queue, which answers it with UR.
+     - ``tb_lost_request_x16``, ``tb_lost_request_x4``, ``ingress_unit``,
+       ``xbar_unit``, ``pza_queue_tb``
+   * - R30
+     - INTx decided when a packet crosses: port 3's clear marker, booked with
+       one posted-header credit, lowers four wires and needs four
+       Deassert_INTx messages, and a bridge's own Assert_INTA merged ahead of
+       a staged Deassert_INTA from port 3 leaves the root's wire low while the
+       bridge still holds it.
+     - serious, wrong wire and credit overrun
+     - The upstream egress decides in transmit order, where crossed and local
+       TLPs merge. A clear marker is booked with four posted-header credits
+       and returns those it does not use.
+     - ``egress_unit``, ``pza_sched_tb``, ``tb_intx``, ``tb_intx_order``
+       (listed as a known issue)
+   * - R31
+     - With reads and completions in equal numbers the reader is 98% busy.
+       At the x16 strap two readers take for output 0 in the same cycle in
+       about 9% of cycles, and an output that picks among presenting readers
+       without regard to take order can leave a reader behind eight packets
+       taken after it.
+     - serious, throughput
+     - A take is a request that its output accepts, one a cycle, with a tree
+       of two-input round-robin cells. Each output serves accepted takes in
+       order and publishes an exact registered count of the cycles of work
+       accepted and not yet crossed. A reader whose take is refused asks for
+       another egress in the next cycle. Each reader's cycles are reported
+       split into crossing, releasing, waiting for an output, waiting inside
+       the reader and idle.
+     - ``xbar_unit``, ``ingress_unit``, ``ingress_reader_rate``,
+       ``tb_throughput``, ``tb_throughput_x16``, ``tb_throughput_x8``
+       (the throughput tests are listed as known issues)
