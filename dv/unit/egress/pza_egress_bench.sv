@@ -859,22 +859,33 @@ module pza_egress_bench
     end
   end
 
+  // Count local TLPs taken up to this edge. The counts change only after the
+  // edge, so a process that forgets at a reset or port-down edge sees the
+  // take of that same edge whatever order the processes run in.
+  function automatic int ur_taken();
+    return ur_accepted + int'(queue_egress_ur_valid && egress_queue_ur_ready);
+  endfunction
+
+  function automatic int cfg_taken();
+    return cfg_accepted + int'(cfg_egress_valid && egress_cfg_ready);
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_egress_ur_valid <= 1'b0;
       cfg_egress_valid <= 1'b0;
-      ur_accepted  = 0;
-      cfg_accepted = 0;
+      ur_accepted <= 0;
+      cfg_accepted <= 0;
     end else begin
       if (queue_egress_ur_valid && egress_queue_ur_ready) begin
         void'(ur_pending.pop_front());
         if (down_at(cycle)) ur_by_order[ur_accepted].droppable = 1'b1;
-        ur_accepted++;
+        ur_accepted <= ur_accepted + 1;
       end
       if (cfg_egress_valid && egress_cfg_ready) begin
         void'(cfg_pending.pop_front());
         if (down_at(cycle)) cfg_by_order[cfg_accepted].droppable = 1'b1;
-        cfg_accepted++;
+        cfg_accepted <= cfg_accepted + 1;
       end
     end
   end
@@ -1107,8 +1118,14 @@ module pza_egress_bench
     end else begin
       xbar_egress_discard_valid <= 1'b0;
       if (xbar_egress_valid && egress_xbar_ready) begin
+        // Skip a take at the edge where the model clears its sources, because
+        // the receiver may already have cleared them at this edge
         if (SLOT == 0 && xbar_egress_first && xbar_egress_side.intx_op != INTX_NONE && !down_at(
                 cycle
+            ) && !down_at(
+                cycle + 1
+            ) && !reset_starts(
+                cycle + 1
             )) begin
           take_intx(int'(xbar_egress_side.source), xbar_egress_side.intx_op,
                     xbar_egress_side.intx_pin);
@@ -1117,7 +1134,11 @@ module pza_egress_bench
         if (present_beat == present_beats) presenting = null;
       end
       pick = -1;
-      if (presenting == null && (BACK_TO_BACK || fill_running || draw() % 3 != 0)) begin
+      // Start no packet into the reset, so that no expected TLP is added after the
+      // receiver has forgotten those in flight at this edge
+      if (presenting == null && !reset_starts(
+              cycle + 1
+          ) && (BACK_TO_BACK || fill_running || draw() % 3 != 0)) begin
         pick = next_crossing();
       end
       if (pick >= 0 && DOWN && down_at(cycle) && down_at(cycle + 1) && draw() % 2 == 0) begin
@@ -1144,7 +1165,7 @@ module pza_egress_bench
         end
       end
       if (reset_starts(cycle + 1)) begin
-        lost += crossing.size() + (presenting != null);
+        lost += crossing.size();
         crossing.delete();
         presenting = null;
       end
@@ -1200,8 +1221,8 @@ module pza_egress_bench
     lost += expected.size();
     expected.delete();
     receiving = null;
-    for (int index = 0; index < ur_accepted; index++) ur_by_order[index].gone = 1'b1;
-    for (int index = 0; index < cfg_accepted; index++) cfg_by_order[index].gone = 1'b1;
+    for (int index = 0; index < ur_taken(); index++) ur_by_order[index].gone = 1'b1;
+    for (int index = 0; index < cfg_taken(); index++) cfg_by_order[index].gone = 1'b1;
     for (int index = ur_expected.size() - 1; index >= 0; index--) begin
       if (ur_expected[index].gone) ur_expected.delete(index);
     end
@@ -1266,8 +1287,8 @@ module pza_egress_bench
       if (down_at(cycle + 1) && !down_at(cycle)) begin
         foreach (expected[index]) expected[index].droppable = 1'b1;
         foreach (crossing[index]) crossing[index].droppable = 1'b1;
-        for (int index = 0; index < ur_accepted; index++) ur_by_order[index].droppable = 1'b1;
-        for (int index = 0; index < cfg_accepted; index++) cfg_by_order[index].droppable = 1'b1;
+        for (int index = 0; index < ur_taken(); index++) ur_by_order[index].droppable = 1'b1;
+        for (int index = 0; index < cfg_taken(); index++) cfg_by_order[index].droppable = 1'b1;
         if (SLOT == 0) begin
           intx_source = '0;
           taken_source = '0;
