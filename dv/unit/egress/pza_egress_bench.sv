@@ -43,6 +43,7 @@ module pza_egress_bench
     bit convert;
     bit droppable;
     bit discarded;
+    bit late_end;
     int hold;
     tlp_class_e tlp_class;
     int data_credits;
@@ -690,7 +691,11 @@ module pza_egress_bench
   initial begin
     tb_packet packet;
     logic [9:0] tag;
-    if (!FILL) void'($urandom(SEED * 97 + SLOT));
+    int unsigned run_seed;
+
+    // Offset the draws by the seed of the run, so that seed 1 keeps its stimulus
+    if (!$value$plusargs("verilator+seed+%d", run_seed)) run_seed = 1;
+    if (!FILL) void'($urandom(SEED * 97 + SLOT + (run_seed - 1) * 7919));
     generation_done = 1'b0;
     if (SLOT == 0) begin
       packet = new();
@@ -782,6 +787,24 @@ module pza_egress_bench
       end else begin
         to_book.push_back(random_packet(draw()));
       end
+    end
+
+    // End with a non-posted write that ends bad after its header, so that a
+    // tracker release is seen on every seed. It takes no random values, which
+    // keeps the traffic before it as it was.
+    if (SLOT != 0 && !FILL) begin
+      packet = new();
+      packet.tlp_class = CLASS_NP;
+      packet.hdr = make_header(3'b010, 5'b00010, 32, 16'h0001, 10'h3A5);
+      packet.hdr[1][7:0] = 8'h0F;
+      packet.payload_dw = 32;
+      packet.payload = new[32];
+      foreach (packet.payload[dw]) packet.payload[dw] = 32'hBAD0_0000 + dw;
+      packet.data_credits = 8;
+      packet.bad = 1'b1;
+      packet.late_end = 1'b1;
+      packet.intx_op = INTX_NONE;
+      to_book.push_back(packet);
     end
     generation_done = 1'b1;
   end
@@ -1157,7 +1180,9 @@ module pza_egress_bench
         present_beats = (presenting.payload_dw + W - 1) / W;
         if (present_beats == 0) present_beats = 1;
         // A bad packet may end early, as when its ingress link drops
-        if (presenting.bad && draw() % 2 == 0) present_beats = 1 + draw() % present_beats;
+        if (presenting.bad && !presenting.late_end && draw() % 2 == 0) begin
+          present_beats = 1 + draw() % present_beats;
+        end
         if (presenting.intx_op == INTX_NONE) begin
           entry = expect_of(presenting);
           entry.droppable = presenting.droppable || down_at(cycle) || down_at(cycle + 1);
