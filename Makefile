@@ -445,9 +445,14 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # Time the synthesized netlist at every corner, one summary line per fact
 define SYN_STA_TCL
 source $$::env(SCRIPTS_DIR)/load.tcl
+set sta_started [clock seconds]
 load_design 1_synth.odb 1_2_yosys.sdc
 set reports $$::env(REPORTS_DIR)
 file delete $$reports/sta_summary.rpt
+proc progress {step} {
+  puts "sta: $$step, [expr {[clock seconds] - $$::sta_started}] s"
+}
+progress "loaded $$::env(DESIGN_NAME)"
 
 # Name the clock and start point of a path end, in picoseconds
 proc clock_of {end} {
@@ -506,6 +511,7 @@ foreach instance $$instances {
   }
   incr submodule_cells($$submodule)
 }
+progress "counted [llength $$instances] cells"
 array set submodule_slack {}
 foreach pin [all_registers -edge_triggered -data_pins] {
   set slack [get_property $$pin slack_max]
@@ -527,7 +533,9 @@ foreach submodule [lsort [array names submodule_cells]] {
 
 # List the worst setup paths per clock and corner. A search frees the path
 # ends of the one before it, so each list is used up before the next search.
+progress "found the worst slack of every submodule"
 foreach corner $$::env(CORNERS) {
+  progress "searching paths at $$corner"
   set ends [find_timing_paths -path_delay max -corner $$corner -sort_by_slack \
     -group_path_count 20 -endpoint_path_count 1]
   foreach clock $$clocks {
@@ -548,13 +556,16 @@ foreach corner $$::env(CORNERS) {
   report_checks -path_delay max -corner $$corner -group_path_count 10 \
     -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 > $$reports/sta_paths_$$corner.rpt
 }
+progress "writing the register to register paths"
 report_checks -path_delay max -corner WC -from [all_registers] -to [all_registers] \
   -group_path_count 10 -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 \
   > $$reports/sta_reg2reg_WC.rpt
+progress "checking the constraints"
 check_setup -verbose > $$reports/sta_check.rpt
 puts $$summary "end"
 close $$summary
 file rename -force $$reports/sta_summary.rpt.part $$reports/sta_summary.rpt
+progress "timing the ports"
 source $(abspath syn/ports.tcl)
 endef
 
@@ -676,6 +687,8 @@ pnr:
 	$(SYN_FLOW) synth
 	@cells=$$(awk '/design hierarchy/ {found = 1} found && $$3 == "$(DESIGN)" {print $$1; exit}' \
 	  $(SYN_REPORTS)/synth_stat.txt); \
+	[[ -n $$cells ]] || cells=$$(awk '$$0 == "=== $(DESIGN) ===" {found = 1} \
+	  found && $$NF == "cells" {print $$1; exit}' $(SYN_REPORTS)/synth_stat.txt); \
 	[[ -n $$cells ]] || { echo "pnr: no cell count in $(SYN_REPORTS)/synth_stat.txt" >&2; exit 1; }; \
 	echo "pnr: $$cells cells after synthesis"; \
 	(( cells <= $(PNR_CELL_LIMIT) )) || { echo "pnr: $(DESIGN) has $$cells cells, over" \
@@ -696,20 +709,24 @@ pnr-report:
 #
 # make gate-reset                         synthesized netlist of pza_egress
 # make gate-reset SLOT=5 GATE_STAGE=route  routed netlist, after make pnr
+# make gate-reset GATE_DESIGN=pza_rx_align  another block with a bench in syn/
 # The netlist starts from unknown state with the ASAP7 cell models, goes
 # through reset, and every control output must be known afterwards.
 
 GATE_STAGE ?= synth
 GATE_NETLIST.synth = 1_2_yosys.v
 GATE_NETLIST.route = 5_route.v
-GATE_RUN = $(BUILD)/gate/pza_egress_slot$(SLOT)_$(GATE_STAGE)
+GATE_DESIGN ?= pza_egress
+GATE_BENCH = syn/$(GATE_DESIGN)_gate_tb.sv
+GATE_RUN = $(BUILD)/gate/$(GATE_DESIGN)_slot$(SLOT)_$(GATE_STAGE)
 ASAP7_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                      $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 .PHONY: gate-reset
-gate-reset: DESIGN = pza_egress
+gate-reset: DESIGN = $(GATE_DESIGN)
 gate-reset:
 	@$(call require,iverilog)
+	@[[ -f $(GATE_BENCH) ]] || { echo "gate-reset: $(GATE_BENCH) is missing" >&2; exit 1; }
 	@[[ -n "$(GATE_NETLIST.$(GATE_STAGE))" ]] || { echo "gate-reset: GATE_STAGE must be synth or route" >&2; exit 1; }
 ifeq ($(GATE_STAGE),synth)
 	@$(call require,yosys)
@@ -719,9 +736,10 @@ endif
 	  { echo "gate-reset: $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) is missing, run make pnr first" >&2; exit 1; }
 	@echo "gate-reset: compiling $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE))"
 	@mkdir -p $(BUILD)/gate
-	iverilog -g2012 -gno-specify -Ppza_egress_gate_tb.SLOT=$(SLOT) -o $(GATE_RUN).vvp \
+	iverilog -g2012 -gno-specify -o $(GATE_RUN).vvp \
+	  $(if $(filter pza_egress,$(GATE_DESIGN)),-P$(GATE_DESIGN)_gate_tb.SLOT=$(SLOT)) \
 	  rtl/pza_pkg.sv $(ASAP7_CELL_MODELS) $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) \
-	  syn/pza_egress_gate_tb.sv
+	  $(GATE_BENCH)
 	@echo "gate-reset: running"
 	@vvp -n $(GATE_RUN).vvp | tee $(GATE_RUN).log
 	@grep -q '^PASS' $(GATE_RUN).log

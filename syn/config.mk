@@ -76,6 +76,12 @@ export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/time_resets.tcl
 # (congestion too high) on the egress at slot 5, although the first global
 # route has no overflow at 18% usage. Timing is repaired after the clock tree.
 export SKIP_INCREMENTAL_REPAIR ?= 1
+
+# Give the receive alignment a larger die, because its 2,315 pins need a
+# perimeter of 222 um at two tracks apart and 40% utilization gives 174 um
+ifeq ($(DESIGN),pza_rx_align)
+  export CORE_UTILIZATION ?= 20
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 

@@ -308,15 +308,16 @@ from the synthesis step of `make pnr` for a module.
 
 | Block | Cells after synthesis | Laid out as |
 |---|---|---|
+| `pza_rx_align` | 4,297 | whole, at 20% core utilization for its 2,315 pins |
 | `pza_egress` (slot 5) | 19,286 | whole |
+| `pza_cfg` | 37,726 | whole (not run yet), or its modules, for example `pza_cfg_bridge` (3,435 cells at port 0) |
 | `pza_egress` (slot 0) | 39,452 | whole |
-| `pza_cfg` | 40,223 | its modules, for example `pza_cfg_bridge` (3,435 cells at port 0) |
-| `pza_mgmt` | 49,382 | its modules, and `pza_mgmt_regs` (50,393 cells) is still too large |
+| `pza_mgmt` | 49,382 | its modules, for example `pza_mgmt_counters` of one port, and `pza_mgmt_regs` (50,393 cells) is still too large |
 | `pza_queue` (slot 0) | 50,433 | its modules, and at slot 5 the whole unit (45,765 cells) is still too large |
 | `pza_sched` | 50,871 | `pza_sched_egress` per egress (4,992 cells at egress 0, and 5,624 at egress 5 in an earlier synthesis) |
 | `pza_xbar` | 146,790 | `pza_xbar_output` per egress (11,523 cells at slot 5) |
 | `pza_link` (slot 0) | 243,013 | its modules |
-| `pza_hotplug` | 438,969 | its modules |
+| `pza_hotplug` | 438,969 | its modules, for example `pza_hotplug_port` (213 cells) |
 | `pza_ingress` (slot 0) | 969,019 | its modules |
 | `pza_top` | | unit by unit |
 
@@ -333,6 +334,8 @@ The results of the layout runs made so far are listed below.
 | `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2` | 3,706 | 45% placed, 47% after the clock tree | yes, every net | 0 after the fourth pass (951 after the first) | 34 (37 and 2 under gcell grids of 542 and 599 nm, none at the same place) | -437.0 ps / -213.4 ps (register to register +1,071.9 / +1,499.0 ps) | +51.2 ps / -14.8 ps | 31 min, and 7.5 min for the checks |
 | `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2`, with the insertion delay in the port delays | 3,706 | 43% placed, 47% after the clock tree | yes, every net | 0 | 33 | -434.9 ps / -211.7 ps (register to register +1,068.5 / +1,493.7 ps) | +9.8 ps / -14.9 ps | 34 min |
 | `pza_cfg_bridge` port 1, earlier run, 0 ps minimum delays | 3,435 | 43% placed | no, stopped in the clock tree step | not run | not run | not timed | -93.3 ps after 973 hold buffers, at the buffer limit | 4 min to the stop |
+| `pza_rx_align`, `make pnr DESIGN=pza_rx_align SYN_CORES=2`, at 20% core utilization | 4,297 | 21% placed, 26% after the clock tree | yes, every net | 0 after the sixth pass (1,343 after the first) | 66 | -268.0 ps / -127.1 ps (register to register +1,207.5 / +1,562.8 ps) | +65.0 ps / -4.9 ps | 35 min, 8.4 GB at peak in the checks |
+| `pza_hotplug_port`, `make pnr DESIGN=pza_hotplug_port SYN_CORES=2` | 213 | 46% placed, 57% after the clock tree | yes, every net | 0 after the second pass (76 after the first) | 0 | -83.1 ps / -38.8 ps (register to register +1,496.1 / +1,705.4 ps) | +61.5 ps / -6.6 ps | 4 min |
 
 In its earlier run, the scheduler module of egress 0 (`pza_sched_egress`)
 routed every net, and the router ended its fifth pass with no violation after
@@ -374,6 +377,35 @@ found 33 markers on that layout, and its worst setup slack is -434.9 ps at WC, f
 `request_bridge_read_index` straight to `bridge_request_read_data`, an input to
 output path under the half-cycle split of a module without a budget. Hold
 fails by 14.9 ps at BC.
+
+The receive alignment has 2,315 pins and only 4,297 cells. At 40% core
+utilization its die has a perimeter of 174 um, and the pin placer needs 222 um
+to keep two tracks between pins, so `syn/config.mk` places this block at 20%.
+The buffers of the pins take most of the growth to 26% after the clock tree.
+The block routes every net with no router violation after the sixth pass. The
+rule check reports 66 markers (45 end-of-line keep-out, 13 metal spacing, 4
+corner spacing and 4 end-of-line spacing), and 57 of them lie within 30 nm of
+a tile edge of the checker, as on the configuration bridge. Setup fails by
+268.0 ps at WC from `link_align_valid` straight to `align_ingress_end_good`.
+The alignment looks one DW into the incoming beat to place the end of the held
+beat, so this path is combinational by design, and the half-cycle split of two
+neighbors without port timing leaves it no time. Hold fails by 4.9 ps at BC
+from the `align_ingress_data` registers to their outputs.
+
+The hot-plug port module (`pza_hotplug_port`) is the first block with no
+marker in the rule check, and it routes every net with no router violation
+after the second pass. It fails setup by 83.1 ps at WC from `tracker_empty`
+straight to the `quiet` bit of `status`, its one input to output path, and
+hold by 6.6 ps at BC from registers to its outputs.
+
+The hold failures at BC of these two blocks come from the constraints. Every
+port delay carries the 150 ps insertion delay of a unit's clock tree at both
+corners, but a block laid out alone builds a much shorter tree, 79 ps at BC on
+the receive alignment and 43 ps on the hot-plug port. A register that drives an
+output through the port buffer alone then reaches the output before the 150 ps
+at which the neighbor is taken to capture it. The output hold failures of the
+configuration bridge and the scheduler module are of the same size and likely
+have the same cause.
 
 The egress at slot 5 did not finish detailed route before the padding. In the
 last run without it the first pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
@@ -430,6 +462,12 @@ slot 5 netlist. On the routed slot 5 netlist of the layout above,
 and 8 (504 and 472 bookings, no error). The checks that write that
 netlist were killed, so it was written from the routed database (`5_route.odb`)
 with the same `write_verilog` command.
+
+`make gate-reset GATE_DESIGN=<block>` runs the same check on another block
+with a bench of its own in `syn/`. The benches of the receive alignment
+(`pza_rx_align_gate_tb.sv`) and the hot-plug port module
+(`pza_hotplug_port_gate_tb.sv`) pass on the synthesized netlists and on the
+routed netlists of the runs above (`GATE_STAGE=route`).
 
 ## Size
 
