@@ -718,6 +718,8 @@ GATE_NETLIST.synth = 1_2_yosys.v
 GATE_NETLIST.route = 5_route.v
 GATE_DESIGN ?= pza_egress
 GATE_BENCH = syn/$(GATE_DESIGN)_gate_tb.sv
+GATE_PACKAGES.pza_mgmt_counters = rtl/mgmt/pza_mgmt_pkg.sv
+GATE_PACKAGES = rtl/pza_pkg.sv $(GATE_PACKAGES.$(GATE_DESIGN))
 GATE_RUN = $(BUILD)/gate/$(GATE_DESIGN)_slot$(SLOT)_$(GATE_STAGE)
 ASAP7_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                      $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -738,7 +740,7 @@ endif
 	@mkdir -p $(BUILD)/gate
 	iverilog -g2012 -gno-specify -o $(GATE_RUN).vvp \
 	  $(if $(filter pza_egress,$(GATE_DESIGN)),-P$(GATE_DESIGN)_gate_tb.SLOT=$(SLOT)) \
-	  rtl/pza_pkg.sv $(ASAP7_CELL_MODELS) $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) \
+	  $(GATE_PACKAGES) $(ASAP7_CELL_MODELS) $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) \
 	  $(GATE_BENCH)
 	@echo "gate-reset: running"
 	@vvp -n $(GATE_RUN).vvp | tee $(GATE_RUN).log

@@ -231,9 +231,9 @@ six timed units and between them. It is not yet a figure for the whole switch.
 | `pza_hotplug` | 443,934 | +355.2 ps | +355.2 ps | +30.8 ps | `make synth DESIGN=pza_hotplug`, half-cycle split |
 | `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress`, earlier tree, half-cycle split |
 | `pza_link` (slot 0) | 238,167 | +222 ps | -25 ps | -9 ps | `make synth DESIGN=pza_link`, earlier tree and constraints |
-| `pza_bank_pool` | 278,349 | | | | `make synth DESIGN=pza_bank_pool`, synthesized, timing not finished in this round |
-| `pza_cfg` | 37,726 | +1,010 ps | -180 ps | -9 ps | `make synth DESIGN=pza_cfg`, earlier tree and table |
-| `pza_rx_align` | 4,297 | +1,381 ps | +210 ps | +47 ps | `make synth-sta DESIGN=pza_rx_align`, earlier tree and table |
+| `pza_bank_pool` | 278,349 | | | | `make synth DESIGN=pza_bank_pool`, synthesized, timing stopped while OpenSTA seeded the input arrivals (see below) |
+| `pza_cfg` | 37,726 | +1,009.9 ps | -180.3 ps | +35.9 ps | `make synth DESIGN=pza_cfg`, half-cycle split |
+| `pza_rx_align` | 4,297 | +1,381.0 ps | -285.1 ps | +47.2 ps | `make synth DESIGN=pza_rx_align`, half-cycle split |
 
 The crossbar, management and hot-plug rows were timed before the table held
 any of their neighbors. The rows marked as from an earlier tree were not run
@@ -261,6 +261,18 @@ register path of the queue, +90.9 ps, ends on the same kind of net at the link
 RAM. Before the shown source of each egress was kept one-hot as well, that
 path ran through a chain of nine buffers on the encoded source and failed by
 107 ps.
+
+The timing run of the bank pool does not finish. Its netlist has 95,472 input
+bits (85,896 of them in `slot_rx_req`), and OpenSTA gives every input pin an
+input delay of its own. The tag of each arrival names that input delay, but
+the hash of the tag leaves it out, so the tags of all input pins land in one
+bucket of the tag table and seeding the input arrivals takes time that grows
+with the square of the input bits. A stack sample of the run stopped after
+nine minutes was still in that seeding (`Search::inputDelayTag` and
+`Tag::cmp`), before the first slack was known. The crossbar, with about a
+tenth of the input bits, is timed in minutes. To time the bank pool, you must
+give input delays to a part of its input bits at a time and merge the
+results, which the timing script of `make synth` does not do yet.
 
 ### Layout
 
@@ -336,6 +348,7 @@ The results of the layout runs made so far are listed below.
 | `pza_cfg_bridge` port 1, earlier run, 0 ps minimum delays | 3,435 | 43% placed | no, stopped in the clock tree step | not run | not run | not timed | -93.3 ps after 973 hold buffers, at the buffer limit | 4 min to the stop |
 | `pza_rx_align`, `make pnr DESIGN=pza_rx_align SYN_CORES=2`, at 20% core utilization | 4,297 | 21% placed, 26% after the clock tree | yes, every net | 0 after the sixth pass (1,343 after the first) | 66 | -268.0 ps / -127.1 ps (register to register +1,207.5 / +1,562.8 ps) | +65.0 ps / -4.9 ps | 35 min, 8.4 GB at peak in the checks |
 | `pza_hotplug_port`, `make pnr DESIGN=pza_hotplug_port SYN_CORES=2` | 213 | 46% placed, 57% after the clock tree | yes, every net | 0 after the second pass (76 after the first) | 0 | -83.1 ps / -38.8 ps (register to register +1,496.1 / +1,705.4 ps) | +61.5 ps / -6.6 ps | 4 min |
+| `pza_mgmt_counters`, `make pnr DESIGN=pza_mgmt_counters SYN_CORES=2` | 5,278 | 42% placed, 44% after the clock tree | yes, every net | 0 after the fourth pass (1,307 after the first) | 40 | -495.6 ps / -252.4 ps (register to register +1,093.9 / +1,524.7 ps) | +80.4 ps / -6.3 ps | 28 min, 5.9 GB at peak |
 
 In its earlier run, the scheduler module of egress 0 (`pza_sched_egress`)
 routed every net, and the router ended its fifth pass with no violation after
@@ -398,10 +411,17 @@ after the second pass. It fails setup by 83.1 ps at WC from `tracker_empty`
 straight to the `quiet` bit of `status`, its one input to output path, and
 hold by 6.6 ps at BC from registers to its outputs.
 
-The hold failures at BC of these two blocks come from the constraints. Every
+The counters of one port (`pza_mgmt_counters`) route every net with no router
+violation after the fourth pass, and the rule check reports 40 markers (29
+end-of-line keep-out), 33 of them within 30 nm of a tile edge. Setup fails by
+495.6 ps at WC from `read_word` straight to `read_low`, the read multiplexer of
+the counters, which `pza_mgmt_regs` registers on the other side. Hold fails by
+6.3 ps at BC from registers to `read_low`.
+
+The hold failures at BC of these three blocks come from the constraints. Every
 port delay carries the 150 ps insertion delay of a unit's clock tree at both
 corners, but a block laid out alone builds a much shorter tree, 79 ps at BC on
-the receive alignment and 43 ps on the hot-plug port. A register that drives an
+the receive alignment, 64 ps on the counters and 43 ps on the hot-plug port. A register that drives an
 output through the port buffer alone then reaches the output before the 150 ps
 at which the neighbor is taken to capture it. The output hold failures of the
 configuration bridge and the scheduler module are of the same size and likely
@@ -465,9 +485,12 @@ with the same `write_verilog` command.
 
 `make gate-reset GATE_DESIGN=<block>` runs the same check on another block
 with a bench of its own in `syn/`. The benches of the receive alignment
-(`pza_rx_align_gate_tb.sv`) and the hot-plug port module
-(`pza_hotplug_port_gate_tb.sv`) pass on the synthesized netlists and on the
-routed netlists of the runs above (`GATE_STAGE=route`).
+(`pza_rx_align_gate_tb.sv`), the hot-plug port module
+(`pza_hotplug_port_gate_tb.sv`) and the port counters
+(`pza_mgmt_counters_gate_tb.sv`, which reads every counter word) pass on the
+synthesized netlists and on the routed netlists of the runs above
+(`GATE_STAGE=route`). The egress bench passes on the synthesized slot 0
+netlist as well.
 
 ## Size
 
@@ -491,11 +514,13 @@ marked 8x sums eight copies of one generate loop.
 | | `u_check`, record queues (8x) | 155,164 | 28,024 |
 | | `u_reader` | 112,655 | 11,271 |
 | | `u_credit` | 7,339 | 734 |
-| `pza_link` (slot 0) | whole unit | 242,793 | 26,183 |
-| | `u_tx` | 140,595 | 12,689 |
-| | `u_rx` | 70,038 | 8,816 |
-| | `u_pack` | 25,356 | 4,270 |
-| | `u_fc` | 6,751 | 390 |
+| `pza_link` (slot 0) | whole unit | 238,551 | 26,348 |
+| | `u_tx` | 135,605 | 12,689 |
+| | `u_rx` | 70,089 | 8,806 |
+| | `u_rx.u_dllp` | 14,834 | 1,271 |
+| | `u_pack` | 25,689 | 4,273 |
+| | `u_fc` | 6,755 | 382 |
+| | logic of the unit itself | 413 | 198 |
 | `pza_queue` (slot 0) | whole unit | 84,247 | 8,867 |
 | | `u_lists`, its own lists and broadcast ring | 45,918 | 5,737 |
 | | `u_lists`, descriptor and link RAM macros | 2,922 | 8 |
