@@ -196,7 +196,8 @@ under `build/syn` into the table, and `make synth-sta DESIGN=<unit>` times an
 existing netlist again against it. The port timing is read from a single timing
 update in which every input bus is launched from a virtual clock of its own,
 so the arrival from each bus and from the registers stays apart at every
-output. It takes 22 s on the ordering queue and 73 s on the crossbar.
+output. It takes 6 s on the ordering queue and 100 s on the crossbar. The
+timing script prints each of its steps with the seconds since it started.
 
 The whole-switch figure is the lower of two figures. The first is the worst
 register-to-register slack inside any unit, from that unit's own run. The
@@ -210,47 +211,57 @@ register.
 
 | Figure | Setup, WC | Hold, BC | Make target |
 |---|---|---|---|
-| Worst path between the timed units | +1.8 ps, into `sched_queue_accept` of the ordering queue | +38.5 ps, into `hp_attention_button` of the hot-plug unit | `BUDGET_PARTIAL=1 make budget` |
-| Worst path inside a timed unit | +90.9 ps, register to register in `pza_queue` | +23.9 ps, all paths of `pza_xbar` | `make synth DESIGN=<unit>` |
+| Worst path between the timed units | +1.8 ps, into `sched_queue_accept` of the ordering queue | +38.5 ps, into `phy_link_rate` of the link layer | `BUDGET_PARTIAL=1 make budget` |
+| Worst path inside a timed unit | +90.9 ps, register to register in `pza_queue` | +23.9 ps, all paths of `pza_xbar` | `make synth-sta DESIGN=<unit>` |
 | Whole switch, timed units only | +1.8 ps | +23.9 ps | both of the above |
 
-The table was built from the runs of the ordering queue (slot 0), the
-scheduler, the crossbar, the management unit, the hot-plug unit and the egress
-(slot 0). The ingress, link layer, receive alignment, configuration and bank
-pool were not timed in this tree, so the ports that face them keep the
-half-cycle split, and the whole-switch figure covers only the paths inside the
-six timed units and between them. It is not yet a figure for the whole switch.
+The table was built from the runs of nine units: the ordering queue, egress
+and link layer at slot 0, the scheduler, crossbar, management unit, hot-plug
+unit, configuration unit and receive alignment. The ingress and the bank pool
+have no port timing, so the ports that face them keep the half-cycle split,
+and the whole-switch figure covers only the paths inside the nine units and
+between them. It is not yet a figure for the whole switch.
+
+The figures of the ingress, crossbar, egress, ordering queue and link layer
+were measured before the latest changes to the ingress reader, the crossbar,
+the egress, the queue and the link layer, and you must run them again on the
+changed RTL.
+
+Every unit below was synthesized with `make synth DESIGN=<unit>`, and the nine
+timed units were then timed again against the table with
+`make synth-sta DESIGN=<unit>`.
 
 | Unit | Cells | Register to register, WC | All paths, WC | Hold, BC | Run |
 |---|---|---|---|---|---|
-| `pza_queue` (slot 0) | 84,247 | +90.9 ps | -231.1 ps | +33.9 ps | `make synth-sta DESIGN=pza_queue`, against the table above |
-| `pza_sched` | 52,035 | +154.5 ps | +1.8 ps | +30.8 ps | `make synth-sta DESIGN=pza_sched`, against the table above |
-| `pza_egress` (slot 0) | 38,728 | +586.5 ps | -293.8 ps | +37.3 ps | `make synth-sta DESIGN=pza_egress`, against the table above |
-| `pza_xbar` | 149,090 | +408.3 ps | +27.3 ps | +23.9 ps | `make synth DESIGN=pza_xbar`, half-cycle split |
-| `pza_mgmt` | 50,011 | +1,068.2 ps | +662.9 ps | +30.8 ps | `make synth DESIGN=pza_mgmt`, half-cycle split |
-| `pza_hotplug` | 443,934 | +355.2 ps | +355.2 ps | +30.8 ps | `make synth DESIGN=pza_hotplug`, half-cycle split |
-| `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress`, earlier tree, half-cycle split |
-| `pza_link` (slot 0) | 238,167 | +222 ps | -25 ps | -9 ps | `make synth DESIGN=pza_link`, earlier tree and constraints |
-| `pza_bank_pool` | 278,349 | | | | `make synth DESIGN=pza_bank_pool`, synthesized, timing stopped while OpenSTA seeded the input arrivals (see below) |
-| `pza_cfg` | 37,726 | +1,009.9 ps | -180.3 ps | +35.9 ps | `make synth DESIGN=pza_cfg`, half-cycle split |
-| `pza_rx_align` | 4,297 | +1,381.0 ps | -285.1 ps | +47.2 ps | `make synth DESIGN=pza_rx_align`, half-cycle split |
+| `pza_queue` (slot 0) | 84,247 | +90.9 ps | -231.1 ps | +33.9 ps | against the table above |
+| `pza_sched` | 52,035 | +154.5 ps | +1.8 ps | +30.8 ps | against the table above |
+| `pza_egress` (slot 0) | 39,678 | +618.3 ps | +36.1 ps | +37.8 ps | against the table above |
+| `pza_xbar` | 149,090 | +408.3 ps | +97.4 ps | +23.9 ps | against the table above |
+| `pza_mgmt` | 50,011 | +1,068.2 ps | +698.5 ps | +30.8 ps | against the table above |
+| `pza_hotplug` | 443,934 | +355.2 ps | +36.1 ps | +30.8 ps | against the table above |
+| `pza_link` (slot 0) | 238,551 | +152.7 ps | -24.9 ps | +30.8 ps | against the table above |
+| `pza_cfg` | 37,726 | +1,009.9 ps | +546.3 ps | +35.9 ps | against the table above |
+| `pza_rx_align` | 4,297 | +1,381.0 ps | +150.6 ps | +47.2 ps | against the table above |
+| `pza_bank_pool` | 278,349 | | | | synthesized, timing stopped while OpenSTA seeded the input arrivals (see below) |
+| `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | earlier tree, half-cycle split, not part of the whole-switch figure |
 
-The crossbar, management and hot-plug rows were timed before the table held
-any of their neighbors. The rows marked as from an earlier tree were not run
-again and are not part of the whole-switch figure. Their port timing is not
-in the table either, so `syn/budget.txt` no longer has rows for the
-configuration unit, the link layer and the receive alignment.
+With the link layer, configuration unit and receive alignment in the table,
+the failing paths of the egress (from `link_egress_fc_limit` and
+`link_dl_state`), the configuration unit (from `hotplug_cfg_upstream_reset`
+straight to `cfg_ingress_ready`) and the receive alignment (from
+`link_align_valid` straight to `align_ingress_end_good`) all meet timing. Each
+of them failed under the half-cycle split, by 260.2 ps, 180.3 ps and 285.1 ps.
 
-Every failing path of the timed units starts or ends at a port that faces an
-untimed unit. The worst ordering queue path runs straight from
-`ingress_queue_desc` to `queue_ingress_ready`, with both ends on the
-half-cycle split toward the ingress. The worst egress path runs from
-`link_egress_fc_limit` of the link layer into the read pointer of the ordering
-buffer (`u_order/read_pointer_q`). The scheduler meets timing on all paths, and
-its worst path is its accept output into the ordering queue. The ordering
-queue input from that accept, which failed by 711 ps under the half-cycle
-split, now meets timing by 1.8 ps against the 221 ps arrival of
-`sched_queue_accept`.
+Two units still fail, both at a port that faces a unit without port timing.
+The ordering queue fails by 231.1 ps at WC and 107.2 ps at BC from
+`ingress_queue_desc` straight to `queue_ingress_ready`, with both ends on the
+half-cycle split toward the ingress. The link layer fails by 24.9 ps at WC from
+the register `u_tx/back_result_q` to the replay buffer request
+`link_replay_mem_req`, an output toward the bank pool. Its worst register path
+runs inside the flow control block, from `u_fc/dllp_body[25]` to
+`u_fc/dllp_body[53]` (+152.7 ps). The scheduler meets timing on all paths, and
+its worst path is its accept output into the ordering queue, which the queue
+meets by 1.8 ps against the 221 ps arrival of `sched_queue_accept`.
 
 The address of every descriptor and link RAM macro of the ordering queue is
 driven by one small gate across a module boundary, because synthesis does not
