@@ -512,6 +512,10 @@ three levels down from the synthesis statistics alone, run
 Flops are the DFF and SDF cells, and a RAM macro counts as one cell. A row
 marked 8x sums eight copies of one generate loop.
 
+The ingress rows come from an earlier tree. The egress, ordering queue,
+crossbar and link layer rows were measured before the latest changes to those
+units.
+
 | Unit | Submodule | Cells | Flops |
 |---|---|---|---|
 | `pza_ingress` (slot 0) | whole unit | 969,843 | 126,878 |
@@ -540,11 +544,12 @@ marked 8x sums eight copies of one generate loop.
 | | logic of the unit itself | 3,845 | 468 |
 | | `u_free_fifo` | 2,354 | 451 |
 | | `u_transfer_fifo` | 2,354 | 451 |
-| `pza_egress` (slot 0) | whole unit | 38,728 | 3,959 |
-| | `u_tx` | 26,279 | 2,103 |
+| `pza_egress` (slot 0) | whole unit | 39,678 | 3,959 |
+| | `u_tx` | 27,031 | 2,103 |
 | | `u_order` | 5,201 | 944 |
 | | `u_local` | 3,553 | 659 |
-| | `u_credit` | 3,168 | 214 |
+| | `u_credit` | 3,366 | 214 |
+| | logic of the unit itself | 527 | 39 |
 | `pza_mgmt` | whole unit | 50,011 | 7,740 |
 | | `u_regs.g_counters[*].u_counters` (9x) | 46,566 | 7,245 |
 | `pza_cfg` | whole unit | 37,726 | 6,595 |
