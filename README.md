@@ -434,9 +434,13 @@ port delay carries the 150 ps insertion delay of a unit's clock tree at both
 corners, but a block laid out alone builds a much shorter tree, 79 ps at BC on
 the receive alignment, 64 ps on the counters and 43 ps on the hot-plug port. A register that drives an
 output through the port buffer alone then reaches the output before the 150 ps
-at which the neighbor is taken to capture it. The output hold failures of the
+at which the neighbor is taken to capture it. The hold repair after the clock
+tree finds these outputs at or just above 0 ps under estimated wires (on the
+hot-plug port after 56 hold buffers), and the wires extracted from the routed
+layout then take a few picoseconds back. The output hold failures of the
 configuration bridge and the scheduler module are of the same size and likely
-have the same cause.
+have the same cause. A hold margin for that repair (`HOLD_SLACK_MARGIN` of the
+flow) has not been tried yet.
 
 The egress at slot 5 did not finish detailed route before the padding. In the
 last run without it the first pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
