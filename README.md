@@ -426,15 +426,17 @@ The counters of one port (`pza_mgmt_counters`) route every net with no router
 violation after the fourth pass, and the rule check reports 40 markers (29
 end-of-line keep-out), 33 of them within 30 nm of a tile edge. Setup fails by
 495.6 ps at WC from `read_word` straight to `read_low`, the read multiplexer of
-the counters, which `pza_mgmt_regs` registers on the other side. Hold fails by
-6.3 ps at BC from registers to `read_low`.
+the counters. The whole management unit meets timing on all paths (+698.5 ps),
+so the path fits inside the unit, but the half-cycle split of a module without
+a budget leaves it no time. Hold fails by 6.3 ps at BC from registers to
+`read_low`.
 
 The hold failures at BC of these three blocks come from the constraints. Every
 port delay carries the 150 ps insertion delay of a unit's clock tree at both
 corners, but a block laid out alone builds a much shorter tree, 79 ps at BC on
-the receive alignment, 64 ps on the counters and 43 ps on the hot-plug port. A register that drives an
-output through the port buffer alone then reaches the output before the 150 ps
-at which the neighbor is taken to capture it. The hold repair after the clock
+the receive alignment, 64 ps on the counters and 43 ps on the hot-plug port. A
+register that drives an output through the port buffer alone then reaches the
+output just before the 150 ps at which the neighbor is taken to capture it. The hold repair after the clock
 tree finds these outputs at or just above 0 ps under estimated wires (on the
 hot-plug port after 56 hold buffers), and the wires extracted from the routed
 layout then take a few picoseconds back. The output hold failures of the
