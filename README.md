@@ -357,7 +357,8 @@ The results of the layout runs made so far are listed below.
 | `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2` | 3,706 | 45% placed, 47% after the clock tree | yes, every net | 0 after the fourth pass (951 after the first) | 34 (37 and 2 under gcell grids of 542 and 599 nm, none at the same place) | -437.0 ps / -213.4 ps (register to register +1,071.9 / +1,499.0 ps) | +51.2 ps / -14.8 ps | 31 min, and 7.5 min for the checks |
 | `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2`, with the insertion delay in the port delays | 3,706 | 43% placed, 47% after the clock tree | yes, every net | 0 | 33 | -434.9 ps / -211.7 ps (register to register +1,068.5 / +1,493.7 ps) | +9.8 ps / -14.9 ps | 34 min |
 | `pza_cfg_bridge` port 1, earlier run, 0 ps minimum delays | 3,435 | 43% placed | no, stopped in the clock tree step | not run | not run | not timed | -93.3 ps after 973 hold buffers, at the buffer limit | 4 min to the stop |
-| `pza_rx_align`, `make pnr DESIGN=pza_rx_align SYN_CORES=2`, at 20% core utilization | 4,297 | 21% placed, 26% after the clock tree | yes, every net | 0 after the sixth pass (1,343 after the first) | 66 | -268.0 ps / -127.1 ps (register to register +1,207.5 / +1,562.8 ps) | +65.0 ps / -4.9 ps | 35 min, 8.4 GB at peak in the checks |
+| `pza_rx_align`, `make pnr DESIGN=pza_rx_align SYN_CORES=2`, at 20% core utilization, with the link layer's port timing in the table | 4,297 | 21% placed, 26% after the clock tree | yes, every net | 0 after the sixth pass (1,267 after the first) | 56 | +184.1 ps / +294.9 ps (register to register +1,227.1 / +1,563.8 ps) | +63.4 ps / -2.0 ps | 13 min, 8.4 GB at peak in the checks |
+| `pza_rx_align`, the same command, first run under the half-cycle split | 4,297 | 21% placed, 26% after the clock tree | yes, every net | 0 after the sixth pass (1,343 after the first) | 66 | -268.0 ps / -127.1 ps (register to register +1,207.5 / +1,562.8 ps) | +65.0 ps / -4.9 ps | 35 min, 8.4 GB at peak in the checks |
 | `pza_hotplug_port`, `make pnr DESIGN=pza_hotplug_port SYN_CORES=2` | 213 | 46% placed, 57% after the clock tree | yes, every net | 0 after the second pass (76 after the first) | 0 | -83.1 ps / -38.8 ps (register to register +1,496.1 / +1,705.4 ps) | +61.5 ps / -6.6 ps | 4 min |
 | `pza_mgmt_counters`, `make pnr DESIGN=pza_mgmt_counters SYN_CORES=2` | 5,278 | 42% placed, 44% after the clock tree | yes, every net | 0 after the fourth pass (1,307 after the first) | 40 | -495.6 ps / -252.4 ps (register to register +1,093.9 / +1,524.7 ps) | +80.4 ps / -6.3 ps | 28 min, 5.9 GB at peak |
 
@@ -415,6 +416,13 @@ The alignment looks one DW into the incoming beat to place the end of the held
 beat, so this path is combinational by design, and the half-cycle split of two
 neighbors without port timing leaves it no time. Hold fails by 4.9 ps at BC
 from the `align_ingress_data` registers to their outputs.
+
+The second run of the receive alignment was synthesized against the table with
+the link layer's port timing, which gives `link_align_valid` an arrival of
+137.3 ps at WC. It meets setup at both corners, by 184.1 ps at WC, and it
+routes every net with no router violation after the sixth pass. It still fails
+`make pnr` on 56 rule check markers (38 end-of-line keep-out, 46 of them within
+30 nm of a tile edge) and on hold by 2.0 ps at BC at the same outputs.
 
 The hot-plug port module (`pza_hotplug_port`) is the first block with no
 marker in the rule check, and it routes every net with no router violation
