@@ -211,39 +211,39 @@ register.
 
 | Figure | Setup, WC | Hold, BC | Make target |
 |---|---|---|---|
-| Worst path between the timed units | +1.8 ps, into `sched_queue_accept` of the ordering queue | +38.5 ps, into `phy_link_rate` of the link layer | `BUDGET_PARTIAL=1 make budget` |
-| Worst path inside a timed unit | +90.9 ps, register to register in `pza_queue` | +23.9 ps, all paths of `pza_xbar` | `make synth-sta DESIGN=<unit>` |
-| Whole switch, timed units only | +1.8 ps | +23.9 ps | both of the above |
+| Worst path between the timed units | -792.4 ps, into `queue_ingress_xfer_desc` of the ingress | +38.5 ps, into `phy_link_rate` of the link layer | `BUDGET_PARTIAL=1 make budget` |
+| Worst path inside a timed unit | -1,474.7 ps, register to register in `pza_ingress` | +7.3 ps, all paths of `pza_ingress` | `make synth-sta DESIGN=<unit>` |
+| Whole switch, timed units only | -1,474.7 ps | +7.3 ps | both of the above |
 
-The table was built from the runs of nine units: the ordering queue, egress
-and link layer at slot 0, the scheduler, crossbar, management unit, hot-plug
-unit, configuration unit and receive alignment. The ingress and the bank pool
-have no port timing, so the ports that face them keep the half-cycle split,
-and the whole-switch figure covers only the paths inside the nine units and
-between them. It is not yet a figure for the whole switch.
+The table was built from the runs of ten units: the ingress, ordering queue,
+egress and link layer at slot 0, the scheduler, crossbar, management unit,
+hot-plug unit, configuration unit and receive alignment. The bank pool has no
+port timing, so the ports that face it keep the half-cycle split, and the
+whole-switch figure covers only the paths inside the ten units and between
+them.
 
 The figures of the ingress, crossbar, egress, ordering queue and link layer
 were measured before the latest changes to the ingress reader, the crossbar,
 the egress, the queue and the link layer, and you must run them again on the
 changed RTL.
 
-Every unit below was synthesized with `make synth DESIGN=<unit>`, and the nine
+Every unit below was synthesized with `make synth DESIGN=<unit>`, and the ten
 timed units were then timed again against the table with
 `make synth-sta DESIGN=<unit>`.
 
 | Unit | Cells | Register to register, WC | All paths, WC | Hold, BC | Run |
 |---|---|---|---|---|---|
-| `pza_queue` (slot 0) | 84,247 | +90.9 ps | -231.1 ps | +33.9 ps | against the table above |
+| `pza_ingress` (slot 0) | 515,429 | -1,474.7 ps | -1,474.7 ps | +7.3 ps | against the table above |
+| `pza_queue` (slot 0) | 84,247 | +90.9 ps | -792.4 ps | +33.9 ps | against the table above |
 | `pza_sched` | 52,035 | +154.5 ps | +1.8 ps | +30.8 ps | against the table above |
 | `pza_egress` (slot 0) | 39,678 | +618.3 ps | +36.1 ps | +37.8 ps | against the table above |
 | `pza_xbar` | 149,090 | +408.3 ps | +97.4 ps | +23.9 ps | against the table above |
 | `pza_mgmt` | 50,011 | +1,068.2 ps | +698.5 ps | +30.8 ps | against the table above |
 | `pza_hotplug` | 443,934 | +355.2 ps | +36.1 ps | +30.8 ps | against the table above |
 | `pza_link` (slot 0) | 238,551 | +152.7 ps | -24.9 ps | +30.8 ps | against the table above |
-| `pza_cfg` | 37,726 | +1,009.9 ps | +546.3 ps | +35.9 ps | against the table above |
-| `pza_rx_align` | 4,297 | +1,381.0 ps | +150.6 ps | +47.2 ps | against the table above |
+| `pza_cfg` | 37,726 | +1,009.9 ps | +564.5 ps | +35.9 ps | against the table above |
+| `pza_rx_align` | 4,297 | +1,381.0 ps | +798.4 ps | +41.2 ps | against the table above |
 | `pza_bank_pool` | 278,349 | | | | synthesized, timing stopped while OpenSTA seeded the input arrivals (see below) |
-| `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | earlier tree, half-cycle split, not part of the whole-switch figure |
 
 With the link layer, configuration unit and receive alignment in the table,
 the failing paths of the egress (from `link_egress_fc_limit` and
@@ -252,16 +252,29 @@ straight to `cfg_ingress_ready`) and the receive alignment (from
 `link_align_valid` straight to `align_ingress_end_good`) all meet timing. Each
 of them failed under the half-cycle split, by 260.2 ps, 180.3 ps and 285.1 ps.
 
-Two units still fail, both at a port that faces a unit without port timing.
-The ordering queue fails by 231.1 ps at WC and 107.2 ps at BC from
-`ingress_queue_desc` straight to `queue_ingress_ready`, with both ends on the
-half-cycle split toward the ingress. The link layer fails by 24.9 ps at WC from
-the register `u_tx/back_result_q` to the replay buffer request
-`link_replay_mem_req`, an output toward the bank pool. Its worst register path
-runs inside the flow control block, from `u_fc/dllp_body[25]` to
-`u_fc/dllp_body[53]` (+152.7 ps). The scheduler meets timing on all paths, and
-its worst path is its accept output into the ordering queue, which the queue
-meets by 1.8 ps against the 221 ps arrival of `sched_queue_accept`.
+Three units still fail, and each failure must be fixed in the RTL:
+
+- The ingress fails by 1,474.7 ps at WC inside its reader, from
+  `u_reader/walk_fetch_q[1]` to `u_reader/u_fetch/row_stage_index_q[3]`, and
+  the same start point fails by 1,299.3 ps into the read address of the link
+  table macros of `u_reader/u_fetch`. The worst register paths of `u_check`
+  and `u_store` fail by 123.3 ps and 62.4 ps.
+- The ordering queue and the ingress fail together by 792.4 ps at WC on a
+  round trip between the two units. The path starts at
+  `u_transfer_fifo/read_pointer_q[0]` of the queue, leaves on
+  `queue_ingress_xfer_desc`, runs straight through the ingress to
+  `ingress_queue_xfer_lead` (645.9 ps) and comes back into the queue.
+- The link layer fails by 24.9 ps at WC from the register `u_tx/back_result_q`
+  to the replay buffer request `link_replay_mem_req`, an output toward the bank
+  pool, which keeps the half-cycle split. Its worst register path runs inside
+  the flow control block, from `u_fc/dllp_body[25]` to `u_fc/dllp_body[53]`
+  (+152.7 ps).
+
+The scheduler meets timing on all paths, and its worst path is its accept
+output into the ordering queue, which the queue meets by 1.8 ps against the
+221 ps arrival of `sched_queue_accept`. The ingress is smaller than in the
+earlier tree (515,429 cells against 969,843), because its record queues and
+header free lists are now in register-file macros.
 
 The address of every descriptor and link RAM macro of the ordering queue is
 driven by one small gate across a module boundary, because synthesis does not
@@ -341,7 +354,7 @@ from the synthesis step of `make pnr` for a module.
 | `pza_xbar` | 146,790 | `pza_xbar_output` per egress (11,523 cells at slot 5) |
 | `pza_link` (slot 0) | 243,013 | its modules |
 | `pza_hotplug` | 438,969 | its modules, for example `pza_hotplug_port` (213 cells) |
-| `pza_ingress` (slot 0) | 969,019 | its modules |
+| `pza_ingress` (slot 0) | 515,429 | its modules |
 | `pza_top` | | unit by unit |
 
 The results of the layout runs made so far are listed below.
@@ -526,23 +539,22 @@ three levels down from the synthesis statistics alone, run
 Flops are the DFF and SDF cells, and a RAM macro counts as one cell. A row
 marked 8x sums eight copies of one generate loop.
 
-The ingress rows come from an earlier tree. The egress, ordering queue,
-crossbar and link layer rows were measured before the latest changes to those
-units.
+The ingress, egress, ordering queue, crossbar and link layer rows were
+measured before the latest changes to those units.
 
 | Unit | Submodule | Cells | Flops |
 |---|---|---|---|
-| `pza_ingress` (slot 0) | whole unit | 969,843 | 126,878 |
-| | `u_store` | 416,654 | 67,623 |
-| | `u_store.u_end`, first-DW tables (8x) | 159,680 | 28,928 |
-| | `u_store.u_end`, start tables (8x) | 69,720 | 12,656 |
-| | `u_store.u_end`, granule count tables (8x) | 44,751 | 8,136 |
-| | `u_store`, header free lists (8x) | 39,592 | 6,872 |
+| `pza_ingress` (slot 0) | whole unit | 515,429 | 44,416 |
 | | `u_parse` | 227,675 | 16,635 |
-| | `u_check` | 181,713 | 30,581 |
-| | `u_check`, record queues (8x) | 155,164 | 28,024 |
-| | `u_reader` | 112,655 | 11,271 |
+| | `u_reader` | 116,987 | 12,780 |
+| | `u_reader.u_release` | 37,714 | 4,238 |
+| | `u_reader.u_output.u_rows` | 24,343 | 4,707 |
+| | `u_store` | 111,254 | 11,745 |
+| | `u_store.u_end`, its own logic | 38,964 | 4,399 |
+| | `u_store.u_payload` | 23,507 | 2,224 |
+| | `u_check` | 28,367 | 2,488 |
 | | `u_credit` | 7,339 | 734 |
+| | logic of the unit itself | 23,807 | 34 |
 | `pza_link` (slot 0) | whole unit | 238,551 | 26,348 |
 | | `u_tx` | 135,605 | 12,689 |
 | | `u_rx` | 70,089 | 8,806 |
@@ -606,15 +618,11 @@ through `FLOP_BITS`, three `fakeregfile_32x46` macros each, although each is
 only 3,584 bits. In flops they took 1,905,830 of the 2,183,699 cells of the
 unit.
 
-The ingress figures were taken with every table of the header banks in flops.
-Each bank's slice of a table is under the 4,096 bits that the flow allows in
-flops, so the RAM wrapper kept it there, and the eight copies of five tables
-made up 469,000 of the 970,000 cells. A table of this kind can be placed in
-register-file macros through `FLOP_BITS` of `pza_ram_2p`, which the ingress
-sets to 512 bits (`TABLE_FLOP_BITS` in `pza_ingress_pkg.sv`). In this tree the
-record queues and the header free lists are placed in macros, and the start,
-count and first-DW tables of `pza_ingress_store_end.sv` are still in flops.
-The ingress has not been synthesized again since the change.
+The ingress has 416 macros. Its record queues and header free lists are placed
+in register-file macros through `FLOP_BITS` of `pza_ram_2p`, which the ingress
+sets to 512 bits (`TABLE_FLOP_BITS` in `pza_ingress_pkg.sv`), although each
+bank's slice of a table is under the 4,096 bits that the flow allows in flops.
+In an earlier tree, with these tables in flops, the ingress had 969,843 cells.
 
 ## Known issues
 
