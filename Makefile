@@ -718,6 +718,8 @@ GATE_NETLIST.synth = 1_2_yosys.v
 GATE_NETLIST.route = 5_route.v
 GATE_DESIGN ?= pza_egress
 GATE_BENCH = syn/$(GATE_DESIGN)_gate_tb.sv
+
+# Add the unit package that a bench imports
 GATE_PACKAGES.pza_mgmt_counters = rtl/mgmt/pza_mgmt_pkg.sv
 GATE_PACKAGES = rtl/pza_pkg.sv $(GATE_PACKAGES.$(GATE_DESIGN))
 GATE_RUN = $(BUILD)/gate/$(GATE_DESIGN)_slot$(SLOT)_$(GATE_STAGE)

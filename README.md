@@ -353,7 +353,7 @@ from the synthesis step of `make pnr` for a module.
 | `pza_sched` | 50,871 | `pza_sched_egress` per egress (4,992 cells at egress 0, and 5,624 at egress 5 in an earlier synthesis) |
 | `pza_xbar` | 146,790 | `pza_xbar_output` per egress (11,523 cells at slot 5) |
 | `pza_link` (slot 0) | 243,013 | its modules |
-| `pza_hotplug` | 438,969 | its modules, for example `pza_hotplug_port` (213 cells) |
+| `pza_hotplug` | 443,934 | its modules, for example `pza_hotplug_port` (213 cells) and `pza_hotplug_pick` (3,231 cells) |
 | `pza_ingress` (slot 0) | 515,429 | its modules |
 | `pza_top` | | unit by unit |
 
