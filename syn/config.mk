@@ -77,6 +77,11 @@ export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/time_resets.tcl
 # route has no overflow at 18% usage. Timing is repaired after the clock tree.
 export SKIP_INCREMENTAL_REPAIR ?= 1
 
+# Repair hold after the clock tree to 20 ps rather than 0 ps. The extracted
+# wires of the routed layout took up to 6.6 ps back from outputs that the
+# repair had left at 0 ps under estimated wires.
+export HOLD_SLACK_MARGIN ?= 20
+
 # Give the receive alignment a larger die, because its 2,315 pins need a
 # perimeter of 222 um at two tracks apart and 40% utilization gives 174 um
 ifeq ($(DESIGN),pza_rx_align)

@@ -372,6 +372,7 @@ The results of the layout runs made so far are listed below.
 | `pza_cfg_bridge` port 1, earlier run, 0 ps minimum delays | 3,435 | 43% placed | no, stopped in the clock tree step | not run | not run | not timed | -93.3 ps after 973 hold buffers, at the buffer limit | 4 min to the stop |
 | `pza_rx_align`, `make pnr DESIGN=pza_rx_align SYN_CORES=2`, at 20% core utilization, with the link layer's port timing in the table | 4,297 | 21% placed, 26% after the clock tree | yes, every net | 0 after the sixth pass (1,267 after the first) | 56 | +184.1 ps / +294.9 ps (register to register +1,227.1 / +1,563.8 ps) | +63.4 ps / -2.0 ps | 13 min, 8.4 GB at peak in the checks |
 | `pza_rx_align`, the same command, first run under the half-cycle split | 4,297 | 21% placed, 26% after the clock tree | yes, every net | 0 after the sixth pass (1,343 after the first) | 66 | -268.0 ps / -127.1 ps (register to register +1,207.5 / +1,562.8 ps) | +65.0 ps / -4.9 ps | 35 min, 8.4 GB at peak in the checks |
+| `pza_hotplug_port`, `make pnr DESIGN=pza_hotplug_port SYN_CORES=1 HOLD_SLACK_MARGIN=20` | 213 | 46% placed, 60% after the clock tree | yes, every net | 0 after the second pass (57 after the first) | 1 | -83.3 ps / -38.8 ps (register to register +1,473.3 / +1,694.5 ps) | +61.7 ps / +10.6 ps | 2 min |
 | `pza_hotplug_port`, `make pnr DESIGN=pza_hotplug_port SYN_CORES=2` | 213 | 46% placed, 57% after the clock tree | yes, every net | 0 after the second pass (76 after the first) | 0 | -83.1 ps / -38.8 ps (register to register +1,496.1 / +1,705.4 ps) | +61.5 ps / -6.6 ps | 4 min |
 | `pza_mgmt_counters`, `make pnr DESIGN=pza_mgmt_counters SYN_CORES=2` | 5,278 | 42% placed, 44% after the clock tree | yes, every net | 0 after the fourth pass (1,307 after the first) | 40 | -495.6 ps / -252.4 ps (register to register +1,093.9 / +1,524.7 ps) | +80.4 ps / -6.3 ps | 28 min, 5.9 GB at peak |
 
@@ -462,8 +463,12 @@ tree finds these outputs at or just above 0 ps under estimated wires (on the
 hot-plug port after 56 hold buffers), and the wires extracted from the routed
 layout then take a few picoseconds back. The output hold failures of the
 configuration bridge and the scheduler module are of the same size and likely
-have the same cause. A hold margin for that repair (`HOLD_SLACK_MARGIN` of the
-flow) has not been tried yet.
+have the same cause. With a hold margin of 20 ps for that repair
+(`HOLD_SLACK_MARGIN`), the second run of the hot-plug port needs 91 hold
+buffers instead of 56 and meets hold by 10.6 ps at BC, so `syn/config.mk` now
+sets that margin for every layout. Its setup still fails on the same input to
+output path, and its rule check found one corner spacing marker on a tile edge.
+The other blocks have not been laid out again with the margin.
 
 The egress at slot 5 did not finish detailed route before the padding. In the
 last run without it the first pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
