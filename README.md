@@ -304,7 +304,7 @@ Layout runs from the same configuration (`syn/config.mk`) and constraints
 (`syn/pza.sdc`) as synthesis. `make pnr` takes one unit, or one module of a
 unit, through floorplan, placement, clock tree, global and detailed route with
 the stock OpenROAD flow. Setup and hold are repaired at both corners after the
-clock tree. The repair after global route is skipped
+clock tree, hold to a margin of 20 ps. The repair after global route is skipped
 (`SKIP_INCREMENTAL_REPAIR`), because its incremental reroute stopped at a
 congestion error (GRT-0232) on the egress at slot 5 although the first global
 route of that block has no overflow at 18% usage. Every cell is placed with
@@ -532,8 +532,9 @@ with a bench of its own in `syn/`. The benches of the receive alignment
 (`pza_hotplug_port_gate_tb.sv`) and the port counters
 (`pza_mgmt_counters_gate_tb.sv`, which reads every counter word) pass on the
 synthesized netlists and on the routed netlists of the runs above
-(`GATE_STAGE=route`). The egress bench passes on the synthesized slot 0
-netlist as well.
+(`GATE_STAGE=route`). The bench of the tracker picker
+(`pza_hotplug_pick_gate_tb.sv`) passes on its synthesized netlist, and the
+egress bench passes on the synthesized slot 0 netlist as well.
 
 ## Size
 
