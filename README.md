@@ -362,7 +362,7 @@ The results of the layout runs made so far are listed below.
 | Block and command | Cells | Utilization | Routed | Router violations | Rule check | Setup slack WC / BC | Hold slack WC / BC | Run time |
 |---|---|---|---|---|---|---|---|---|
 | `pza_egress` slot 5, `make pnr DESIGN=pza_egress SLOT=5`, with padding and the insertion delay in the port delays | 19,271 | 42% placed, 44% after the clock tree | yes, every net | 0 after the fifth pass (5,024, 738, 625 and 13 after the first four), 6.2 GB at peak | not run, the checks were killed for memory above 12.6 GB in the rule check | not timed | not timed | 98 min to the end of detailed route |
-| `pza_egress` slot 5, the same command, earlier run with padding | 19,297 | 42% placed, 44% after the clock tree | no, stopped at the end of its session in the third detailed-route pass | 591 at 80% of the third pass (5,248 and 871 after the first two) | not run | not timed | not timed | 70 min to the stop |
+| `pza_egress` slot 5, the same command, earlier run with padding | 19,297 | 42% placed, 44% after the clock tree | no, stopped for time in the third detailed-route pass | 591 at 80% of the third pass (5,248 and 871 after the first two) | not run | not timed | not timed | 70 min to the stop |
 | `pza_egress` slot 5, `SYN_CORES=4 make pnr DESIGN=pza_egress SLOT=5`, without padding | 19,271 | 41% placed, 48% after the clock tree | no, killed for memory in the fourth detailed-route pass | 512 at 30% of the fourth pass (5,962, 967 and 682 after the first three) | not run | not timed | not timed | 105 min to the stop |
 | `pza_egress` slot 5, earlier run, without padding | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
 | `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0 SYN_CORES=2` | 4,992 | 42% placed, 47% after the clock tree | yes, every net | 0 after the fourth pass (1,201 after the first) | 63 | -632.8 ps / -300.9 ps (register to register +393.0 / +1,201.6 ps) | +10.2 ps / -15.7 ps | 54 min |
