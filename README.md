@@ -375,6 +375,7 @@ The results of the layout runs made so far are listed below.
 | `pza_hotplug_port`, `make pnr DESIGN=pza_hotplug_port SYN_CORES=1 HOLD_SLACK_MARGIN=20` | 213 | 46% placed, 60% after the clock tree | yes, every net | 0 after the second pass (57 after the first) | 1 | -83.3 ps / -38.8 ps (register to register +1,473.3 / +1,694.5 ps) | +61.7 ps / +10.6 ps | 2 min |
 | `pza_hotplug_port`, `make pnr DESIGN=pza_hotplug_port SYN_CORES=2` | 213 | 46% placed, 57% after the clock tree | yes, every net | 0 after the second pass (76 after the first) | 0 | -83.1 ps / -38.8 ps (register to register +1,496.1 / +1,705.4 ps) | +61.5 ps / -6.6 ps | 4 min |
 | `pza_mgmt_counters`, `make pnr DESIGN=pza_mgmt_counters SYN_CORES=2` | 5,278 | 42% placed, 44% after the clock tree | yes, every net | 0 after the fourth pass (1,307 after the first) | 40 | -495.6 ps / -252.4 ps (register to register +1,093.9 / +1,524.7 ps) | +80.4 ps / -6.3 ps | 28 min, 5.9 GB at peak |
+| `pza_hotplug_pick`, `make pnr DESIGN=pza_hotplug_pick SYN_CORES=2`, hold repaired to 0 ps | 3,231 | 42% placed, 43% after the clock tree | yes, every net | 0 after the fifth pass (770 after the first) | 44 | -88.8 ps / -43.2 ps (register to register +984.3 / +1,472.5 ps) | +99.2 ps / -1.1 ps | 6 min |
 
 In its earlier run, the scheduler module of egress 0 (`pza_sched_egress`)
 routed every net, and the router ended its fifth pass with no violation after
@@ -453,7 +454,13 @@ so the path fits inside the unit, but the half-cycle split of a module without
 a budget leaves it no time. Hold fails by 6.3 ps at BC from registers to
 `read_low`.
 
-The hold failures at BC of these three blocks come from the constraints. Every
+The tracker picker (`pza_hotplug_pick`) routes every net with no router
+violation after the fifth pass, and the rule check reports 44 markers (35
+end-of-line keep-out), 34 of them within 30 nm of a tile edge. Setup fails by
+88.8 ps at WC from `pick_enable` straight to `pick_valid`, an input to output
+path under the half-cycle split, and hold by 1.1 ps at BC at `pick_index`.
+
+The hold failures at BC of these four blocks come from the constraints. Every
 port delay carries the 150 ps insertion delay of a unit's clock tree at both
 corners, but a block laid out alone builds a much shorter tree, 79 ps at BC on
 the receive alignment, 64 ps on the counters and 43 ps on the hot-plug port. A
@@ -468,7 +475,8 @@ have the same cause. With a hold margin of 20 ps for that repair
 buffers instead of 56 and meets hold by 10.6 ps at BC, so `syn/config.mk` now
 sets that margin for every layout. Its setup still fails on the same input to
 output path, and its rule check found one corner spacing marker on a tile edge.
-The other blocks have not been laid out again with the margin.
+The tracker picker and the other blocks have not been laid out with the
+margin.
 
 The egress at slot 5 did not finish detailed route before the padding. In the
 last run without it the first pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
@@ -532,9 +540,9 @@ with a bench of its own in `syn/`. The benches of the receive alignment
 (`pza_hotplug_port_gate_tb.sv`) and the port counters
 (`pza_mgmt_counters_gate_tb.sv`, which reads every counter word) pass on the
 synthesized netlists and on the routed netlists of the runs above
-(`GATE_STAGE=route`). The bench of the tracker picker
-(`pza_hotplug_pick_gate_tb.sv`) passes on its synthesized netlist, and the
-egress bench passes on the synthesized slot 0 netlist as well.
+(`GATE_STAGE=route`), and so does the bench of the tracker picker
+(`pza_hotplug_pick_gate_tb.sv`). The egress bench passes on the synthesized
+slot 0 netlist as well.
 
 ## Size
 
