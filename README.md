@@ -376,6 +376,7 @@ The results of the layout runs made so far are listed below.
 | `pza_hotplug_port`, `make pnr DESIGN=pza_hotplug_port SYN_CORES=2` | 213 | 46% placed, 57% after the clock tree | yes, every net | 0 after the second pass (76 after the first) | 0 | -83.1 ps / -38.8 ps (register to register +1,496.1 / +1,705.4 ps) | +61.5 ps / -6.6 ps | 4 min |
 | `pza_mgmt_counters`, `make pnr DESIGN=pza_mgmt_counters SYN_CORES=2` | 5,278 | 42% placed, 44% after the clock tree | yes, every net | 0 after the fourth pass (1,307 after the first) | 40 | -495.6 ps / -252.4 ps (register to register +1,093.9 / +1,524.7 ps) | +80.4 ps / -6.3 ps | 28 min, 5.9 GB at peak |
 | `pza_hotplug_pick`, `make pnr DESIGN=pza_hotplug_pick SYN_CORES=2`, hold repaired to 0 ps | 3,231 | 42% placed, 43% after the clock tree | yes, every net | 0 after the fifth pass (770 after the first) | 44 | -88.8 ps / -43.2 ps (register to register +984.3 / +1,472.5 ps) | +99.2 ps / -1.1 ps | 6 min |
+| `pza_cfg_aer` port 0, `make pnr DESIGN=pza_cfg_aer SYN_CORES=2`, hold repaired to 20 ps | 1,155 | 44% placed, 51% after the clock tree | yes, every net | 0 after the fourth pass (406 after the first) | 18 | -298.3 ps / -142.6 ps (register to register +1,167.4 / +1,555.9 ps) | +69.2 ps / +7.3 ps | 4 min |
 
 In its earlier run, the scheduler module of egress 0 (`pza_sched_egress`)
 routed every net, and the router ended its fifth pass with no violation after
@@ -460,7 +461,14 @@ end-of-line keep-out), 34 of them within 30 nm of a tile edge. Setup fails by
 88.8 ps at WC from `pick_enable` straight to `pick_valid`, an input to output
 path under the half-cycle split, and hold by 1.1 ps at BC at `pick_index`.
 
-The hold failures at BC of these four blocks come from the constraints. Every
+The AER block of port 0 (`pza_cfg_aer`), laid out with the 20 ps hold margin,
+meets hold at both corners after 134 hold buffers. It routes every net with no
+router violation after the fourth pass, and the rule check reports 18 markers,
+15 of them within 30 nm of a tile edge. Setup fails by 298.3 ps at WC from
+`bridge_aer_read_index` straight to `aer_bridge_read_data`, the register read
+of the block, under the half-cycle split. It has no gate-level bench yet.
+
+The hold failures at BC of the first four blocks come from the constraints. Every
 port delay carries the 150 ps insertion delay of a unit's clock tree at both
 corners, but a block laid out alone builds a much shorter tree, 79 ps at BC on
 the receive alignment, 64 ps on the counters and 43 ps on the hot-plug port. A
