@@ -468,13 +468,13 @@ router violation after the fourth pass, and the rule check reports 18 markers,
 `bridge_aer_read_index` straight to `aer_bridge_read_data`, the register read
 of the block, under the half-cycle split. It has no gate-level bench yet.
 
-The hold failures at BC of the first four blocks come from the constraints. Every
-port delay carries the 150 ps insertion delay of a unit's clock tree at both
+The hold failures at BC of the first four blocks come from the constraints.
+Every port delay carries the 150 ps insertion delay of a unit's clock tree at both
 corners, but a block laid out alone builds a much shorter tree, 79 ps at BC on
 the receive alignment, 64 ps on the counters and 43 ps on the hot-plug port. A
 register that drives an output through the port buffer alone then reaches the
-output just before the 150 ps at which the neighbor is taken to capture it. The hold repair after the clock
-tree finds these outputs at or just above 0 ps under estimated wires (on the
+output just before the 150 ps at which the neighbor is taken to capture it.
+The hold repair after the clock tree finds these outputs at or just above 0 ps under estimated wires (on the
 hot-plug port after 56 hold buffers), and the wires extracted from the routed
 layout then take a few picoseconds back. The output hold failures of the
 configuration bridge and the scheduler module are of the same size and likely
@@ -483,8 +483,8 @@ have the same cause. With a hold margin of 20 ps for that repair
 buffers instead of 56 and meets hold by 10.6 ps at BC, so `syn/config.mk` now
 sets that margin for every layout. Its setup still fails on the same input to
 output path, and its rule check found one corner spacing marker on a tile edge.
-The tracker picker and the other blocks have not been laid out with the
-margin.
+Apart from the AER block, the other blocks have not been laid out again with
+the margin.
 
 The egress at slot 5 did not finish detailed route before the padding. In the
 last run without it the first pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
