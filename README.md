@@ -232,7 +232,8 @@ under `build/syn` into the table, and `make synth-sta DESIGN=<unit>` times an
 existing netlist again against it. The port timing is read from a single timing
 update in which every input bus is launched from a virtual clock of its own,
 so the arrival from each bus and from the registers stays apart at every
-output. It takes 22 s on the ordering queue and 73 s on the crossbar.
+output. It takes 6 s on the ordering queue and 100 s on the crossbar. The
+timing script prints each of its steps with the seconds since it started.
 
 The whole-switch figure is the lower of two figures. The first is the worst
 register-to-register slack inside any unit, from that unit's own run. The
@@ -246,47 +247,70 @@ register.
 
 | Figure | Setup, WC | Hold, BC | Make target |
 |---|---|---|---|
-| Worst path between the timed units | +1.8 ps, into `sched_queue_accept` of the ordering queue | +38.5 ps, into `hp_attention_button` of the hot-plug unit | `BUDGET_PARTIAL=1 make budget` |
-| Worst path inside a timed unit | +90.9 ps, register to register in `pza_queue` | +23.9 ps, all paths of `pza_xbar` | `make synth DESIGN=<unit>` |
-| Whole switch, timed units only | +1.8 ps | +23.9 ps | both of the above |
+| Worst path between the timed units | -792.4 ps, into `queue_ingress_xfer_desc` of the ingress | +38.5 ps, into `phy_link_rate` of the link layer | `BUDGET_PARTIAL=1 make budget` |
+| Worst path inside a timed unit | -1,474.7 ps, register to register in `pza_ingress` | +7.3 ps, all paths of `pza_ingress` | `make synth-sta DESIGN=<unit>` |
+| Whole switch, timed units only | -1,474.7 ps | +7.3 ps | both of the above |
 
-The table was built from the runs of the ordering queue (slot 0), the
-scheduler, the crossbar, the management unit, the hot-plug unit and the egress
-(slot 0). The ingress, link layer, receive alignment, configuration and bank
-pool were not timed in this tree, so the ports that face them keep the
-half-cycle split, and the whole-switch figure covers only the paths inside the
-six timed units and between them. It is not yet a figure for the whole switch.
+The table was built from the runs of ten units: the ingress, ordering queue,
+egress and link layer at slot 0, the scheduler, crossbar, management unit,
+hot-plug unit, configuration unit and receive alignment. The bank pool has no
+port timing, so the ports that face it keep the half-cycle split, and the
+whole-switch figure covers only the paths inside the ten units and between
+them.
+
+The figures of the ingress, crossbar, egress, ordering queue and link layer
+were measured before the latest changes to the ingress reader, the crossbar,
+the egress, the queue and the link layer, and you must run them again on the
+changed RTL.
+
+Every unit below was synthesized with `make synth DESIGN=<unit>`, and the ten
+timed units were then timed again against the table with
+`make synth-sta DESIGN=<unit>`.
 
 | Unit | Cells | Register to register, WC | All paths, WC | Hold, BC | Run |
 |---|---|---|---|---|---|
-| `pza_queue` (slot 0) | 84,247 | +90.9 ps | -231.1 ps | +33.9 ps | `make synth-sta DESIGN=pza_queue`, against the table above |
-| `pza_sched` | 52,035 | +154.5 ps | +1.8 ps | +30.8 ps | `make synth-sta DESIGN=pza_sched`, against the table above |
-| `pza_egress` (slot 0) | 38,728 | +586.5 ps | -293.8 ps | +37.3 ps | `make synth-sta DESIGN=pza_egress`, against the table above |
-| `pza_xbar` | 149,090 | +408.3 ps | +27.3 ps | +23.9 ps | `make synth DESIGN=pza_xbar`, half-cycle split |
-| `pza_mgmt` | 50,011 | +1,068.2 ps | +662.9 ps | +30.8 ps | `make synth DESIGN=pza_mgmt`, half-cycle split |
-| `pza_hotplug` | 443,934 | +355.2 ps | +355.2 ps | +30.8 ps | `make synth DESIGN=pza_hotplug`, half-cycle split |
-| `pza_ingress` (slot 0) | 969,843 | -195 ps | -1,053 ps | -9 ps | `make synth DESIGN=pza_ingress`, earlier tree, half-cycle split |
-| `pza_link` (slot 0) | 238,167 | +222 ps | -25 ps | -9 ps | `make synth DESIGN=pza_link`, earlier tree and constraints |
-| `pza_bank_pool` | 278,349 | | | | `make synth DESIGN=pza_bank_pool`, synthesized, timing not finished in this round |
-| `pza_cfg` | 37,726 | +1,010 ps | -180 ps | -9 ps | `make synth DESIGN=pza_cfg`, earlier tree and table |
-| `pza_rx_align` | 4,297 | +1,381 ps | +210 ps | +47 ps | `make synth-sta DESIGN=pza_rx_align`, earlier tree and table |
+| `pza_ingress` (slot 0) | 515,429 | -1,474.7 ps | -1,474.7 ps | +7.3 ps | against the table above |
+| `pza_queue` (slot 0) | 84,247 | +90.9 ps | -792.4 ps | +33.9 ps | against the table above |
+| `pza_sched` | 52,035 | +154.5 ps | +1.8 ps | +30.8 ps | against the table above |
+| `pza_egress` (slot 0) | 39,678 | +618.3 ps | +36.1 ps | +37.8 ps | against the table above |
+| `pza_xbar` | 149,090 | +408.3 ps | +97.4 ps | +23.9 ps | against the table above |
+| `pza_mgmt` | 50,011 | +1,068.2 ps | +698.5 ps | +30.8 ps | against the table above |
+| `pza_hotplug` | 443,934 | +355.2 ps | +36.1 ps | +30.8 ps | against the table above |
+| `pza_link` (slot 0) | 238,551 | +152.7 ps | -24.9 ps | +30.8 ps | against the table above |
+| `pza_cfg` | 37,726 | +1,009.9 ps | +564.5 ps | +35.9 ps | against the table above |
+| `pza_rx_align` | 4,297 | +1,381.0 ps | +798.4 ps | +41.2 ps | against the table above |
+| `pza_bank_pool` | 278,349 | | | | synthesized, timing stopped while OpenSTA seeded the input arrivals (see below) |
 
-The crossbar, management and hot-plug rows were timed before the table held
-any of their neighbors. The rows marked as from an earlier tree were not run
-again and are not part of the whole-switch figure. Their port timing is not
-in the table either, so `syn/budget.txt` no longer has rows for the
-configuration unit, the link layer and the receive alignment.
+With the link layer, configuration unit and receive alignment in the table,
+the failing paths of the egress (from `link_egress_fc_limit` and
+`link_dl_state`), the configuration unit (from `hotplug_cfg_upstream_reset`
+straight to `cfg_ingress_ready`) and the receive alignment (from
+`link_align_valid` straight to `align_ingress_end_good`) all meet timing. Each
+of them failed under the half-cycle split, by 260.2 ps, 180.3 ps and 285.1 ps.
 
-Every failing path of the timed units starts or ends at a port that faces an
-untimed unit. The worst ordering queue path runs straight from
-`ingress_queue_desc` to `queue_ingress_ready`, with both ends on the
-half-cycle split toward the ingress. The worst egress path runs from
-`link_egress_fc_limit` of the link layer into the read pointer of the ordering
-buffer (`u_order/read_pointer_q`). The scheduler meets timing on all paths, and
-its worst path is its accept output into the ordering queue. The ordering
-queue input from that accept, which failed by 711 ps under the half-cycle
-split, now meets timing by 1.8 ps against the 221 ps arrival of
-`sched_queue_accept`.
+Three units still fail, and each failure must be fixed in the RTL:
+
+- The ingress fails by 1,474.7 ps at WC inside its reader, from
+  `u_reader/walk_fetch_q[1]` to `u_reader/u_fetch/row_stage_index_q[3]`, and
+  the same start point fails by 1,299.3 ps into the read address of the link
+  table macros of `u_reader/u_fetch`. The worst register paths of `u_check`
+  and `u_store` fail by 123.3 ps and 62.4 ps.
+- The ordering queue and the ingress fail together by 792.4 ps at WC on a
+  round trip between the two units. The path starts at
+  `u_transfer_fifo/read_pointer_q[0]` of the queue, leaves on
+  `queue_ingress_xfer_desc`, runs straight through the ingress to
+  `ingress_queue_xfer_lead` (645.9 ps) and comes back into the queue.
+- The link layer fails by 24.9 ps at WC from the register `u_tx/back_result_q`
+  to the replay buffer request `link_replay_mem_req`, an output toward the bank
+  pool, which keeps the half-cycle split. Its worst register path runs inside
+  the flow control block, from `u_fc/dllp_body[25]` to `u_fc/dllp_body[53]`
+  (+152.7 ps).
+
+The scheduler meets timing on all paths, and its worst path is its accept
+output into the ordering queue, which the queue meets by 1.8 ps against the
+221 ps arrival of `sched_queue_accept`. The ingress is smaller than in the
+earlier tree (515,429 cells against 969,843), because its record queues and
+header free lists are now in register-file macros.
 
 The address of every descriptor and link RAM macro of the ordering queue is
 driven by one small gate across a module boundary, because synthesis does not
@@ -298,13 +322,25 @@ RAM. Before the shown source of each egress was kept one-hot as well, that
 path ran through a chain of nine buffers on the encoded source and failed by
 107 ps.
 
+The timing run of the bank pool does not finish. Its netlist has 95,472 input
+bits (85,896 of them in `slot_rx_req`), and OpenSTA gives every input pin an
+input delay of its own. The tag of each arrival names that input delay, but
+the hash of the tag leaves it out, so the tags of all input pins land in one
+bucket of the tag table and seeding the input arrivals takes time that grows
+with the square of the input bits. A stack sample of the run stopped after
+nine minutes was still in that seeding (`Search::inputDelayTag` and
+`Tag::cmp`), before the first slack was known. The crossbar, with about a
+tenth of the input bits, is timed in minutes. To time the bank pool, you must
+give input delays to a part of its input bits at a time and merge the
+results, which the timing script of `make synth` does not do yet.
+
 ### Layout
 
 Layout runs from the same configuration (`syn/config.mk`) and constraints
 (`syn/pza.sdc`) as synthesis. `make pnr` takes one unit, or one module of a
 unit, through floorplan, placement, clock tree, global and detailed route with
 the stock OpenROAD flow. Setup and hold are repaired at both corners after the
-clock tree. The repair after global route is skipped
+clock tree, hold to a margin of 20 ps. The repair after global route is skipped
 (`SKIP_INCREMENTAL_REPAIR`), because its incremental reroute stopped at a
 congestion error (GRT-0232) on the egress at slot 5 although the first global
 route of that block has no overflow at 18% usage. Every cell is placed with
@@ -344,16 +380,17 @@ from the synthesis step of `make pnr` for a module.
 
 | Block | Cells after synthesis | Laid out as |
 |---|---|---|
+| `pza_rx_align` | 4,297 | whole, at 20% core utilization for its 2,315 pins |
 | `pza_egress` (slot 5) | 19,286 | whole |
+| `pza_cfg` | 37,726 | whole (not run yet), or its modules, for example `pza_cfg_bridge` (3,435 cells at port 0) |
 | `pza_egress` (slot 0) | 39,452 | whole |
-| `pza_cfg` | 40,223 | its modules, for example `pza_cfg_bridge` (3,435 cells at port 0) |
-| `pza_mgmt` | 49,382 | its modules, and `pza_mgmt_regs` (50,393 cells) is still too large |
+| `pza_mgmt` | 49,382 | its modules, for example `pza_mgmt_counters` of one port, and `pza_mgmt_regs` (50,393 cells) is still too large |
 | `pza_queue` (slot 0) | 50,433 | its modules, and at slot 5 the whole unit (45,765 cells) is still too large |
 | `pza_sched` | 50,871 | `pza_sched_egress` per egress (4,992 cells at egress 0, and 5,624 at egress 5 in an earlier synthesis) |
 | `pza_xbar` | 146,790 | `pza_xbar_output` per egress (11,523 cells at slot 5) |
 | `pza_link` (slot 0) | 243,013 | its modules |
-| `pza_hotplug` | 438,969 | its modules |
-| `pza_ingress` (slot 0) | 969,019 | its modules |
+| `pza_hotplug` | 443,934 | its modules, for example `pza_hotplug_port` (213 cells) and `pza_hotplug_pick` (3,231 cells) |
+| `pza_ingress` (slot 0) | 515,429 | its modules |
 | `pza_top` | | unit by unit |
 
 The results of the layout runs made so far are listed below.
@@ -361,7 +398,7 @@ The results of the layout runs made so far are listed below.
 | Block and command | Cells | Utilization | Routed | Router violations | Rule check | Setup slack WC / BC | Hold slack WC / BC | Run time |
 |---|---|---|---|---|---|---|---|---|
 | `pza_egress` slot 5, `make pnr DESIGN=pza_egress SLOT=5`, with padding and the insertion delay in the port delays | 19,271 | 42% placed, 44% after the clock tree | yes, every net | 0 after the fifth pass (5,024, 738, 625 and 13 after the first four), 6.2 GB at peak | not run, the checks were killed for memory above 12.6 GB in the rule check | not timed | not timed | 98 min to the end of detailed route |
-| `pza_egress` slot 5, the same command, earlier run with padding | 19,297 | 42% placed, 44% after the clock tree | no, stopped at the end of its session in the third detailed-route pass | 591 at 80% of the third pass (5,248 and 871 after the first two) | not run | not timed | not timed | 70 min to the stop |
+| `pza_egress` slot 5, the same command, earlier run with padding | 19,297 | 42% placed, 44% after the clock tree | no, stopped for time in the third detailed-route pass | 591 at 80% of the third pass (5,248 and 871 after the first two) | not run | not timed | not timed | 70 min to the stop |
 | `pza_egress` slot 5, `SYN_CORES=4 make pnr DESIGN=pza_egress SLOT=5`, without padding | 19,271 | 41% placed, 48% after the clock tree | no, killed for memory in the fourth detailed-route pass | 512 at 30% of the fourth pass (5,962, 967 and 682 after the first three) | not run | not timed | not timed | 105 min to the stop |
 | `pza_egress` slot 5, earlier run, without padding | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
 | `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0 SYN_CORES=2` | 4,992 | 42% placed, 47% after the clock tree | yes, every net | 0 after the fourth pass (1,201 after the first) | 63 | -632.8 ps / -300.9 ps (register to register +393.0 / +1,201.6 ps) | +10.2 ps / -15.7 ps | 54 min |
@@ -369,6 +406,13 @@ The results of the layout runs made so far are listed below.
 | `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2` | 3,706 | 45% placed, 47% after the clock tree | yes, every net | 0 after the fourth pass (951 after the first) | 34 (37 and 2 under gcell grids of 542 and 599 nm, none at the same place) | -437.0 ps / -213.4 ps (register to register +1,071.9 / +1,499.0 ps) | +51.2 ps / -14.8 ps | 31 min, and 7.5 min for the checks |
 | `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2`, with the insertion delay in the port delays | 3,706 | 43% placed, 47% after the clock tree | yes, every net | 0 | 33 | -434.9 ps / -211.7 ps (register to register +1,068.5 / +1,493.7 ps) | +9.8 ps / -14.9 ps | 34 min |
 | `pza_cfg_bridge` port 1, earlier run, 0 ps minimum delays | 3,435 | 43% placed | no, stopped in the clock tree step | not run | not run | not timed | -93.3 ps after 973 hold buffers, at the buffer limit | 4 min to the stop |
+| `pza_rx_align`, `make pnr DESIGN=pza_rx_align SYN_CORES=2`, at 20% core utilization, with the link layer's port timing in the table | 4,297 | 21% placed, 26% after the clock tree | yes, every net | 0 after the sixth pass (1,267 after the first) | 56 | +184.1 ps / +294.9 ps (register to register +1,227.1 / +1,563.8 ps) | +63.4 ps / -2.0 ps | 13 min, 8.4 GB at peak in the checks |
+| `pza_rx_align`, the same command, first run under the half-cycle split | 4,297 | 21% placed, 26% after the clock tree | yes, every net | 0 after the sixth pass (1,343 after the first) | 66 | -268.0 ps / -127.1 ps (register to register +1,207.5 / +1,562.8 ps) | +65.0 ps / -4.9 ps | 35 min, 8.4 GB at peak in the checks |
+| `pza_hotplug_port`, `make pnr DESIGN=pza_hotplug_port SYN_CORES=1 HOLD_SLACK_MARGIN=20` | 213 | 46% placed, 60% after the clock tree | yes, every net | 0 after the second pass (57 after the first) | 1 | -83.3 ps / -38.8 ps (register to register +1,473.3 / +1,694.5 ps) | +61.7 ps / +10.6 ps | 2 min |
+| `pza_hotplug_port`, `make pnr DESIGN=pza_hotplug_port SYN_CORES=2` | 213 | 46% placed, 57% after the clock tree | yes, every net | 0 after the second pass (76 after the first) | 0 | -83.1 ps / -38.8 ps (register to register +1,496.1 / +1,705.4 ps) | +61.5 ps / -6.6 ps | 4 min |
+| `pza_mgmt_counters`, `make pnr DESIGN=pza_mgmt_counters SYN_CORES=2` | 5,278 | 42% placed, 44% after the clock tree | yes, every net | 0 after the fourth pass (1,307 after the first) | 40 | -495.6 ps / -252.4 ps (register to register +1,093.9 / +1,524.7 ps) | +80.4 ps / -6.3 ps | 28 min, 5.9 GB at peak |
+| `pza_hotplug_pick`, `make pnr DESIGN=pza_hotplug_pick SYN_CORES=2`, hold repaired to 0 ps | 3,231 | 42% placed, 43% after the clock tree | yes, every net | 0 after the fifth pass (770 after the first) | 44 | -88.8 ps / -43.2 ps (register to register +984.3 / +1,472.5 ps) | +99.2 ps / -1.1 ps | 6 min |
+| `pza_cfg_aer` port 0, `make pnr DESIGN=pza_cfg_aer SYN_CORES=2`, hold repaired to 20 ps | 1,155 | 44% placed, 51% after the clock tree | yes, every net | 0 after the fourth pass (406 after the first) | 18 | -298.3 ps / -142.6 ps (register to register +1,167.4 / +1,555.9 ps) | +69.2 ps / +7.3 ps | 4 min |
 
 In its earlier run, the scheduler module of egress 0 (`pza_sched_egress`)
 routed every net, and the router ended its fifth pass with no violation after
@@ -410,6 +454,73 @@ found 33 markers on that layout, and its worst setup slack is -434.9 ps at WC, f
 `request_bridge_read_index` straight to `bridge_request_read_data`, an input to
 output path under the half-cycle split of a module without a budget. Hold
 fails by 14.9 ps at BC.
+
+The receive alignment has 2,315 pins and only 4,297 cells. At 40% core
+utilization its die has a perimeter of 174 um, and the pin placer needs 222 um
+to keep two tracks between pins, so `syn/config.mk` places this block at 20%.
+The buffers of the pins take most of the growth to 26% after the clock tree.
+The block routes every net with no router violation after the sixth pass. The
+rule check reports 66 markers (45 end-of-line keep-out, 13 metal spacing, 4
+corner spacing and 4 end-of-line spacing), and 57 of them lie within 30 nm of
+a tile edge of the checker, as on the configuration bridge. Setup fails by
+268.0 ps at WC from `link_align_valid` straight to `align_ingress_end_good`.
+The alignment looks one DW into the incoming beat to place the end of the held
+beat, so this path is combinational by design, and the half-cycle split of two
+neighbors without port timing leaves it no time. Hold fails by 4.9 ps at BC
+from the `align_ingress_data` registers to their outputs.
+
+The second run of the receive alignment was synthesized against the table with
+the link layer's port timing, which gives `link_align_valid` an arrival of
+137.3 ps at WC. It meets setup at both corners, by 184.1 ps at WC, and it
+routes every net with no router violation after the sixth pass. It still fails
+`make pnr` on 56 rule check markers (38 end-of-line keep-out, 46 of them within
+30 nm of a tile edge) and on hold by 2.0 ps at BC at the same outputs.
+
+The hot-plug port module (`pza_hotplug_port`) is the first block with no
+marker in the rule check, and it routes every net with no router violation
+after the second pass. It fails setup by 83.1 ps at WC from `tracker_empty`
+straight to the `quiet` bit of `status`, its one input to output path, and
+hold by 6.6 ps at BC from registers to its outputs.
+
+The counters of one port (`pza_mgmt_counters`) route every net with no router
+violation after the fourth pass, and the rule check reports 40 markers (29
+end-of-line keep-out), 33 of them within 30 nm of a tile edge. Setup fails by
+495.6 ps at WC from `read_word` straight to `read_low`, the read multiplexer of
+the counters. The whole management unit meets timing on all paths (+698.5 ps),
+so the path fits inside the unit, but the half-cycle split of a module without
+a budget leaves it no time. Hold fails by 6.3 ps at BC from registers to
+`read_low`.
+
+The tracker picker (`pza_hotplug_pick`) routes every net with no router
+violation after the fifth pass, and the rule check reports 44 markers (35
+end-of-line keep-out), 34 of them within 30 nm of a tile edge. Setup fails by
+88.8 ps at WC from `pick_enable` straight to `pick_valid`, an input to output
+path under the half-cycle split, and hold by 1.1 ps at BC at `pick_index`.
+
+The AER block of port 0 (`pza_cfg_aer`), laid out with the 20 ps hold margin,
+meets hold at both corners after 134 hold buffers. It routes every net with no
+router violation after the fourth pass, and the rule check reports 18 markers,
+15 of them within 30 nm of a tile edge. Setup fails by 298.3 ps at WC from
+`bridge_aer_read_index` straight to `aer_bridge_read_data`, the register read
+of the block, under the half-cycle split. It has no gate-level bench yet.
+
+The hold failures at BC of the first four blocks come from the constraints.
+Every port delay carries the 150 ps insertion delay of a unit's clock tree at both
+corners, but a block laid out alone builds a much shorter tree, 79 ps at BC on
+the receive alignment, 64 ps on the counters and 43 ps on the hot-plug port. A
+register that drives an output through the port buffer alone then reaches the
+output just before the 150 ps at which the neighbor is taken to capture it.
+The hold repair after the clock tree finds these outputs at or just above 0 ps under estimated wires (on the
+hot-plug port after 56 hold buffers), and the wires extracted from the routed
+layout then take a few picoseconds back. The output hold failures of the
+configuration bridge and the scheduler module are of the same size and likely
+have the same cause. With a hold margin of 20 ps for that repair
+(`HOLD_SLACK_MARGIN`), the second run of the hot-plug port needs 91 hold
+buffers instead of 56 and meets hold by 10.6 ps at BC, so `syn/config.mk` now
+sets that margin for every layout. Its setup still fails on the same input to
+output path, and its rule check found one corner spacing marker on a tile edge.
+Apart from the AER block, the other blocks have not been laid out again with
+the margin.
 
 The egress at slot 5 did not finish detailed route before the padding. In the
 last run without it the first pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
@@ -467,6 +578,16 @@ and 8 (504 and 472 bookings, no error). The checks that write that
 netlist were killed, so it was written from the routed database (`5_route.odb`)
 with the same `write_verilog` command.
 
+`make gate-reset GATE_DESIGN=<block>` runs the same check on another block
+with a bench of its own in `syn/`. The benches of the receive alignment
+(`pza_rx_align_gate_tb.sv`), the hot-plug port module
+(`pza_hotplug_port_gate_tb.sv`) and the port counters
+(`pza_mgmt_counters_gate_tb.sv`, which reads every counter word) pass on the
+synthesized netlists and on the routed netlists of the runs above
+(`GATE_STAGE=route`), and so does the bench of the tracker picker
+(`pza_hotplug_pick_gate_tb.sv`). The egress bench passes on the synthesized
+slot 0 netlist as well.
+
 ## Size
 
 Cells and flops after synthesis on ASAP7, each unit at its widest slot, come
@@ -476,24 +597,29 @@ three levels down from the synthesis statistics alone, run
 Flops are the DFF and SDF cells, and a RAM macro counts as one cell. A row
 marked 8x sums eight copies of one generate loop.
 
+The ingress, egress, ordering queue, crossbar and link layer rows were
+measured before the latest changes to those units.
+
 | Unit | Submodule | Cells | Flops |
 |---|---|---|---|
-| `pza_ingress` (slot 0) | whole unit | 969,843 | 126,878 |
-| | `u_store` | 416,654 | 67,623 |
-| | `u_store.u_end`, first-DW tables (8x) | 159,680 | 28,928 |
-| | `u_store.u_end`, start tables (8x) | 69,720 | 12,656 |
-| | `u_store.u_end`, granule count tables (8x) | 44,751 | 8,136 |
-| | `u_store`, header free lists (8x) | 39,592 | 6,872 |
+| `pza_ingress` (slot 0) | whole unit | 515,429 | 44,416 |
 | | `u_parse` | 227,675 | 16,635 |
-| | `u_check` | 181,713 | 30,581 |
-| | `u_check`, record queues (8x) | 155,164 | 28,024 |
-| | `u_reader` | 112,655 | 11,271 |
+| | `u_reader` | 116,987 | 12,780 |
+| | `u_reader.u_release` | 37,714 | 4,238 |
+| | `u_reader.u_output.u_rows` | 24,343 | 4,707 |
+| | `u_store` | 111,254 | 11,745 |
+| | `u_store.u_end`, its own logic | 38,964 | 4,399 |
+| | `u_store.u_payload` | 23,507 | 2,224 |
+| | `u_check` | 28,367 | 2,488 |
 | | `u_credit` | 7,339 | 734 |
-| `pza_link` (slot 0) | whole unit | 242,793 | 26,183 |
-| | `u_tx` | 140,595 | 12,689 |
-| | `u_rx` | 70,038 | 8,816 |
-| | `u_pack` | 25,356 | 4,270 |
-| | `u_fc` | 6,751 | 390 |
+| | logic of the unit itself | 23,807 | 34 |
+| `pza_link` (slot 0) | whole unit | 238,551 | 26,348 |
+| | `u_tx` | 135,605 | 12,689 |
+| | `u_rx` | 70,089 | 8,806 |
+| | `u_rx.u_dllp` | 14,834 | 1,271 |
+| | `u_pack` | 25,689 | 4,273 |
+| | `u_fc` | 6,755 | 382 |
+| | logic of the unit itself | 413 | 198 |
 | `pza_queue` (slot 0) | whole unit | 84,247 | 8,867 |
 | | `u_lists`, its own lists and broadcast ring | 45,918 | 5,737 |
 | | `u_lists`, descriptor and link RAM macros | 2,922 | 8 |
@@ -502,11 +628,12 @@ marked 8x sums eight copies of one generate loop.
 | | logic of the unit itself | 3,845 | 468 |
 | | `u_free_fifo` | 2,354 | 451 |
 | | `u_transfer_fifo` | 2,354 | 451 |
-| `pza_egress` (slot 0) | whole unit | 38,728 | 3,959 |
-| | `u_tx` | 26,279 | 2,103 |
+| `pza_egress` (slot 0) | whole unit | 39,678 | 3,959 |
+| | `u_tx` | 27,031 | 2,103 |
 | | `u_order` | 5,201 | 944 |
 | | `u_local` | 3,553 | 659 |
-| | `u_credit` | 3,168 | 214 |
+| | `u_credit` | 3,366 | 214 |
+| | logic of the unit itself | 527 | 39 |
 | `pza_mgmt` | whole unit | 50,011 | 7,740 |
 | | `u_regs.g_counters[*].u_counters` (9x) | 46,566 | 7,245 |
 | `pza_cfg` | whole unit | 37,726 | 6,595 |
@@ -549,15 +676,11 @@ through `FLOP_BITS`, three `fakeregfile_32x46` macros each, although each is
 only 3,584 bits. In flops they took 1,905,830 of the 2,183,699 cells of the
 unit.
 
-The ingress figures were taken with every table of the header banks in flops.
-Each bank's slice of a table is under the 4,096 bits that the flow allows in
-flops, so the RAM wrapper kept it there, and the eight copies of five tables
-made up 469,000 of the 970,000 cells. A table of this kind can be placed in
-register-file macros through `FLOP_BITS` of `pza_ram_2p`, which the ingress
-sets to 512 bits (`TABLE_FLOP_BITS` in `pza_ingress_pkg.sv`). In this tree the
-record queues and the header free lists are placed in macros, and the start,
-count and first-DW tables of `pza_ingress_store_end.sv` are still in flops.
-The ingress has not been synthesized again since the change.
+The ingress has 416 macros. Its record queues and header free lists are placed
+in register-file macros through `FLOP_BITS` of `pza_ram_2p`, which the ingress
+sets to 512 bits (`TABLE_FLOP_BITS` in `pza_ingress_pkg.sv`), although each
+bank's slice of a table is under the 4,096 bits that the flow allows in flops.
+In an earlier tree, with these tables in flops, the ingress had 969,843 cells.
 
 ## Known issues
 
