@@ -117,8 +117,18 @@ test, for example, delivers 481 packets at the x8 strap without the counters
 and 483 with them, on seed 1). Because every run now uses the counting model,
 the test result and the coverage always come from the same stimulus.
 
-The last full run, `taskset -c 0,1 bash .ci/run` on a clean tree with an
-empty HOME, ran `make ci` with two jobs and ended in 6,438 s (107 minutes)
+The last full run, `bash .ci/run` on a clean clone of this tree (before its
+last documentation commits) with an empty HOME on the eight-core build
+machine, passed in 1,577 s with 167.1 CPU minutes: models 33.2, test 39.1
+(142 tests, every run ended 648 s after the start), mutants with their proofs
+85.2, elab 5.6, lint 3.2 and formal 0.7. The mutant of row 52 alone took 8.6
+CPU minutes, because its test runs to its cycle watchdog. At that CPU time a
+two-core machine of its own would need at least 84 minutes, and no run was
+made on one.
+
+An earlier run, `taskset -c 0,1 bash .ci/run` on a clean tree with an
+empty HOME, before the tests of takes, lost requests, INTx order and
+REPLAY_NUM rollover were added, ran `make ci` with two jobs and ended in 6,438 s (107 minutes)
 with 133.6 CPU minutes. It was taken on a shared eight-core machine pinned to
 two cores, while other users kept the load average near 15, so every job got
 about half a core (the whole-switch model took 2,192 s for 19.7 CPU minutes).
@@ -212,10 +222,10 @@ failing tests.
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
 | SymbiYosys harnesses of the scheduler and the trackers | 9 tasks proved (bounded tasks to depth 12, 22 and 30, covers to depth 16 and 22) | | `make formal` |
-| Mutant rows of `dv/mutants.tsv` against their tests, and the proofs of `formal/mutants.txt`, in the `.ci/run` above | 47 rows: 36 killed, 7 proved equivalent (4, 8, 17, 19, 26, 27 and 46), 0 waived, 0 survived, 4 gone | every row killed or proved, at most two waived | `make mutants` |
-| Proofs of `formal/mutants.txt` in the same run | every listed row proved, rows 4 (three widths) and 8 (two slots) in 399 s and 397 s, the others in 14 s to 230 s | 600 s each | `make mutants`, `make equiv` |
-| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the `.ci/run` above | 98.3% of lines and 98.7% of branches, every unit at 94.9% of lines and 96.2% of branches or more | 90% | `make coverage` |
-| Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the `.ci/run` above | 255 of 261, the six others listed in `dv/known_issues.txt` | every one | `make coverage` |
+| Mutant rows of `dv/mutants.tsv` against their tests, and the proofs of `formal/mutants.txt`, in the eight-core `.ci/run` above | 56 rows: 44 killed, 7 proved equivalent (4, 8, 17, 19, 26, 27 and 46), 0 waived, 0 survived, 5 gone | every row killed or proved, at most two waived | `make mutants` |
+| Proofs of `formal/mutants.txt` in the same run | every listed row proved, rows 4 (three widths) and 8 (two slots) in 347 s and 314 s, the others in 7 s to 201 s | 600 s each | `make mutants`, `make equiv` |
+| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the eight-core `.ci/run` above | 98.2% of lines and 98.7% of branches, every unit at 94.9% of lines and 96.0% of branches or more | 90% | `make coverage` |
+| Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the eight-core `.ci/run` above | 261 of 261 | every one | `make coverage` |
 
 The throughput figures come from the CI forms of the tests and from the
 200,000-cycle form that `make test-full` runs. The 200,000-cycle forms at the
