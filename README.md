@@ -764,8 +764,6 @@ in CI and their failures do not fail it. Beyond those:
 - Every mutant row runs against a test that may already fail on the
   unchanged design, which the stage does not check first, so such a row would
   count as killed.
-- The cover points that are not reached are listed in `dv/known_issues.txt`
-  with their reasons (see Measured results for the count).
 - Hierarchical Verilator builds fail with the testbench's `--timing`, so each
   whole-switch model compiles as one, with its C++ split over every core.
 - The transmit packer holds a TLP that would start at DW 0 while an Ack waits,
