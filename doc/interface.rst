@@ -185,7 +185,9 @@ of a quad that belongs to no active port are ignored or low.
      - in
      - 1
      - n/a
-     - APB clock, asynchronous to ``clk``.
+     - APB clock, asynchronous to ``clk``, at most 533 MHz (the frequency
+       the constraints time). It may stop between accesses and need not run
+       while the APB port is unused.
    * - ``presetn``
      - in
      - 1
@@ -850,8 +852,9 @@ of the outcomes of ``route_kind_e``.
        logged in the ingress port's bridge.
    * - ``ROUTE_DROP``
      - Discarded without an answer. This is the outcome of a Malformed TLP, a
-       TLP that ended bad, a TLP received while its port is down, a completion
-       or message routed to a downstream port that is down, and every TLP
+       TLP that ended bad, a TLP received while its port is down, a posted
+       request, completion or message routed to a downstream port that is
+       down, and every TLP
        routed to port 0 while the upstream link is not DL_Active.
 
 The rules below name the bridges involved. A TLP from the upstream port passes
@@ -1007,9 +1010,10 @@ Port state
 A TLP received while its egress port is down is treated as routed to a down
 port, even when the port is up again by the time its header is routed. The
 ingress samples port-down when it stores the header and again when it routes
-it, and the egress counts as down if either sample shows it down. A request
-routed to a downstream port that is down is ``ROUTE_UNSUPPORTED``, and a
-posted request, completion or message routed there is ``ROUTE_DROP``. A TLP
+it, and the egress counts as down if either sample shows it down. A
+non-posted request routed to a downstream port that is down is answered with
+an Unsupported Request completion, and a posted request, completion or message
+routed there is ``ROUTE_DROP``. Neither logs an error. A TLP
 routed before its egress port goes down keeps its route and is drained as under
 Port-down, which logs no error. A bridge that the strap leaves out claims
 nothing.
@@ -1395,7 +1399,9 @@ Where the bus ranges of several downstream bridges overlap (a software error),
 the lowest-numbered port claims the request. Unsupported Request means an
 Unsupported Request completion from the upstream bridge and the Unsupported
 Request error of the upstream port (see Errors). Command enables do not gate
-configuration requests.
+configuration requests. A poisoned configuration write to a bridge of the
+switch changes nothing, is answered with Unsupported Request and logs Poisoned
+TLP Received at port 0.
 
 A bridge completes a register access with Successful Completion status, its own
 ID as completer ID, one DW of data for a read and none for a write, byte count
@@ -2832,8 +2838,9 @@ Resets of the configuration registers
      - Every field of every bridge except sticky fields. The captured bus
        number returns to 0.
    * - Secondary Bus Reset of the upstream bridge (while set)
-     - Every field of every downstream bridge except sticky fields. The
-       upstream bridge keeps its registers.
+     - Every field of every downstream bridge except sticky fields. While
+       the reset is held, a downstream bridge takes writes to its sticky
+       fields only. The upstream bridge keeps its registers.
    * - Secondary Bus Reset, Link Disable or DL_Down of downstream port p
      - None. Slot Status and Link Status report the events.
 
@@ -2989,7 +2996,10 @@ first, then the AER status, the mask, the First Error Pointer and Header Log,
 and the ERR message. An uncorrectable error of non-fatal severity is handled
 as Advisory Non-Fatal (ERR_COR and Advisory Non-Fatal Error status) in the
 cases of Section 6.2.3.2.4: Unsupported Request of a non-posted request,
-Completer Abort, Unexpected Completion and Poisoned TLP Received. The header
+Completer Abort, Unexpected Completion and Poisoned TLP Received. An advisory
+error sets Correctable Error Detected, not Non-Fatal Error Detected. Its bit in
+the Uncorrectable Error Mask stops its First Error Pointer and Header Log but
+not its ERR_COR, which only the Advisory Non-Fatal Error Mask stops. The header
 of the TLP is logged for Malformed TLP, Receiver Overflow, Poisoned TLP
 Received, Unsupported Request and Unexpected Completion. Completer Abort logs
 no header, because the request's header is not kept.
@@ -2997,7 +3007,10 @@ no header, because the request's header is not kept.
 The switch sends ERR_COR, ERR_NONFATAL and ERR_FATAL upstream with the ID of
 the bridge that logged the error as requester ID, from the local queue of the
 upstream port. An error message takes the Command SERR# Enable or Device
-Control enables of that bridge as the flowchart gives. ERR messages received on
+Control enables of that bridge as the flowchart gives. For an Unsupported
+Request, ERR_NONFATAL and ERR_FATAL need Unsupported Request Reporting Enable,
+for which Command SERR# Enable does not stand in, and the advisory ERR_COR needs
+only Correctable Error Reporting Enable. ERR messages received on
 downstream port i set Received System Error in bridge i (ERR_NONFATAL and
 ERR_FATAL) and are forwarded as Routing gives. They are not counted.
 
@@ -3032,7 +3045,8 @@ turn power off. Outputs of unused ports are low.
 A hot-plug interrupt is pending while Hot-Plug Interrupt Enable is set and
 some Slot Status event bit is set together with its enable. With MSI Enable
 set, the bridge sends one MSI each time the pending condition rises (PCI
-Express Base Specification, Revision 5.0, Section 6.7.3.4). With MSI Enable
+Express Base Specification, Revision 5.0, Section 6.7.3.4), and setting MSI
+Enable while the condition holds sends one MSI. With MSI Enable
 clear, Interrupt Status follows the condition, and the bridge's INTA is
 asserted while the condition holds and Interrupt Disable is clear.
 
@@ -3446,7 +3460,8 @@ Fields
      - ``QUIET``
      - RO
      - 0
-     - The port is quiet (Port-down and containment).
+     - The port is quiet (Port-down and containment). The register of an
+       unused port reads 0x8.
    * - ``P2P_MASK[p]``
      - 8:0
      - ``EGRESS``
@@ -3634,10 +3649,13 @@ PSLVERR.
        values. A beat is transferred only at a rising edge of ``clk`` at which
        ``rst_n`` is high. A beat presented at an edge at which ``rst_n`` is
        asserted is neither received nor sent, and a request that the switch
-       received before that edge is lost without an answer. Every output is
-       low while ``rst_n`` is asserted, and the slot outputs of active ports
-       take the Slot Control reset values (power on, indicators off) in the
-       first cycle after reset. The core leaves reset on the second rising
+       received before that edge is lost without an answer. Every output
+       other than ``phy_tx_data`` is low while ``rst_n`` is asserted.
+       ``phy_tx_data`` is not reset and is not defined while ``phy_tx_valid``
+       is low. The slot outputs of active ports take the Slot Control reset
+       values (power on, indicators off) from the third cycle after reset,
+       because the strap that makes a port active is sampled in the first.
+       The core leaves reset on the second rising
        edge of ``clk`` after ``rst_n`` rises, samples the strap in that cycle
        and honors every input from the next cycle on. APB accesses end with
        PSLVERR until the release has crossed into ``pclk``.
