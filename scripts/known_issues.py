@@ -1,11 +1,26 @@
 #!/usr/bin/env python3
 """Read the known-issues list: one failing test or mutant per line, its name and then its reason"""
 
+import re
 import sys
+
+RATE_FIELD = "rate:"
+CHECK_NAME = re.compile(r"[a-z][a-z0-9_]*")
 
 
 class KnownIssuesError(Exception):
     pass
+
+
+def split_rate_checks(reason):
+    """Split a leading rate:check[,check] field off a reason, and return the checks and the rest"""
+    if not reason.startswith(RATE_FIELD):
+        return [], reason
+    field, _, rest = reason.partition(" ")
+    checks = field[len(RATE_FIELD):].split(",")
+    if not all(CHECK_NAME.fullmatch(check) for check in checks) or not rest.strip():
+        raise ValueError(f"expected rate:check[,check] and then the reason, found {field}")
+    return checks, rest.strip()
 
 
 def read_known_issues(path):
@@ -25,6 +40,12 @@ def read_known_issues(path):
         name, reason = words[0], words[1].strip()
         if name in issues:
             raise KnownIssuesError(f"{path}:{number}: {name} is listed twice")
+
+        # Reject a malformed rate field here, so that no stage reads it as part of a reason
+        try:
+            split_rate_checks(reason)
+        except ValueError as error:
+            raise KnownIssuesError(f"{path}:{number}: {error}")
         issues[name] = reason
     return issues
 
@@ -38,11 +59,13 @@ def main():
         print(f"known issues: {error}", file=sys.stderr)
         sys.exit(2)
 
-    # Print the listed names among those asked for, or every entry
+    # Print the listed names among those asked for, or every entry, each with its rate checks
+    # or a dash, because a shell read merges adjacent tabs
     names = sys.argv[2:] or list(issues)
     for name in names:
         if name in issues:
-            print(f"{name}\t{issues[name]}")
+            checks, reason = split_rate_checks(issues[name])
+            print(f"{name}\t{' '.join(checks) or '-'}\t{reason}")
 
 
 if __name__ == "__main__":

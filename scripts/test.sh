@@ -71,7 +71,8 @@ case $mode in
     ;;
 
   run)
-    # Run on a fixed seed; a clean exit and a PASS line are both required
+    # Run on a fixed seed. A pass needs a clean exit and a PASS line, and a
+    # RATE MISS line counts only when no check, assertion or exit failed.
     name=$1
     key=$2
     top=$3
@@ -93,10 +94,17 @@ case $mode in
       status=$?
     seconds=$(($(date +%s) - start))
     echo "$seconds" > "$directory/seconds"
-    if [[ $status -eq 0 ]] && grep -q '^PASS' "$directory/run.log" &&
-      ! grep -qE '^FAIL|%Error|%Fatal' "$directory/run.log"; then
+    clean=no
+    [[ $status -eq 0 ]] && ! grep -qE '^FAIL|%Error|%Fatal' "$directory/run.log" && clean=yes
+    passes=$(grep -c '^PASS' "$directory/run.log" || true)
+    rate_lines=$(grep -c '^RATE MISS: ' "$directory/run.log" || true)
+    missed=$(sed -n 's/^RATE MISS: [^ ]* (\([a-z0-9_ ]*\))$/\1/p' "$directory/run.log")
+    if [[ $clean == yes && $passes -gt 0 && $rate_lines -eq 0 ]]; then
       echo PASS > "$directory/result"
       echo "[$name] PASS in $seconds s"
+    elif [[ $clean == yes && $passes -eq 0 && $rate_lines -eq 1 && -n $missed ]]; then
+      echo "RATE $missed" > "$directory/result"
+      echo "[$name] FAIL on rate checks alone ($missed) in $seconds s, log in $directory/run.log"
     elif [[ $status -eq 124 ]]; then
       echo TIMEOUT > "$directory/result"
       echo "[$name] FAIL: wall-clock time-out after $seconds s, log in $directory/run.log"
@@ -106,33 +114,60 @@ case $mode in
     ;;
 
   summary)
-    # One line per test, then the closing count
+    # One line per test, then the closing count. A listed test counts as a
+    # known issue only when its run missed rate checks that its entry names
+    # and failed nothing else.
     [[ $# -gt 0 ]] || { echo "test: no test is registered"; echo "0 passed, 1 failed"; exit 1; }
     declare -A reasons
+    declare -A rate_checks
     entries=$(python3 "$(dirname "$0")/known_issues.py" "$known_issues" "$@") || {
       echo "test: $known_issues cannot be parsed"
       echo "0 passed, $# failed"
       exit 1
     }
-    while IFS=$'\t' read -r name reason; do
-      [[ -n $name ]] && reasons[$name]=$reason
+    while IFS=$'\t' read -r name checks reason; do
+      [[ -n $name ]] || continue
+      reasons[$name]=$reason
+      rate_checks[$name]=${checks#-}
     done <<<"$entries"
     passed=0
     failed=0
     known=0
     for name in "$@"; do
       result=$(cat "$build/test/$name/result" 2>/dev/null || echo MISSING)
+      [[ -n $result ]] || result=MISSING
       listed=${reasons[$name]+yes}
       reason=${reasons[$name]:-}
+      named=${rate_checks[$name]:-}
+
+      # Find the missed rate checks that the entry does not name, and the
+      # named ones that were not missed
+      unnamed=""
+      unmissed=""
+      if [[ $result == RATE\ * ]]; then
+        for check in ${result#RATE }; do
+          [[ " $named " == *" $check "* ]] || unnamed+=" $check"
+        done
+        for check in $named; do
+          [[ " ${result#RATE } " == *" $check "* ]] || unmissed+=" $check"
+        done
+      fi
+
       if [[ $result == PASS && -n $listed ]]; then
         echo "  PASS         $name (listed as a known issue but passes: remove it from $known_issues)"
         passed=$((passed + 1))
       elif [[ $result == PASS ]]; then
         echo "  PASS         $name"
         passed=$((passed + 1))
-      elif [[ -n $listed ]]; then
-        echo "  KNOWN ISSUE  $name ($result): ${reason:-no reason given}"
+      elif [[ -n $listed && $result == RATE\ * && -n $named && -z $unnamed ]]; then
+        echo "  KNOWN ISSUE  $name ($result${unmissed:+, not missed:$unmissed}): $reason"
         known=$((known + 1))
+      elif [[ -n $listed && -z $named ]]; then
+        echo "  FAIL         $name ($result, logs in $build/test/$name; its entry in $known_issues names no rate check)"
+        failed=$((failed + 1))
+      elif [[ -n $listed ]]; then
+        echo "  FAIL         $name ($result, logs in $build/test/$name; listed only for a miss of $named)"
+        failed=$((failed + 1))
       else
         echo "  FAIL         $name ($result, logs in $build/test/$name)"
         failed=$((failed + 1))

@@ -155,6 +155,7 @@ class pza_env;
   pza_vectors vectors;
   event cycle_done;
   int errors;
+  int rate_misses[string];  // missed rate checks by name, counted apart from the errors
 
   // Reset and PHY requests the testbench top carries out
   bit switch_unused;  // the test runs the testbench alone and ignores the switch's outputs
@@ -260,6 +261,15 @@ class pza_env;
     else if (errors <= 40) $display("[%0d] env ERROR %s", cycle, text);
     else if (errors == 41)
       $display("[%0d] further errors of this checker are counted, not printed", cycle);
+  endfunction
+
+  // Compare a measured share with its target and print both. A miss is counted under the check's
+  // name and never as an error, so the closing line can tell a run that missed only its rates.
+  function void check_rate(string check, string what, real measured, real target);
+    bit missed = measured < target;
+    $display("[%0d] rate %s (%s): %0.1f%%, target %0.1f%%, %s", cycle, check, what,
+             100.0 * measured, 100.0 * target, missed ? "missed" : "met");
+    if (missed) rate_misses[check]++;
   endfunction
 
   // Advance every model by one cycle
@@ -718,6 +728,7 @@ class pza_env;
   // Finish a test with its closing line
   function int finish(string test_name);
     int sum;
+    string missed = "";
     scoreboard.final_check();
     for (int p = 0; p < 9; p++)
     if (model.active(p))
@@ -738,7 +749,16 @@ class pza_env;
       fail($sformatf(
            "%s has %0d requests without completion", agents[p].name, agents[p].outstanding.num()));
     sum = total_errors();
-    if (sum == 0) $display("PASS: %s", test_name);
+
+    // Name the missed rate checks
+    foreach (rate_misses[check]) begin
+      $display("[%0d] rate %s missed %0d times", cycle, check, rate_misses[check]);
+      missed = {missed, missed == "" ? "" : " ", check};
+    end
+
+    // Close with PASS, a rate miss alone, or FAIL on any error
+    if (sum == 0 && missed == "") $display("PASS: %s", test_name);
+    else if (sum == 0) $display("RATE MISS: %s (%s)", test_name, missed);
     else $display("FAIL: %s (%0d errors)", test_name, sum);
     return sum;
   endfunction

@@ -70,19 +70,11 @@ class tb_credit_rate extends pza_test_base;
       if (reached < 0 && share >= target) reached = window;
       if (!scaled_expected) continue;
       if (reached < 0 && window >= ramp_windows - 1)
-        env.fail($sformatf(
-                 "%s stay below %0.0f%% of the link for %0d round trips",
-                 label,
-                 100.0 * target,
-                 window + 1
-                 ));
-      if (reached >= 0 && window > reached && share < target)
-        env.fail($sformatf(
-                 "%s fall to %0.1f%% of the link in round trip %0d after reaching full rate",
-                 label,
-                 100.0 * share,
-                 window + 1
-                 ));
+        env.check_rate("class_ramp", $sformatf("%s, round trip %0d", label, window + 1), share,
+                       target);
+      if (reached >= 0 && window > reached)
+        env.check_rate("class_hold", $sformatf("%s, round trip %0d", label, window + 1), share,
+                       target);
     end
   endtask
 
@@ -156,8 +148,7 @@ class tb_credit_rate extends pza_test_base;
     measure_window(FC_P, steady_windows * round_trip_target, share);
     progress($sformatf(
              "posted writes: %0.1f%% of the link (target %0.0f%%)", 100.0 * share, 100.0 * target));
-    if (scaled_expected && share < target)
-      env.fail($sformatf("posted writes reach %0.1f%% of the link", 100.0 * share));
+    if (scaled_expected) env.check_rate("posted_share", "posted writes", share, target);
     if (root.round_trip_count[FC_P] == 0) env.fail("no posted credit round trip was timed");
     else begin
       int mean = int'(root.round_trip_sum[FC_P] / root.round_trip_count[FC_P]);

@@ -83,10 +83,7 @@ class tb_header_banks extends pza_test_base;
                100.0 * share,
                reads_held
                ));
-      if (share < target)
-        env.fail(
-            $sformatf(
-            "writes from port 1 fall to %0.1f%% of its link while reads are held", 100.0 * share));
+      env.check_rate("write_share", $sformatf("window %0d", step + 1), share, target);
     end
     if (reads_held <= 24)
       env.fail(

@@ -216,13 +216,7 @@ class tb_port_down_writes extends pza_test_base;
       env.fail($sformatf("no peer-to-peer write went on the wire while port %0d was down", TARGET));
     if (late_reads == 0)
       env.fail($sformatf("no peer-to-peer read went on the wire while port %0d was down", TARGET));
-    if (backlog < BACKLOG_SHARE)
-      env.fail($sformatf(
-               "port %0d waited for receive credits in only %0.1f%% of the cycles while port %0d was down, so its ingress was not kept busy",
-               SOURCE,
-               100.0 * backlog,
-               TARGET
-               ));
+    env.check_rate("source_backlog", $sformatf("round %0d", round), backlog, BACKLOG_SHARE);
   endtask
 
   // A write sent while the port was down must never have reached it

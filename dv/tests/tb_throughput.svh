@@ -138,19 +138,13 @@ class tb_throughput extends pza_test_base;
                env.partners[p].tx_tlp_dws[FC_NP],
                env.partners[p].tx_tlp_dws[FC_CPL]
                ));
-      if (share < offered_floor)
-        env.fail($sformatf(
-                 "ingress %0d: partner sent only %0.1f%% of its link, so the offered load was not offered",
-                 p,
-                 100.0 * share
-                 ));
+      env.check_rate("partner_share", $sformatf("ingress %0d", p), share, offered_floor);
     end
   endfunction
 
   task run();
     bit up;
     int last = env.model.num_active() - 1;
-    bit failed = 0;
     int delivered_before;
 
     set_round_trip_credits();
@@ -228,11 +222,10 @@ class tb_throughput extends pza_test_base;
                reads_offered[p],
                completions_offered[p]
                ));
-      if (share < target) failed = 1;
+      env.check_rate("egress_share", $sformatf("egress %0d", p), share, target);
       if (completions_offered[p] == 0 || writes_offered[p] == 0)
         env.fail($sformatf("port %0d offered no completions or no writes", p));
     end
-    if (failed) env.fail("an egress stays below the throughput target");
     if (env.scoreboard.delivered == delivered_before)
       env.fail("no TLP was delivered in the measured window");
     report_latency_split();

@@ -157,6 +157,28 @@ reads had ended at 4,661 s. Why make held them back has not been traced. Each mo
 keeps only its binary and each mutant copy is removed after its verdict,
 which keeps the build folder small.
 
+The test stage judges each run from its exit status and log, and writes the
+result to `build/test/<name>/result`. Its summary prints one line per test
+and fails unless every test passes or is a known issue.
+
+| Result | The run | In the summary |
+|---|---|---|
+| `PASS` | Exits cleanly and prints a `PASS` line, with no `FAIL` line and no `%Error` or `%Fatal` | PASS |
+| `RATE <checks>` | Exits cleanly, fails no other check and closes with `RATE MISS: <name> (<checks>)` | KNOWN ISSUE if the test's entry names every missed check, else FAIL |
+| `FAIL` | A check or assertion fails, the cycle watchdog ends the run, or the simulator exits with an error | FAIL |
+| `TIMEOUT` | Runs past `TEST_TIMEOUT` (900 s, and 3,600 s in `make test-full`) | FAIL |
+| `NOBUILD` | Its model did not build | FAIL |
+| `MISSING` | Left no result | FAIL |
+
+A rate check compares a measured share with its target and prints both on a
+line that begins with `rate`, met or missed. A miss is counted apart from the
+errors, so the scoreboard, credit and ordering checks, the watchdog and the
+time-out of a listed test still decide CI. You list a test by its name, the
+rate checks that it misses and the reason, for example
+`tb_throughput rate:egress_share,partner_share At the x4 strap ...`. A test
+entry without a rate field never counts as a known issue, and a listed test
+that passes counts as passed, with a note to remove its entry.
+
 The mutant stage runs every row of `dv/mutants.tsv` whose result is not
 `gone`, and the proofs of every row listed in `formal/mutants.txt`, each row's
 proofs as one job with their log in `build/mutants/<row>.equiv.log`. A mutant
@@ -701,8 +723,10 @@ In an earlier tree, with these tables in flops, the ingress had 969,843 cells.
 
 ## Known issues
 
-Failing tests are listed with their reasons in `dv/known_issues.txt`; they run
-in CI and their failures do not fail it. Beyond those:
+Tests that miss a rate target are listed in `dv/known_issues.txt` with the
+rate checks that they miss and the reason. They run in CI, and a run that
+misses only those checks is reported without failing it (see Using it).
+Beyond those:
 
 - The throughput target is missed at every strap. With the crossing order set
   by takes, the CI forms of the throughput tests give these shares of egress
@@ -730,7 +754,10 @@ in CI and their failures do not fail it. Beyond those:
   held reads slow posted writes to 87.5% (`tb_header_banks`). While port 2 is
   down, port 1 of `tb_port_down_writes` waits for credits in only 60.0% to
   76.7% of its cycles, against the 90% the test requires. None of the three
-  causes has been traced.
+  causes has been traced. `tb_port_down_writes` also fails on seed 1 apart
+  from its rate, because the clearing Link Control write of round 3 does not
+  go on the wire within 5,000 cycles while the root holds 16 TLPs in its
+  queue, and the remaining rounds are skipped. This has not been traced either.
 - A clear marker is booked with four posted-header credits, so against a
   partner that advertises fewer than four posted headers (the minimum is one)
   it never fits, and the INTx messages of the upstream port stop behind it
