@@ -181,11 +181,14 @@ Storage is freed in two ways. The reader frees the granules and group rows of
 a transferred TLP as it reads them, and returns the header and the credits with
 the last row. A broadcast TLP is read once for each copy without freeing
 anything, and the ordering queue releases it after its port mask is complete
-and the reader has taken every copy, so its storage returns once. Every other
-TLP is released without a transfer. The check stage drops a TLP routed to a
-down port, one from an old link session, one that ended bad and a message that
-the switch consumes, and the ordering queue drains the descriptors of a down
-port. A drop goes into a release queue in the reader, a RAM FIFO with one entry
+and every copy has been handed to the reader. The reader counts the copies it
+was handed and has not finished reading, and it holds a broadcast release while
+that count is not zero. Copies are taken out of order among the releases, so a
+release taken earlier could free a header or granule that a later copy still
+reads. Every other TLP is released without a transfer. The check stage drops
+a TLP routed to a down port, one from an old link session, one that ended bad
+and a message that the switch consumes, and the ordering queue drains the
+descriptors of a down port. A drop goes into a release queue in the reader, a RAM FIFO with one entry
 for every header index (1,024 at x16, 512 at x8 and 256 at x4), so the check
 stage never waits for it. The queue's drains wait in the ordering queue, which
 holds every header already. The reader walks a release like a transfer with no
@@ -370,8 +373,9 @@ of eight entries in flops, outside the linked lists, with a cursor per egress.
 Each egress shows the broadcast at its cursor, ordered against its own posted
 queue by enqueue stamps, and moves the cursor on when the copy is accepted or
 skipped for a down port. The oldest broadcast is released once every active
-egress cursor has passed it and the reader has taken every copy. A full ring
-holds the next broadcast at the queue input. A header belongs to one list only.
+egress cursor has passed it and the reader has been handed every copy. A full
+ring holds the next broadcast at the queue input. A header belongs to one list
+only.
 Requests that fail routing or are drained from a down port wait in a local
 completion queue until their Unsupported Request completion is sent.
 

@@ -1270,9 +1270,9 @@ Release of stored TLPs
 ----------------------
 
 The storage and credits of a stored TLP return once. A transferred TLP returns
-them with its last crossbar row. A broadcast TLP returns them when the ordering
-queue releases it, after its port mask is complete and every copy has been
-read. Every other TLP is released without a transfer, and you can expect this
+them with its last crossbar row. A broadcast TLP returns them once its port
+mask is complete and every copy has been read. Every other TLP is released
+without a transfer, and you can expect this
 for a TLP routed to a down port, one from an old session of the upstream link,
 one that ended bad, a message that the switch consumes and a descriptor that
 the ordering queue drains for a down port. A release never delays the routing

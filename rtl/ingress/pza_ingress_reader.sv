@@ -186,6 +186,23 @@ module pza_ingress_reader
       .pop_data  (drop_head)
   );
 
+  // Count broadcast copies handed over and not yet read. The queue sends a
+  // broadcast's release once every copy is handed over, but the copies are
+  // taken out of order among the releases. Hold the release until every copy
+  // has left stage A, so that no copy reads its header or granules after they
+  // are freed.
+  localparam int unsigned COPY_COUNT_W = $clog2(READER_BOOKINGS + 1);
+  logic [COPY_COUNT_W-1:0] copies_reading_q;
+  logic copy_handover;
+  logic copy_read;
+  logic release_held;
+  logic start_free_valid;
+  logic start_free_ready;
+
+  assign release_held = queue_ingress_free_desc.route == ROUTE_BROADCAST && copies_reading_q != '0;
+  assign start_free_valid = queue_ingress_free_valid && !release_held;
+  assign ingress_queue_free_ready = start_free_ready && !release_held;
+
   // Take jobs and read their headers
   reader_job_t start_job;
   tlp_hdr_t start_hdr;
@@ -203,9 +220,9 @@ module pza_ingress_reader
       .ingress_queue_xfer_ready(take_allowed),
       .transfer_room           (1'b1),
       .transfer_accept         (take_accepted),
-      .queue_ingress_free_valid(queue_ingress_free_valid),
+      .queue_ingress_free_valid(start_free_valid),
       .queue_ingress_free_desc (queue_ingress_free_desc),
-      .ingress_queue_free_ready(ingress_queue_free_ready),
+      .ingress_queue_free_ready(start_free_ready),
       .drop_valid              (drop_valid),
       .drop_hdr_index          (drop_head.hdr_index),
       .drop_group_index        (drop_head.group_index),
@@ -572,6 +589,21 @@ module pza_ingress_reader
 
   assign release_now = head_job.job.release_storage;
   assign walk_pop = job_done;
+
+  // Count a copy read once its last step has left stage A
+  assign copy_handover = queue_ingress_xfer_valid && ingress_queue_xfer_ready &&
+      queue_ingress_xfer_desc.route == ROUTE_BROADCAST;
+  assign copy_read = job_done && head_job.job.transfer &&
+      head_job.job.desc.route == ROUTE_BROADCAST;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copies_reading_q <= '0;
+    end else if (copy_handover != copy_read) begin
+      copies_reading_q <= copies_reading_q + COPY_COUNT_W'(copy_handover) -
+          COPY_COUNT_W'(copy_read);
+    end
+  end
 
   // Read payload of crossbar rows
   always_ff @(posedge clk or negedge rst_n) begin

@@ -298,8 +298,9 @@ module pza_queue
 
   assign broadcast_advance = broadcast_copy | broadcast_skip;
 
-  // Count broadcast copies not yet taken by the reader, which must read the
-  // header before its release. Every booking of the hand-over can be a copy.
+  // Count broadcast copies not yet handed to the reader, so the retire reaches
+  // the reader behind every copy. The reader holds the retire until each copy
+  // has been read. Every booking of the hand-over can be a copy.
   assign copy_take = transfer_take && queue_ingress_xfer_desc.route == ROUTE_BROADCAST;
 
   always_ff @(posedge clk or negedge rst_n) begin
