@@ -526,6 +526,17 @@ package pza_pkg;
 
   localparam int unsigned NUM_ERROR_KINDS = $bits(error_event_t);
 
+  // Link errors of one beat by kind, since a beat can hold several of each
+  localparam int unsigned ERROR_COUNT_W = 6;
+
+  typedef logic [ERROR_COUNT_W-1:0] error_count_t;
+
+  typedef struct packed {
+    error_count_t receiver_error;
+    error_count_t bad_tlp;
+    error_count_t bad_dllp;
+  } link_error_count_t;
+
   // Header log that goes with a TLP error of the ingress
   typedef struct packed {
     logic valid;

@@ -119,6 +119,7 @@ module pza_slice
     output dl_state_e link_dl_state,
     output logic link_l1_active,
     output error_event_t link_error,
+    output link_error_count_t link_error_count,
     output error_event_t ingress_error,
     output header_log_t ingress_header_log,
     output count_event_t ingress_count,
@@ -278,7 +279,8 @@ module pza_slice
       .cfg_link_d3hot(cfg_link_d3hot),
       .link_dl_state(link_dl_state),
       .link_l1_active(link_l1_active),
-      .link_error(link_error)
+      .link_error(link_error),
+      .link_error_count(link_error_count)
   );
 
   assign strap_lane_dw = LANE_DW_W'(port_quads(strap_lane_mode, SLOT) * QUAD_DW);

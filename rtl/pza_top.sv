@@ -209,6 +209,7 @@ module pza_top
   dl_state_e [NUM_PORTS-1:0] link_dl_state;
   port_mask_t link_l1_active;
   error_event_t [NUM_PORTS-1:0] link_error;
+  link_error_count_t [NUM_PORTS-1:0] link_error_count;
   error_event_t [NUM_PORTS-1:0] ingress_error;
   header_log_t [NUM_PORTS-1:0] ingress_header_log;
   count_event_t [NUM_PORTS-1:0] ingress_count;
@@ -433,6 +434,7 @@ module pza_top
         .link_dl_state(link_dl_state[slot]),
         .link_l1_active(link_l1_active[slot]),
         .link_error(link_error[slot]),
+        .link_error_count(link_error_count[slot]),
         .ingress_error(ingress_error[slot]),
         .ingress_header_log(ingress_header_log[slot]),
         .ingress_count(ingress_count[slot]),
@@ -638,6 +640,7 @@ module pza_top
       .ingress_count(ingress_count),
       .egress_count(egress_count),
       .link_error(link_error),
+      .link_error_count(link_error_count),
       .ingress_error(ingress_error),
       .hotplug_error(hotplug_error),
       .cfg_error(cfg_error),

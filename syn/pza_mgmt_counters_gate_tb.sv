@@ -20,6 +20,7 @@ module pza_mgmt_counters_gate_tb;
   count_event_t ingress_count = '0;
   count_event_t egress_count = '0;
   error_event_t link_error = '0;
+  link_error_count_t link_error_count = '0;
   error_event_t ingress_error = '0;
   error_event_t hotplug_error = '0;
   error_event_t cfg_error = '0;
@@ -39,6 +40,7 @@ module pza_mgmt_counters_gate_tb;
       .ingress_count(ingress_count),
       .egress_count (egress_count),
       .link_error   (link_error),
+      .link_error_count(link_error_count),
       .ingress_error(ingress_error),
       .hotplug_error(hotplug_error),
       .cfg_error    (cfg_error),

@@ -69,6 +69,7 @@ module pza_link_tb
   dl_state_e link_dl_state;
   logic link_l1_active;
   error_event_t link_error;
+  link_error_count_t link_error_count;
 
   pza_link #(
       .SLOT(SLOT)
@@ -119,7 +120,8 @@ module pza_link_tb
       .cfg_link_d3hot(cfg_link_d3hot),
       .link_dl_state(link_dl_state),
       .link_l1_active(link_l1_active),
-      .link_error(link_error)
+      .link_error(link_error),
+      .link_error_count(link_error_count)
   );
 
   // Replay buffer banks
@@ -179,6 +181,10 @@ module pza_link_tb
   longint link_down_since;
   int relink_delay = 40;
   int tx_stall_percent = 5;
+  int trained_lanes;
+  int trained_rate = 5;
+  int rate_credit;
+  bit rate_slot;
   int corrupt_tx_seq = -1;
   int corrupt_tx_every = 0;
   int corrupted_tx;
@@ -205,6 +211,17 @@ module pza_link_tb
 
   function automatic void note(string text);
     $display("[%0d] %s", cycle, text);
+  endfunction
+
+  // Lanes times this give a link's share of beat slots
+  function automatic int rate_weight(int rate);
+    case (rate)
+      1: return 5;
+      2: return 10;
+      3: return 16;
+      4: return 32;
+      default: return 64;
+    endcase
   endfunction
 
   // Random TLPs from the vector templates
@@ -533,10 +550,11 @@ module pza_link_tb
       replay_timeouts += int'(link_error.replay_timeout);
       replay_rollovers += int'(link_error.replay_rollover);
       retrain_requests += int'(link_phy_retrain_req);
-      bad_tlps += int'(link_error.bad_tlp);
-      bad_dllps += int'(link_error.bad_dllp);
+      bad_tlps += int'(link_error_count.bad_tlp);
+      bad_dllps += int'(link_error_count.bad_dllp);
       dl_protocol_errors += int'(link_error.dl_protocol);
-      receiver_errors += int'(link_error.receiver_error);
+      receiver_errors += int'(link_error_count.receiver_error);
+      check_error_counts();
 
       // Switch transmit beat toward the partner, as sampled at the clock edge
       if (phy_link_up) partner.switch_link_low_cycles = 0;
@@ -597,10 +615,17 @@ module pza_link_tb
         note("PHY model brings the link back");
       end
 
+      // Give a link trained narrower or slower its share of beat slots, spread evenly
+      rate_credit += trained_lanes * rate_weight(trained_rate);
+      rate_slot = rate_credit >= lanes / 2 * rate_weight(5);
+      if (rate_slot) rate_credit -= lanes / 2 * rate_weight(5);
+
       // Partner beat toward the switch, 12 of 13 cycles
       phy_link_up <= partner.link_up;
-      phy_link_tx_ready <= (cycle % 13 != 7) && ($urandom_range(99) >= tx_stall_percent);
-      if ((cycle % 13 != 12) && partner.link_up) begin
+      phy_link_tx_ready <= rate_slot && (cycle % 13 != 7) && ($urandom_range(
+          99
+      ) >= tx_stall_percent);
+      if (rate_slot && (cycle % 13 != 12) && partner.link_up) begin
         partner.make_beat(beat);
         count_rx_beat(beat);
       end else begin
@@ -683,8 +708,19 @@ module pza_link_tb
     end
 
     partner = new("partner", int'(SLOT), lanes);
-    phy_link_width = 5'(lanes / 2);
-    phy_link_rate = 3'd5;
+    trained_lanes = lanes / 2;
+    void'($value$plusargs("trained_lanes=%d", trained_lanes));
+    void'($value$plusargs("trained_rate=%d", trained_rate));
+    if (trained_lanes != lanes / 2 || trained_rate != 5) begin
+      partner.trained_lanes = trained_lanes;
+      partner.trained_rate  = trained_rate;
+      $display(
+          "[0] PHY model trains the link x%0d at rate code %0d, a share of %0d/%0d of the beats",
+          trained_lanes, trained_rate, trained_lanes * rate_weight(trained_rate),
+          lanes / 2 * rate_weight(5));
+    end
+    phy_link_width = 5'(trained_lanes);
+    phy_link_rate = 3'(trained_rate);
     cfg_link_max_payload_size = 3'd0;
     phy_link_up = 1'b0;
     phy_link_rx_valid = 1'b0;

@@ -52,6 +52,12 @@ longint first_tlp_cycle;
 longint partner_init2_cycle = -1;
 dl_state_e first_tlp_dl_state;
 bit replay_num_test;
+bit error_counts_test;
+bit dllp_framing_test;
+int expected_bad_tlps = -1;
+int expected_bad_dllps;
+int expected_receiver_errors;
+int framing_case;
 
 // Packing batches: back-to-back writes of one size each
 localparam int PACK_COUNT = 120;
@@ -201,6 +207,15 @@ function automatic void test_setup();
       link_up_at_reset = 1;
       traffic_count = 100;
     end
+    "error_counts": begin
+      error_counts_test = 1;
+      tx_stall_percent  = 0;
+    end
+    "dllp_framing": begin
+      dllp_framing_test = 1;
+      tx_stall_percent  = 0;
+      expected_bad_tlps = 0;
+    end
     default: fail($sformatf("unknown test %s", test_name));
   endcase
   set_phase(0);
@@ -247,6 +262,10 @@ function automatic void test_step();
             egress_nullify.push_back(0);
           end
           set_phase(50);
+        end else if (error_counts_test) begin
+          set_phase(60);
+        end else if (dllp_framing_test) begin
+          set_phase(70);
         end else if (lone_duplicate_test) begin
           note("partner sends one TLP, and the channel drops the switch's Ack of it");
           partner.send(random_tlp(8));
@@ -459,6 +478,44 @@ function automatic void test_step();
         finished = 1;
       end
     end
+    // Error counts: six short writes packed in one beat, the third with a bad LCRC
+    60: begin
+      if (cycle - phase_cycle == 50) begin
+        note("partner sends six short writes packed back to back, the third with a bad LCRC");
+        partner.corrupt_seq = (partner.next_tx_seq + 2) % 4096;
+        for (int i = 0; i < 6; i++) partner.send(short_write());
+        expected_bad_tlps = 4;
+      end
+      if (cycle - phase_cycle > 50 && partner.idle() && delivered == 6) begin
+        note("partner sends two NOP DLLPs with bad CRCs in one beat");
+        for (int i = 0; i < 2; i++) begin
+          partner.push_dllp(DLLP_NOP_BODY);
+          partner.wire_queue[$].data ^= 32'h0001_0000;
+        end
+        expected_bad_dllps = 2;
+        set_phase(1);
+      end
+      if (cycle - phase_cycle > 5000) begin
+        fail("the six writes were not delivered");
+        finished = 1;
+      end
+    end
+    // DLLP framing: a start marker in the second DW of a NOP DLLP
+    70: begin
+      if (cycle - phase_cycle > 50 && partner.idle() && delivered == framing_case) begin
+        if (framing_case == 4) begin
+          set_phase(1);
+        end else begin
+          start_inside_dllp(framing_case);
+          framing_case++;
+          phase_cycle = cycle;
+        end
+      end
+      if (cycle - phase_cycle > 5000) begin
+        fail($sformatf("framing case %0d did not finish", framing_case));
+        finished = 1;
+      end
+    end
     // Ack latency under load: Max_Payload_Size goes from 256 to 512 bytes halfway
     40: begin
       if (egress_queue.size() < 4) queue_large_writes(4, loaded_payload_dw);
@@ -640,10 +697,17 @@ function automatic void test_finish();
        ));
   if (!all_done()) fail("traffic did not complete");
   if (dl_protocol_errors != 0) fail($sformatf("%0d Data Link Protocol Errors", dl_protocol_errors));
-  // No test corrupts a DLLP, so every bad DLLP is the switch's mistake
-  if (bad_dllps != 0) fail($sformatf("%0d bad DLLPs reported", bad_dllps));
-  if (!stream_error_test && receiver_errors != 0)
-    fail($sformatf("%0d receiver errors", receiver_errors));
+  // Only the error and framing tests corrupt a DLLP, so any other bad DLLP is the switch's mistake
+  if (bad_dllps != expected_bad_dllps)
+    fail($sformatf("%0d bad DLLPs reported, %0d expected", bad_dllps, expected_bad_dllps));
+  if (!stream_error_test && receiver_errors != expected_receiver_errors)
+    fail($sformatf(
+         "%0d receiver errors reported, %0d expected", receiver_errors, expected_receiver_errors));
+  if (expected_bad_tlps >= 0 && bad_tlps != expected_bad_tlps)
+    fail($sformatf("%0d bad TLPs reported, %0d expected", bad_tlps, expected_bad_tlps));
+  if (error_counts_test && max_rx_tlp_starts < 5)
+    fail($sformatf("the six writes came in beats of %0d TLP starts, not 5", max_rx_tlp_starts));
+  if (dllp_framing_test && delivered != 4) fail($sformatf("%0d of 4 TLPs delivered", delivered));
   if (stream_error_test && (receiver_errors == 0 || stream_errors_made == 0))
     fail("a broken receive beat was not reported as a receiver error");
   if (pm_upstream_test && (!pm_enter_seen || !pm_l1_seen || pm_exit_cycle == 0))
@@ -864,7 +928,23 @@ function automatic int ack_limit_symbols(logic [2:0] size = cfg_link_max_payload
 endfunction
 
 function automatic int ack_limit_cycles(logic [2:0] size = cfg_link_max_payload_size);
+  if (trained_lanes != lanes / 2 || trained_rate != 5) return ack_limit_trained(size);
   return (ack_limit_symbols(size) * 533) / 4000;
+endfunction
+
+// Limit in cycles for a link trained narrower or slower, from the table of the interface
+function automatic int ack_limit_trained(logic [2:0] size);
+  int table_cycles[5][3][5] = '{
+      '{'{505, 272, 155, 142, 102}, '{886, 462, 251, 228, 153}, '{1191, 616, 328, 183, 183}},
+      '{'{307, 190, 132, 125, 105}, '{497, 285, 180, 168, 131}, '{650, 362, 218, 146, 146}},
+      '{'{177, 119, 90, 86, 76}, '{272, 166, 114, 108, 89}, '{349, 205, 133, 97, 97}},
+      '{'{88, 59, 45, 43, 38}, '{136, 83, 57, 54, 44}, '{174, 102, 66, 48, 48}},
+      '{'{44, 29, 22, 21, 19}, '{68, 41, 28, 27, 22}, '{87, 51, 33, 24, 24}}
+  };
+  int column = trained_lanes >= 16 ? 4 : trained_lanes >= 8 ? 3 : trained_lanes >= 4 ? 2
+             : trained_lanes >= 2 ? 1 : 0;
+  int row = size >= MPS_512 ? 2 : int'(size);
+  return table_cycles[trained_rate-1][row][column];
 endfunction
 
 // Note every good TLP end the PHY hands over
@@ -944,7 +1024,7 @@ endfunction
 function automatic void check_ack_latency_loaded();
   note($sformatf(
        "Ack latency x%0d under load: %0d cycles worst over %0d TLPs at 256 bytes, limit %0d; %0d cycles worst over %0d TLPs at 512 bytes, limit %0d; egress idle %0d cycles",
-       lanes / 2,
+       trained_lanes,
        ack_worst[2],
        ack_measured[2],
        ack_limit_cycles(
@@ -1129,4 +1209,81 @@ function automatic void check_replay_num();
          REPLAY_NUM_PULSES
          ));
   if (replay_num_pulses_since != 0) fail("a retrain request came after the last replay");
+endfunction
+
+// Error counts and framing tests
+localparam logic [31:0] DLLP_NOP_BODY = 32'h3100_0000;
+
+function automatic pza_tlp short_write();
+  bit [31:0] data[$];
+  data.push_back($urandom);
+  return pza_tlp::mem_write(64'h8000_0000 + 64'($urandom_range(1023)) * 4, data, 16'h0200);
+endfunction
+
+// Each error bit of the link layer stands for a non-zero count of its kind
+function automatic void check_error_counts();
+  if (link_error.bad_tlp !== (link_error_count.bad_tlp != 0)
+      || link_error.bad_dllp !== (link_error_count.bad_dllp != 0)
+      || link_error.receiver_error !== (link_error_count.receiver_error != 0))
+    fail("an error bit disagrees with its count");
+endfunction
+
+// Put NOP bodies without their CRC DWs ahead of a TLP on the partner's wire. Case 0 starts the
+// TLP in the second DW of a NOP, case 1 starts a DLLP there, and case 2 does both in one beat.
+// Case 3 starts a whole NOP inside the TLP.
+function automatic void start_inside_dllp(int which);
+  wire_dw_t nop = '{
+      data: DLLP_NOP_BODY,
+      tlp_start: 0,
+      dllp_start: 1,
+      end_flag: 0,
+      bad_end: 0,
+      owner: -1
+  };
+  int at = -1;
+
+  // Find the TLP start on the wire
+  partner.send(short_write());
+  partner.schedule();
+  foreach (partner.wire_queue[i]) begin
+    if (partner.wire_queue[i].tlp_start) begin
+      at = i;
+      break;
+    end
+  end
+  if (at < 0) begin
+    fail("the partner did not put its TLP on the wire");
+    return;
+  end
+
+  // Put a whole NOP inside the TLP, which then fails its LCRC
+  if (which == 3) begin
+    partner.push_dllp(DLLP_NOP_BODY);
+    partner.wire_queue.insert(at + 3, partner.wire_queue.pop_back());
+    partner.wire_queue.insert(at + 3, partner.wire_queue.pop_back());
+    expected_receiver_errors++;
+    expected_bad_tlps++;
+    note("partner starts a NOP DLLP inside a TLP");
+    return;
+  end
+
+  // Insert the broken DLLPs ahead of it
+  if (which != 1) begin
+    partner.wire_queue.insert(at, nop);
+    expected_receiver_errors++;
+    expected_bad_dllps++;
+  end
+  if (which != 0) begin
+    partner.push_dllp(DLLP_NOP_BODY);
+    partner.wire_queue.insert(at, partner.wire_queue.pop_back());
+    partner.wire_queue.insert(at, partner.wire_queue.pop_back());
+    partner.wire_queue.insert(at, nop);
+    expected_receiver_errors++;
+    expected_bad_dllps++;
+  end
+  case (which)
+    0: note("partner starts a TLP in the second DW of a NOP DLLP");
+    1: note("partner starts a DLLP in the second DW of a NOP DLLP");
+    default: note("partner starts a DLLP and a TLP in the second DWs of two NOPs in one beat");
+  endcase
 endfunction

@@ -200,3 +200,18 @@ link_x16_replay_num_ARGS := +test=replay_num +lane_mode=0
 
 TESTS += link_slot5_x4_replay_num:pza_link_tb_slot5:dv/link/pza_link_tb.f
 link_slot5_x4_replay_num_ARGS := +test=replay_num +lane_mode=2
+
+TESTS += link_x16_error_counts:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_x16_error_counts_ARGS := +test=error_counts +lane_mode=0
+
+TESTS += link_x16_dllp_framing:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_x16_dllp_framing_ARGS := +test=dllp_framing +lane_mode=0
+
+TESTS += link_slot3_x8_ack_latency_x2_8gts:pza_link_tb_slot3:dv/link/pza_link_tb.f
+link_slot3_x8_ack_latency_x2_8gts_ARGS := +test=ack_latency_loaded +lane_mode=1 +trained_lanes=2 +trained_rate=3
+
+TESTS += link_slot3_x8_ack_latency_x2_32gts:pza_link_tb_slot3:dv/link/pza_link_tb.f
+link_slot3_x8_ack_latency_x2_32gts_ARGS := +test=ack_latency_loaded +lane_mode=1 +trained_lanes=2 +trained_rate=5
+
+TESTS += link_x16_ack_latency_8gts:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_x16_ack_latency_8gts_ARGS := +test=ack_latency_loaded +lane_mode=0 +trained_lanes=16 +trained_rate=3

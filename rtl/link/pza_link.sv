@@ -75,7 +75,8 @@ module pza_link
     input logic cfg_link_d3hot,
     output dl_state_e link_dl_state,
     output logic link_l1_active,
-    output error_event_t link_error
+    output error_event_t link_error,
+    output link_error_count_t link_error_count
 );
 
   localparam int unsigned ACTIVE_COPIES = 3;
@@ -105,6 +106,7 @@ module pza_link
   logic [9:0] ack_coalesce_cycles;
   logic [15:0] replay_timer_limit;
   logic trained_slow_q;
+  logic [3:0] slot_shift_q;
 
   // Register the PHY status and the ingress credits at the input
   // Every stage clears on link-down, so phy_link_up is taken into one register per unit and the
@@ -168,6 +170,26 @@ module pza_link
     end
   end
 
+  // Count the halvings of the PHY beat share from the strap to the trained width and rate
+  logic [3:0] rate_halvings;
+  logic [3:0] width_halvings;
+
+  always_comb begin
+    rate_halvings = (link_rate_q >= RATE_TOP || link_rate_q == '0) ? 4'd0 : 4'(RATE_TOP - link_rate_q);
+    width_halvings = 4'd0;
+    for (int halving = 1; halving <= 4; halving++) begin
+      if ((lane_dw >> (halving + 1)) >= 6'(link_width_q)) width_halvings = 4'(halving);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_shift_q <= '0;
+    end else begin
+      slot_shift_q <= rate_halvings + width_halvings;
+    end
+  end
+
   // Receive
   logic rx_dllp_valid;
   seq_t rx_dllp_acknak_seq;
@@ -186,9 +208,9 @@ module pza_link
   logic rx_tlp_seen;
   logic rx_ack_soon;
   logic rx_tlp_received;
-  logic rx_bad_tlp;
-  logic rx_bad_dllp;
-  logic rx_receiver_error;
+  error_count_t rx_bad_tlp;
+  error_count_t rx_bad_dllp;
+  error_count_t rx_receiver_error;
 
   pza_link_rx #(
       .DW(DW)
@@ -198,6 +220,7 @@ module pza_link
       .lane_dw(lane_dw),
       .link_up(link_up_copy_q[COPY_RX]),
       .dl_up_q(dl_active_copy_q[COPY_RX]),
+      .slot_shift(slot_shift_q),
       .phy_link_rx_valid(phy_link_rx_valid),
       .phy_link_rx_data(phy_link_rx_data),
       .phy_link_rx_tlp_start(phy_link_rx_tlp_start),
@@ -380,12 +403,18 @@ module pza_link
       .fc_protocol_error(fc_protocol_error)
   );
 
+  assign link_error_count = '{
+          receiver_error: rx_receiver_error,
+          bad_tlp: rx_bad_tlp,
+          bad_dllp: rx_bad_dllp
+      };
+
   // Error events toward AER
   always_comb begin
     link_error = '0;
-    link_error.receiver_error = rx_receiver_error;
-    link_error.bad_tlp = rx_bad_tlp;
-    link_error.bad_dllp = rx_bad_dllp;
+    link_error.receiver_error = (rx_receiver_error != '0);
+    link_error.bad_tlp = (rx_bad_tlp != '0);
+    link_error.bad_dllp = (rx_bad_dllp != '0);
     link_error.replay_rollover = tx_replay_rollover;
     link_error.replay_timeout = tx_replay_timeout;
     link_error.dl_protocol = tx_dl_protocol;

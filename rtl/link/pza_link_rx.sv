@@ -15,6 +15,7 @@ module pza_link_rx
     input logic [5:0] lane_dw,
     input logic link_up,
     input logic dl_up_q,
+    input logic [3:0] slot_shift,
 
     // PHY receive stream
     input logic phy_link_rx_valid,
@@ -54,10 +55,10 @@ module pza_link_rx
     output logic rx_tlp_seen,
     output logic rx_tlp_received,
 
-    // Error pulses
-    output logic rx_bad_tlp,
-    output logic rx_bad_dllp,
-    output logic rx_receiver_error
+    // Error counts of the beat
+    output error_count_t rx_bad_tlp,
+    output error_count_t rx_bad_dllp,
+    output error_count_t rx_receiver_error
 );
 
   // Position tables
@@ -156,9 +157,11 @@ module pza_link_rx
   logic [DW-1:0] tlp_end_d2;
   logic [DW-1:0] stray_end_d2;
   logic [DW-1:0] stray_start_d2;
+  logic [DW-1:0] dllp_stray_d2;
   logic [DW-1:0][COUNT_W-1:0] owner_d2;
   logic open_d2;
   logic tlp_open_q;
+  logic dllp_open_q;
 
   always_comb begin
     logic [DW-1:0][31:0] scan;
@@ -186,9 +189,13 @@ module pza_link_rx
       end
     end
 
-    // A start inside a TLP or an end outside one breaks the stream rules
+    // A start inside a packet or an end outside a TLP breaks the stream rules
     starts = '0;
     for (int i = 0; i < DW; i++) begin
+      dllp_stray_d2[i] = (tlp_start_q1[i] | dllp_start_q1[i])
+                       & (i == 0 ? dllp_open_q : dllp_start_q1[i-1])
+                       | dllp_start_q1[i]
+                       & (i == 0 ? tlp_open_q : (marked[i-1] ? opened[i-1] : tlp_open_q));
       inside_d2[i] = tlp_start_q1[i] | (i == 0 ? tlp_open_q : (marked[i-1] ? opened[i-1] : tlp_open_q));
       stray_start_d2[i] = tlp_start_q1[i] & (i == 0 ? tlp_open_q : (marked[i-1] ? opened[i-1] : tlp_open_q));
       tlp_end_d2[i] = end_q1[i] & inside_d2[i];
@@ -209,7 +216,7 @@ module pza_link_rx
   logic [DW-1:0][COUNT_W-1:0] owner_q2;
   logic continued_q2;
   logic open_q2;
-  logic receiver_error_q2;
+  logic [DW-1:0] receiver_error_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,12 +228,15 @@ module pza_link_rx
       bad_end_q2 <= '0;
       continued_q2 <= 1'b0;
       open_q2 <= 1'b0;
-      receiver_error_q2 <= 1'b0;
+      receiver_error_q2 <= '0;
+      dllp_open_q <= 1'b0;
     end else begin
       if (!link_up) begin
-        tlp_open_q <= 1'b0;
+        tlp_open_q  <= 1'b0;
+        dllp_open_q <= 1'b0;
       end else if (valid_q1) begin
-        tlp_open_q <= open_d2;
+        tlp_open_q  <= open_d2;
+        dllp_open_q <= |(dllp_start_q1 & (lane_mask ^ (lane_mask >> 1)));
       end
       valid_q2 <= valid_q1 & link_up;
       tlp_start_q2 <= valid_q1 ? tlp_start_q1 : '0;
@@ -235,7 +245,7 @@ module pza_link_rx
       bad_end_q2 <= valid_q1 ? bad_end_q1 | (stray_start_d2 >> 1) : '0;
       continued_q2 <= tlp_open_q;
       open_q2 <= open_d2;
-      receiver_error_q2 <= valid_q1 & ((|stray_start_d2) | (|stray_end_d2));
+      receiver_error_q2 <= valid_q1 ? stray_start_d2 | dllp_stray_d2 | stray_end_d2 : '0;
     end
   end
 
@@ -325,6 +335,15 @@ module pza_link_rx
     end
   end
 
+  // Count the stream rule breaks of the beat
+  error_count_t receiver_error_d3;
+  always_comb begin
+    receiver_error_d3 = '0;
+    for (int i = 0; i < DW; i++) begin
+      receiver_error_d3 = receiver_error_d3 + error_count_t'(receiver_error_q2[i]);
+    end
+  end
+
   logic [EVENTS-1:0] event_start_d3;
   logic [EVENTS-1:0] event_end_d3;
   logic [EVENTS-1:0] event_good_d3;
@@ -344,7 +363,7 @@ module pza_link_rx
   logic [DW-1:0] first_body_q3;
   logic [EVENTS-1:0] has_body_q3;
   logic continued_q3;
-  logic receiver_error_q3;
+  error_count_t receiver_error_q3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -360,7 +379,7 @@ module pza_link_rx
       first_body_q3 <= '0;
       has_body_q3 <= '0;
       continued_q3 <= 1'b0;
-      receiver_error_q3 <= 1'b0;
+      receiver_error_q3 <= '0;
     end else begin
       if (valid_q2 & open_q2) begin
         carry_state_q <= carry_state_d3;
@@ -376,7 +395,7 @@ module pza_link_rx
       first_body_q3 <= valid_q2 ? first_body_d3 : '0;
       has_body_q3 <= valid_q2 ? has_body_d3 : '0;
       continued_q3 <= continued_q2;
-      receiver_error_q3 <= receiver_error_q2;
+      receiver_error_q3 <= receiver_error_d3;
     end
   end
 
@@ -486,6 +505,15 @@ module pza_link_rx
     end
   end
 
+  // Count TLPs whose LCRC failed
+  error_count_t bad_lcrc_d4;
+  always_comb begin
+    bad_lcrc_d4 = '0;
+    for (int k = 0; k < EVENTS; k++) begin
+      if (valid_q3 && event_d4[k] == EVENT_BAD) bad_lcrc_d4 = bad_lcrc_d4 + 1'b1;
+    end
+  end
+
   logic valid_q4;
   logic [DW-1:0][31:0] data_q4;
   logic [DW-1:0] dw_valid_q4;
@@ -497,7 +525,7 @@ module pza_link_rx
   seq_t [EVENTS-1:0] event_seq_q4;
   logic [EVENTS-1:0][3:0] event_accepted_q4;
   seq_t event_base_q4;
-  logic bad_tlp_q4;
+  error_count_t bad_lcrc_q4;
 
   // Ingress markers: header DW 0 after a passed sequence DW, verdict on the LCRC DW
   logic [DW-1:0] dw_valid_d4;
@@ -549,7 +577,7 @@ module pza_link_rx
       event_seq_q4 <= '0;
       event_accepted_q4 <= '0;
       event_base_q4 <= '0;
-      bad_tlp_q4 <= 1'b0;
+      bad_lcrc_q4 <= '0;
     end else if (!link_up) begin
       next_rcv_seq_q <= '0;
       open_pass_q <= 1'b0;
@@ -560,7 +588,7 @@ module pza_link_rx
       end_q4 <= '0;
       end_good_q4 <= '0;
       event_q4 <= '0;
-      bad_tlp_q4 <= 1'b0;
+      bad_lcrc_q4 <= '0;
     end else begin
       if (valid_q3) begin
         next_rcv_seq_q <= next_rcv_seq_d4;
@@ -576,10 +604,7 @@ module pza_link_rx
       for (int k = 0; k < EVENTS; k++) event_seq_q4[k] <= seq_less_q3[k][0];
       event_accepted_q4 <= event_accepted_d4;
       event_base_q4 <= next_rcv_seq_q;
-      bad_tlp_q4 <= 1'b0;
-      for (int k = 0; k < EVENTS; k++) begin
-        if (valid_q3 & event_d4[k] == EVENT_BAD) bad_tlp_q4 <= 1'b1;
-      end
+      bad_lcrc_q4 <= bad_lcrc_d4;
     end
   end
 
@@ -604,7 +629,6 @@ module pza_link_rx
     logic nak_request;
     logic ack_request;
     logic ack_pending;
-    logic ahead;
   } ack_state_t;
 
   logic nak_scheduled_q;
@@ -612,7 +636,8 @@ module pza_link_rx
   logic ack_request_q;
   logic ack_pending_q;
   logic [9:0] ack_timer_q;
-  logic ahead_seen_q5;
+  error_count_t bad_tlp_q5;
+  error_count_t bad_tlp_d5;
   ack_state_t ack_kept_d5;
   ack_state_t ack_cleared_d5;
   ack_state_t ack_next_d5;
@@ -621,9 +646,7 @@ module pza_link_rx
   // Apply the events of the beat to the requests owed
   function automatic ack_state_t apply_events(logic nak_scheduled, logic nak_request,
                                               logic ack_request, logic ack_pending);
-    logic ahead;
     seq_t distance;
-    ahead = 1'b0;
     for (int k = 0; k < EVENTS; k++) begin
       distance = event_base_q4 + SEQ_W'(event_accepted_q4[k]) - event_seq_q4[k];
       case (event_q4[k])
@@ -642,7 +665,6 @@ module pza_link_rx
           if (distance != '0 && distance <= seq_t'(2048)) begin
             ack_request = 1'b1;
           end else begin
-            ahead = 1'b1;
             if (!nak_scheduled) begin
               nak_scheduled = 1'b1;
               nak_request   = 1'b1;
@@ -657,11 +679,22 @@ module pza_link_rx
         nak_scheduled: nak_scheduled,
         nak_request: nak_request,
         ack_request: ack_request,
-        ack_pending: ack_pending,
-        ahead: ahead
+        ack_pending: ack_pending
     }
     ;
   endfunction
+
+  // Count Bad TLPs of the beat, LCRC failures and starts ahead of NEXT_RCV_SEQ together
+  always_comb begin
+    seq_t distance;
+    bad_tlp_d5 = bad_lcrc_q4;
+    for (int k = 0; k < EVENTS; k++) begin
+      distance = event_base_q4 + SEQ_W'(event_accepted_q4[k]) - event_seq_q4[k];
+      if (event_q4[k] == EVENT_MISS && !(distance != '0 && distance <= seq_t'(2048))) begin
+        bad_tlp_d5 = bad_tlp_d5 + 1'b1;
+      end
+    end
+  end
 
   // Prepare both outcomes and select on the DLLP sent this cycle
   // The sent flag comes from the packer late in the cycle, so it only picks the result. The DLLP
@@ -683,20 +716,20 @@ module pza_link_rx
       ack_request_q <= 1'b0;
       ack_pending_q <= 1'b0;
       ack_timer_q <= '0;
-      ahead_seen_q5 <= 1'b0;
+      bad_tlp_q5 <= '0;
     end else if (!link_up) begin
       nak_scheduled_q <= 1'b0;
       nak_request_q <= 1'b0;
       ack_request_q <= 1'b0;
       ack_pending_q <= 1'b0;
       ack_timer_q <= '0;
-      ahead_seen_q5 <= 1'b0;
+      bad_tlp_q5 <= '0;
     end else begin
       nak_scheduled_q <= ack_next_d5.nak_scheduled;
       nak_request_q   <= ack_next_d5.nak_request;
       ack_request_q   <= ack_next_d5.ack_request;
       ack_pending_q   <= ack_next_d5.ack_pending;
-      ahead_seen_q5   <= ack_next_d5.ahead;
+      bad_tlp_q5      <= bad_tlp_d5;
       ack_timer_q     <= tx_acknak_sent ? '0 : ack_timer_kept_d5;
     end
   end
@@ -709,11 +742,19 @@ module pza_link_rx
 
   // Warn the transmit side before an Ack falls due
   // Beats already packed behind a TLP end take this long to reach the PHY, and an Ack that found
-  // them packed would wait for one more TLP.
+  // them packed would wait for one more TLP. On a link trained below its strap the lead grows
+  // with the PHY slot period. Where it passes the coalescing time, packing stays off, because an
+  // Ack owed for a TLP that ends after the packing could otherwise pass the limit.
   localparam int unsigned ACK_LEAD_CYCLES = 8;
-  assign rx_ack_soon = nak_request_q | ack_request_q
-                     | (ack_pending_q
-                        & ({1'b0, ack_timer_q} + 11'(ACK_LEAD_CYCLES) >= {1'b0, ack_coalesce_cycles}));
+  localparam int unsigned ACK_LEAD_SLOW_BEATS = ACK_LEAD_CYCLES + 2;
+  logic [11:0] ack_lead;
+  logic ack_lead_long;
+
+  assign ack_lead = (slot_shift == '0) ? 12'(ACK_LEAD_CYCLES)
+                                       : 12'(ACK_LEAD_SLOW_BEATS) << slot_shift;
+  assign ack_lead_long = (slot_shift != '0) & (ack_lead > 12'(ack_coalesce_cycles));
+  assign rx_ack_soon = nak_request_q | ack_request_q | ack_lead_long
+                     | (ack_pending_q & (12'(ack_timer_q) + ack_lead >= 12'(ack_coalesce_cycles)));
   // Only a TLP that passed the sequence check ends FC_INIT2, whatever its LCRC
   assign rx_tlp_received = valid_q4;
 
@@ -741,7 +782,7 @@ module pza_link_rx
       .rx_bad_dllp(rx_bad_dllp)
   );
 
-  assign rx_bad_tlp = bad_tlp_q4 | ahead_seen_q5;
+  assign rx_bad_tlp = bad_tlp_q5;
   assign rx_receiver_error = receiver_error_q3;
 
 endmodule

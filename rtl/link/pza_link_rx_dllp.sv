@@ -27,7 +27,7 @@ module pza_link_rx_dllp
     output logic [31:0] rx_dllp_feature,
     output logic rx_dllp_pm_enter_l1,
     output logic rx_dllp_pm_request_ack,
-    output logic rx_bad_dllp
+    output error_count_t rx_bad_dllp
 );
 
   localparam int unsigned DLLP_SLOTS = DW;
@@ -154,14 +154,21 @@ module pza_link_rx_dllp
   logic dllp_valid_q3;
   dllp_pick_t [KINDS-1:0] newest_q3;
   logic nak_seen_q3;
-  logic bad_dllp_q3;
+  error_count_t bad_dllp_q3;
+  error_count_t bad_dllp_d3;
+
+  // Count the DLLPs of the beat that failed their CRC
+  always_comb begin
+    bad_dllp_d3 = '0;
+    for (int j = 0; j < DLLP_SLOTS; j++) bad_dllp_d3 = bad_dllp_d3 + error_count_t'(dllp_bad_q2[j]);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dllp_valid_q3 <= 1'b0;
       newest_q3 <= '0;
       nak_seen_q3 <= 1'b0;
-      bad_dllp_q3 <= 1'b0;
+      bad_dllp_q3 <= '0;
     end else begin
       dllp_valid_q3 <= link_up & (|dllp_good_q2);
       for (int k = 0; k < KINDS; k++) begin
@@ -169,7 +176,7 @@ module pza_link_rx_dllp
         if (newest_d3[k].valid) newest_q3[k].body <= newest_d3[k].body;
       end
       nak_seen_q3 <= link_up & nak_seen_d3;
-      bad_dllp_q3 <= link_up & (|dllp_bad_q2);
+      bad_dllp_q3 <= link_up ? bad_dllp_d3 : '0;
     end
   end
 

@@ -12,6 +12,7 @@ module pza_mgmt_counters
     input count_event_t ingress_count,
     input count_event_t egress_count,
     input error_event_t link_error,
+    input link_error_count_t link_error_count,
     input error_event_t ingress_error,
     input error_event_t hotplug_error,
     input error_event_t cfg_error,
@@ -27,9 +28,26 @@ module pza_mgmt_counters
     output logic read_carry
 );
 
+  localparam int unsigned STEP_W = ERROR_COUNT_W + 1;
+  localparam error_event_t KIND_RECEIVER_ERROR = '{receiver_error: 1'b1, default: 1'b0};
+  localparam error_event_t KIND_BAD_TLP = '{bad_tlp: 1'b1, default: 1'b0};
+  localparam error_event_t KIND_BAD_DLLP = '{bad_dllp: 1'b1, default: 1'b0};
+
   // Registered increments
   logic [NUM_TRAFFIC-1:0][5:0] traffic_step_q;
-  logic [NUM_ERROR_KINDS-1:0][2:0] error_step_q;
+  logic [NUM_ERROR_KINDS-1:0][STEP_W-1:0] error_step_q;
+
+  // Take the link's count where a beat can hold several errors of one kind
+  logic [NUM_ERROR_KINDS-1:0][ERROR_COUNT_W-1:0] link_step;
+
+  always_comb begin
+    for (int kind = 0; kind < NUM_ERROR_KINDS; kind++) begin
+      if (KIND_RECEIVER_ERROR[kind]) link_step[kind] = link_error_count.receiver_error;
+      else if (KIND_BAD_TLP[kind]) link_step[kind] = link_error_count.bad_tlp;
+      else if (KIND_BAD_DLLP[kind]) link_step[kind] = link_error_count.bad_dllp;
+      else link_step[kind] = ERROR_COUNT_W'(link_error[kind]);
+    end
+  end
 
   // Counter state
   logic [NUM_TRAFFIC-1:0][31:0] traffic_low_q;
@@ -48,8 +66,8 @@ module pza_mgmt_counters
       traffic_step_q[TRAFFIC_DW_IN]   <= active ? ingress_count.dws : '0;
       traffic_step_q[TRAFFIC_DW_OUT]  <= active ? egress_count.dws : '0;
       for (int kind = 0; kind < NUM_ERROR_KINDS; kind++) begin
-        error_step_q[kind] <= !active ? 3'd0 : 3'(link_error[kind]) + 3'(ingress_error[kind])
-            + 3'(hotplug_error[kind]) + 3'(cfg_error[kind]);
+        error_step_q[kind] <= !active ? '0 : STEP_W'(link_step[kind]) + STEP_W'(ingress_error[kind])
+            + STEP_W'(hotplug_error[kind]) + STEP_W'(cfg_error[kind]);
       end
     end
   end

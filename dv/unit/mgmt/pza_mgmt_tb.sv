@@ -38,6 +38,7 @@ module pza_mgmt_tb;
   count_event_t [NUM_PORTS-1:0] ingress_count;
   count_event_t [NUM_PORTS-1:0] egress_count;
   error_event_t [NUM_PORTS-1:0] link_error;
+  link_error_count_t [NUM_PORTS-1:0] link_error_count;
   error_event_t [NUM_PORTS-1:0] ingress_error;
   error_event_t [NUM_PORTS-1:0] hotplug_error;
   error_event_t [NUM_PORTS-1:0] cfg_error;
@@ -82,6 +83,18 @@ module pza_mgmt_tb;
     return active_ports(lane_mode_normalize(strap_lane_mode));
   endfunction
 
+  // Link errors of a kind that a beat can hold several of count by their number
+  function automatic int unsigned link_events(error_event_t link_event, link_error_count_t count,
+                                              int kind);
+    error_event_t receiver_error = '{receiver_error: 1'b1, default: 1'b0};
+    error_event_t bad_tlp = '{bad_tlp: 1'b1, default: 1'b0};
+    error_event_t bad_dllp = '{bad_dllp: 1'b1, default: 1'b0};
+    if (receiver_error[kind]) return count.receiver_error;
+    if (bad_tlp[kind]) return count.bad_tlp;
+    if (bad_dllp[kind]) return count.bad_dllp;
+    return link_event[kind];
+  endfunction
+
   // Random traffic and errors on every port, counted by the model for active ports
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -92,12 +105,14 @@ module pza_mgmt_tb;
       count_event_t ingress_event;
       count_event_t egress_event;
       error_event_t link_event;
+      link_error_count_t link_count;
       error_event_t ingress_error_event;
       error_event_t hotplug_event;
       error_event_t cfg_event;
       ingress_event = '0;
       egress_event = '0;
       link_event = '0;
+      link_count = '0;
       ingress_error_event = '0;
       hotplug_event = '0;
       cfg_event = '0;
@@ -105,6 +120,9 @@ module pza_mgmt_tb;
         ingress_event = '{tlps: 4'($urandom_range(3)), dws: 6'($urandom_range(63))};
         egress_event = '{tlps: 4'($urandom_range(2)), dws: 6'($urandom_range(40))};
         link_event = error_event_t'($urandom_range(7) == 0 ? 15'($urandom) & 15'($urandom) : '0);
+        if (link_event.receiver_error) link_count.receiver_error = 6'($urandom_range(63, 1));
+        if (link_event.bad_tlp) link_count.bad_tlp = 6'($urandom_range(8, 1));
+        if (link_event.bad_dllp) link_count.bad_dllp = 6'($urandom_range(16, 1));
         ingress_error_event =
             error_event_t'($urandom_range(7) == 0 ? 15'($urandom) & 15'($urandom) : '0);
         hotplug_event = error_event_t'($urandom_range(7) == 0 ? 15'($urandom) : '0);
@@ -113,6 +131,7 @@ module pza_mgmt_tb;
       ingress_count[port] <= ingress_event;
       egress_count[port] <= egress_event;
       link_error[port] <= link_event;
+      link_error_count[port] <= link_count;
       ingress_error[port] <= ingress_error_event;
       hotplug_error[port] <= hotplug_event;
       cfg_error[port] <= cfg_event;
@@ -122,8 +141,9 @@ module pza_mgmt_tb;
         model_traffic[port][2] += 64'(ingress_event.dws);
         model_traffic[port][3] += 64'(egress_event.dws);
         for (int kind = 0; kind < NUM_ERROR_KINDS; kind++) begin
-          model_error[port][kind] += 64'(link_event[kind]) + 64'(ingress_error_event[kind])
-              + 64'(hotplug_event[kind]) + 64'(cfg_event[kind]);
+          model_error[port][kind] += 64'(link_events(
+              link_event, link_count, kind
+          )) + 64'(ingress_error_event[kind]) + 64'(hotplug_event[kind]) + 64'(cfg_event[kind]);
           if (model_error[port][kind] > 64'hFFFF_FFFF) model_error[port][kind] = 64'hFFFF_FFFF;
         end
       end
