@@ -71,7 +71,8 @@ Link layer (``pza_link``, one per slot)
 ---------------------------------------
 
 The receive side takes every beat whole. All DLLPs of a beat are checked in
-parallel and the newest of each kind is kept. The LCRC of every TLP fragment in
+parallel and the newest of each kind is kept. Bad TLPs, Bad DLLPs and breaks of
+the stream rules are counted per beat, and the counts go to the error counters. The LCRC of every TLP fragment in
 the beat is computed in CRC lanes per 256-bit segment, and the segments are
 combined in a pipeline. The sequence number is compared when the TLP starts, so
 a duplicate is discarded before the ingress sees it and takes no storage. The
@@ -87,8 +88,12 @@ after one has started. The slot wait is one cycle at the strap's width and
 32 GT/s, and doubles for each step down in rate and for each halving of the
 width. Beats already packed behind a TLP end take about 8 cycles to reach the
 PHY, so the receive side warns the transmit side 8 cycles before an Ack falls
-due, and no TLP is packed behind another from then until the Ack is sent. The
-Ack then finds free DWs at the end of the TLP in progress. When that TLP leaves
+due, and no TLP is packed behind another from then until the Ack is sent. On
+a link trained narrower or slower than its strap the warning comes ten
+transmit slots ahead. Where that is longer than the coalescing time, no TLP is
+packed at all, because an Ack owed for a TLP that ends after the packing would
+wait for the packed TLP as well. The Ack then finds free DWs at the end of the
+TLP in progress. When that TLP leaves
 fewer than two DWs of its last beat free and the next TLP would start at DW 0,
 the packer holds the next TLP for a beat and sends the Ack alone.
 

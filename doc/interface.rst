@@ -329,9 +329,10 @@ The stream is expected only while ``phy_link_up`` is high. Everything
 received while it is low, and in the cycle in which it rises, is ignored. ``phy_link_width`` and ``phy_link_rate`` are sampled while
 ``phy_link_up`` is high and are expected to stay constant until it falls.
 
-A beat that breaks these rules (an end outside a TLP, a start inside a packet)
-is a Receiver Error of the port (see Errors). The TLP in progress then ends bad,
-and the receiver looks for the next start marker.
+Each break of these rules is one Receiver Error of the port (see Errors): an
+end outside a TLP, a TLP or DLLP start inside a TLP, and a TLP or DLLP start on
+the second DW of a DLLP. The TLP in progress then ends bad, a DLLP cut short
+is a Bad DLLP, and the new start is taken.
 
 Transmit
 --------
@@ -342,7 +343,9 @@ every cycle with ``phy_tx_ready`` high carries the next beat of that TLP
 (``phy_tx_valid`` high) until its end. A beat carries at most one TLP start
 and at most two DLLP starts. ``phy_tx_valid`` is low from the cycle after
 ``phy_link_up`` falls until the cycle after it rises. When the link leaves DL_Active in the middle of a TLP, the rest of the TLP
-is not sent.
+is not sent. On a link trained narrower or slower than its strap, the PHY
+takes transmit beats in the share of cycles that its trained lanes times rate
+give of the strap's, as on receive.
 
 TLPs are packed. A TLP that is waiting when the one before it ends starts in
 the same beat, right after that end or after the DLLPs placed in the DWs
@@ -359,6 +362,13 @@ has at most one start and one end. The link layer offers packing with
 into the tail beat of the one before it when the new header fits there. The
 link layer writes each beat as one replay row, keeps the start and end row and
 DW of every TLP by sequence number, and replays each TLP turned back to DW 0.
+
+On a link trained narrower or slower than its strap, the beats already queued
+take longer to reach the PHY, and an Ack owed meanwhile would wait behind the
+packed TLP. Packing is therefore offered only while no Ack can fall due before
+the queued beats have left, and never where that time is longer than the Ack
+coalescing time (for example x2 at 8 GT/s or 32 GT/s on an x8 strap), so TLPs
+on such a link often start at DW 0.
 
 For back-to-back writes with a 4-DW header, the table gives the PHY beat slots
 per TLP that the wire needs (sequence DW, header, payload and LCRC divided by
@@ -678,13 +688,16 @@ each lower rate. The table gives the limits in cycles.
      - 183
      - 183
 
-The tests below measure the worst latency at 32 GT/s. The idle tests (seed 1)
+The tests below measure the worst latency at 32 GT/s, and on three links
+trained narrower or slower than their strap. The idle tests (seed 1)
 send 24 single 128-byte writes after at least 100 idle cycles and then 300
 back to back, with Max_Payload_Size at 128 bytes and no TLPs from the port.
 The loaded tests send a 128-byte write every 7 cycles while the port sends
 writes of Max_Payload_Size back to back. Max_Payload_Size starts at 256 bytes
-and is set to 512 bytes after 80 of the 160 writes. Every test fails when any
-TLP is acknowledged later than its limit or not at all.
+and is set to 512 bytes after 80 of the 160 writes. The trained tests are
+loaded tests in which the PHY gives the link its share of receive and transmit
+beats (1 in 16 cycles for x2 at 8 GT/s on an x8 strap). Every test fails when
+any TLP is acknowledged later than its limit or not at all.
 
 .. list-table::
    :header-rows: 1
@@ -768,6 +781,42 @@ TLP is acknowledged later than its limit or not at all.
      - 33
      - 28
      - ``make test.link_slot5_x4_ack_latency_loaded``
+   * - x2, 8 GT/s, x8 strap
+     - port sending
+     - 256 bytes
+     - 166
+     - 160
+     - ``make test.link_slot3_x8_ack_latency_x2_8gts``
+   * - x2, 8 GT/s, x8 strap
+     - port sending
+     - 512 bytes
+     - 205
+     - 176
+     - ``make test.link_slot3_x8_ack_latency_x2_8gts``
+   * - x2, 32 GT/s, x8 strap
+     - port sending
+     - 256 bytes
+     - 41
+     - 32
+     - ``make test.link_slot3_x8_ack_latency_x2_32gts``
+   * - x2, 32 GT/s, x8 strap
+     - port sending
+     - 512 bytes
+     - 51
+     - 44
+     - ``make test.link_slot3_x8_ack_latency_x2_32gts``
+   * - x16, 8 GT/s
+     - port sending
+     - 256 bytes
+     - 89
+     - 80
+     - ``make test.link_x16_ack_latency_8gts``
+   * - x16, 8 GT/s
+     - port sending
+     - 512 bytes
+     - 97
+     - 88
+     - ``make test.link_x16_ack_latency_8gts``
 
 Model checking
 --------------
@@ -2997,9 +3046,11 @@ no header, because the request's header is not kept.
 The switch sends ERR_COR, ERR_NONFATAL and ERR_FATAL upstream with the ID of
 the bridge that logged the error as requester ID, from the local queue of the
 upstream port. An error message takes the Command SERR# Enable or Device
-Control enables of that bridge as the flowchart gives. ERR messages received on
-downstream port i set Received System Error in bridge i (ERR_NONFATAL and
-ERR_FATAL) and are forwarded as Routing gives. They are not counted.
+Control enables of that bridge as the flowchart gives. Errors of one port
+detected in the same cycle send one ERR message per severity. ERR messages
+received on downstream port i set Received System Error in bridge i
+(ERR_NONFATAL and ERR_FATAL) and are forwarded as Routing gives. They are not
+counted.
 
 Hot-plug
 ========
@@ -3568,8 +3619,11 @@ Reading is made consistent as follows.
 * When a clear and increments fall in the same ``clk`` cycle, the counter
   takes the increments of that cycle, so no event is lost and none is counted
   twice.
-* Every error event counts once. When two units report the same kind for a
-  port in one cycle, its counter increases by two.
+* Every error event counts once. A receive beat can hold several errors of
+  one kind (each TLP with a bad LCRC or a sequence number ahead, each DLLP
+  with a bad CRC, each break of the stream rules), and the counter increases
+  by their number. When two units report the same kind for a port in one
+  cycle, the counter takes both. AER logging sets its status bit once.
 
 Controls and their races
 ------------------------

@@ -29,7 +29,7 @@ What is built, and what the tests show of it:
 |---|---|---|
 | Lane map and memory bank pool, per strap | `rtl/pza_lane_map.sv`, `rtl/pza_bank_pool.sv` | top-level tests at x16, x8 and x4 |
 | Receive marker alignment on the strapped lanes | `rtl/pza_rx_align.sv` | top-level tests at every strap, bound checker |
-| Data link layer: sequence numbers, LCRC lanes, Ack/Nak with coalescing within the AckNak latency limit, replay buffer, replay timer and REPLAY_NUM rollover, InitFC/UpdateFC, Scaled Flow Control, PM_Enter_L1, transmit packing with a TLP starting in the beat where the previous one ends | `rtl/link/` | 67 tests of its own (`dv/link`), Ack/Nak models (`model/`) |
+| Data link layer: sequence numbers, LCRC lanes, Ack/Nak with coalescing within the AckNak latency limit, replay buffer, replay timer and REPLAY_NUM rollover, InitFC/UpdateFC, Scaled Flow Control, PM_Enter_L1, transmit packing with a TLP starting in the beat where the previous one ends | `rtl/link/` | 72 tests of its own (`dv/link`), Ack/Nak models (`model/`) |
 | Ingress: wire-rate header and payload store in 16-byte granules (20 KiB and 224 headers per quad), header placement in the bank with the most free entries, header checks, routing, configuration write commit, dedicated credits per class with the link's Scaled Flow Control state, a release queue for every TLP that leaves without a transfer, a reader that reads a group row shared by two TLPs once, takes its bookings toward the crossbar outputs that free within its lead (oldest first, each egress in accept order) and passes non-posted requests discarded at a down output to its ordering queue for UR | `rtl/ingress/` | `ingress_unit`, `ingress_reader_rate`, top-level tests at every strap, `tb_credit_rate_unscaled` |
 | Ordering queues: linked queues per egress and class, posted stamps, RO, IDO, broadcast ring with a place per egress, UR answers, drain | `rtl/queue/` | `pza_queue_tb` |
 | Fabric scheduler: RTS/CTS trees of two-input round-robin cells, accept trees with one accept per ingress every cycle, pipelined credit eligibility, class hold | `rtl/sched/` | `pza_sched_tb`, proofs in `formal/sched` |
@@ -218,6 +218,7 @@ failing tests.
 | REPLAY_NUM rollover with Acks withheld for nine replays, port 1 at x16 and port 5 at x4 | a retrain request at the fourth and eighth replays only, REPLAY_NUM Rollover set in AER and cleared by writing 1 | as specified | `make test.tb_replay_rollover_x16`, `test.tb_replay_rollover_x4` |
 | Ack latency at 32 GT/s, 128-byte writes back to back, x16, x8 and x4 | 15, 16 and 13 cycles | 19, 21 and 22 cycles (AckNak limit, 128 bytes) | `make test.link_x16_ack_latency`, `test.link_slot3_x8_ack_latency`, `test.link_slot5_x4_ack_latency` |
 | Ack latency at 32 GT/s while the switch sends back to back, Max_Payload_Size 256 and 512 bytes, x16, x8 and x4 | 17 and 19, 22 and 22, 21 and 28 cycles | 22 and 24, 27 and 24, 28 and 33 cycles (AckNak limit) | `make test.link_x16_ack_latency_loaded`, `test.link_slot3_x8_ack_latency_loaded`, `test.link_slot5_x4_ack_latency_loaded` |
+| Ack latency while the switch sends back to back on links trained below their strap, Max_Payload_Size 256 and 512 bytes, x2 at 8 GT/s and x2 at 32 GT/s on the x8 strap, x16 at 8 GT/s | 160 and 176, 32 and 44, 80 and 88 cycles | 166 and 205, 41 and 51, 89 and 97 cycles (AckNak limit) | `make test.link_slot3_x8_ack_latency_x2_8gts`, `test.link_slot3_x8_ack_latency_x2_32gts`, `test.link_x16_ack_latency_8gts` |
 | Transmit beats per back-to-back TLP at x16, 64, 132 and 256 bytes | 1.000, 1.225, 2.192 | 1.000, 1.219, 2.188 (wire) | `make test.link_x16_packing` |
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
