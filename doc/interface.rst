@@ -414,8 +414,9 @@ Requests to the PHY
    * - Signal
      - Asserted
    * - ``phy_retrain_req``
-     - For one cycle when REPLAY_NUM rolls over, and when software writes 1 to
-       Retrain Link of a downstream bridge.
+     - For one cycle when REPLAY_NUM rolls over, when software writes 1 to
+       Retrain Link of a downstream bridge, and once in each L1 stay of a
+       downstream port that has a TLP waiting (Power management).
    * - ``phy_link_disable_req``
      - While Link Disable of the downstream bridge is set, and while the port
        is contained.
@@ -816,11 +817,23 @@ that the limit above prevents.
 Power management
 ----------------
 
-ASPM is not supported. A port answers PM_Enter_L1 from its partner with
-PM_Request_Ack once every TLP it sent has been acknowledged, and sends no TLP
-until the link is back in L0. The upstream port asks for L1 with PM_Enter_L1
-while the upstream bridge is in D3hot and it has no TLP to send or to be
-acknowledged.
+ASPM is not supported. A downstream port that receives PM_Enter_L1 schedules
+no TLP from the seventh cycle after the beat that ends the DLLP, although a TLP
+scheduled before then can still start. It answers with PM_Request_Ack once
+every TLP it sent has been acknowledged.
+
+In L1 the PHY delivers no receive beats. After PM_Request_Ack the port sends no
+TLP until ``phy_rx_valid`` has been low for 16 cycles and is then high again.
+The 16 cycles are multiplied by the strap's lanes over the trained lanes and by
+32 GT/s over the trained rate, each ratio rounded up to a power of two, because
+a narrower or slower link leaves longer gaps in L0. A port that has a TLP
+waiting in L1 pulses ``phy_retrain_req`` once to bring the link back to L0.
+
+The upstream port asks for L1 with PM_Enter_L1 while the upstream bridge is in
+D3hot, once it has had no TLP to send or to be acknowledged for 32 cycles in a
+row. A TLP on its way from the configuration unit or the crossbar counts as one
+to send, so the completion of the write that set D3hot is sent and acknowledged
+first. The port then sends no TLP until the bridge is back in D0.
 
 Routing
 =======
@@ -2910,9 +2923,11 @@ triggers containment of that port.
      - 8
      - yes
    * - Flow Control Protocol Error
-     - Link layer, InitFC or UpdateFC that breaks Section 2.6.1 (more
-       credits outstanding than half the counter range, a non-zero update of
-       an infinite class)
+     - Link layer, InitFC or UpdateFC that breaks Section 2.6.1 (a limit more
+       than half the counter range above the credits the egress has used, a
+       non-zero update of an infinite class). The counters are 8 bits for
+       headers and 12 bits for data, and 2 bits wider each with Scaled Flow
+       Control.
      - Unc 13
      - fatal
      - DLLP ignored

@@ -185,3 +185,6 @@ tb_corner_ordering_ARGS := +test=tb_corner_ordering +lane_mode=0
 
 TESTS += tb_corner_bus_reset:pza_tb:dv/pza_tb.f
 tb_corner_bus_reset_ARGS := +test=tb_corner_bus_reset +lane_mode=0
+
+TESTS += tb_d3hot_entry:pza_tb:dv/pza_tb.f
+tb_d3hot_entry_ARGS := +test=tb_d3hot_entry +lane_mode=0

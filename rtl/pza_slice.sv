@@ -160,6 +160,12 @@ module pza_slice
   logic link_egress_pack;
   fc_credit_set_t link_egress_fc_limit;
   logic link_egress_fc_valid;
+  logic egress_link_pending;
+
+  // Hold off L1 while the egress has a TLP on its way to the link
+  // Each stage hands on within a few cycles, so the link layer waits for a run of idle cycles.
+  assign egress_link_pending = cfg_egress_valid | egress_sched_local_req.valid | xbar_egress_valid
+                             | egress_link_valid;
 
   // Ordering queues to ingress and egress
   logic ingress_queue_valid;
@@ -266,6 +272,7 @@ module pza_slice
       .link_ingress_fc_scaled(link_ingress_fc_scaled),
       .link_egress_fc_limit(link_egress_fc_limit),
       .link_egress_fc_valid(link_egress_fc_valid),
+      .egress_link_fc_room(egress_sched_credit),
       .egress_link_valid(egress_link_valid),
       .egress_link_data(egress_link_data),
       .egress_link_start(egress_link_start),
@@ -275,6 +282,7 @@ module pza_slice
       .egress_link_bad_end(egress_link_bad_end),
       .link_egress_ready(link_egress_ready),
       .link_egress_pack(link_egress_pack),
+      .egress_link_pending(egress_link_pending),
       .cfg_link_d3hot(cfg_link_d3hot),
       .link_dl_state(link_dl_state),
       .link_l1_active(link_l1_active),

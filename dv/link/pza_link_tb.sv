@@ -56,6 +56,8 @@ module pza_link_tb
   logic link_ingress_fc_scaled;
   fc_credit_set_t link_egress_fc_limit;
   logic link_egress_fc_valid;
+  fc_credit_set_t egress_link_fc_room;
+  logic egress_link_pending;
   logic egress_link_valid;
   logic [BITS-1:0] egress_link_data;
   logic egress_link_start;
@@ -107,6 +109,7 @@ module pza_link_tb
       .link_ingress_fc_scaled(link_ingress_fc_scaled),
       .link_egress_fc_limit(link_egress_fc_limit),
       .link_egress_fc_valid(link_egress_fc_valid),
+      .egress_link_fc_room(egress_link_fc_room),
       .egress_link_valid(egress_link_valid),
       .egress_link_data(egress_link_data),
       .egress_link_start(egress_link_start),
@@ -116,6 +119,7 @@ module pza_link_tb
       .egress_link_bad_end(egress_link_bad_end),
       .link_egress_ready(link_egress_ready),
       .link_egress_pack(link_egress_pack),
+      .egress_link_pending(egress_link_pending),
       .cfg_link_d3hot(cfg_link_d3hot),
       .link_dl_state(link_dl_state),
       .link_l1_active(link_l1_active),
@@ -175,6 +179,10 @@ module pza_link_tb
   credit_release_t releases[$];
 
   // PHY model
+  bit phy_l1;
+  longint phy_l1_since;
+  int phy_l1_min_cycles = 100;
+  bit phy_l1_retrain;
   bit link_hold_down;
   longint link_down_since;
   int relink_delay = 40;
@@ -194,6 +202,7 @@ module pza_link_tb
   int bad_dllps;
   int dl_protocol_errors;
   int receiver_errors;
+  int fc_protocol_errors;
   int max_ingress_starts;
   int max_rx_tlp_starts;
   int max_rx_dllp_starts;
@@ -483,6 +492,7 @@ module pza_link_tb
   bit started;
   bit finished;
   bit egress_accepted;
+  bit egress_start_accepted;
   bit egress_pack_offered;
   bit trace;
 
@@ -493,6 +503,7 @@ module pza_link_tb
   // Sample the handshakes at the clock edge
   always @(posedge clk) begin
     egress_accepted <= egress_link_valid & link_egress_ready;
+    egress_start_accepted <= egress_link_valid & link_egress_ready & egress_link_start;
     egress_pack_offered <= link_egress_pack;
     tx_sample_valid <= link_phy_tx_valid === 1'b1;
     tx_sample_ready <= phy_link_tx_ready;
@@ -537,6 +548,7 @@ module pza_link_tb
       bad_dllps += int'(link_error.bad_dllp);
       dl_protocol_errors += int'(link_error.dl_protocol);
       receiver_errors += int'(link_error.receiver_error);
+      fc_protocol_errors += int'(link_error.fc_protocol);
 
       // Switch transmit beat toward the partner, as sampled at the clock edge
       if (phy_link_up) partner.switch_link_low_cycles = 0;
@@ -572,6 +584,22 @@ module pza_link_tb
       watch_ingress();
       release_credits();
       drive_egress(egress_accepted);
+      egress_link_pending <= egress_busy || egress_queue.size() > 0;
+      for (int c = 0; c < 3; c++) begin
+        egress_link_fc_room[c].hdr_infinite <= link_egress_fc_limit[c].hdr_infinite;
+        egress_link_fc_room[c].data_infinite <= link_egress_fc_limit[c].data_infinite;
+        egress_link_fc_room[c].hdr <= 12'(longint'(link_egress_fc_limit[c].hdr) - egress_used_hdr[c]);
+        egress_link_fc_room[c].data <= 16'(longint'(link_egress_fc_limit[c].data) - egress_used_data[c]);
+      end
+
+      // L1: the partner sends nothing after it has seen PM_Request_Ack, and the link returns to
+      // L0 once the switch asks for a retrain and the partner's own minimum stay has passed. The
+      // PHY model keeps taking transmit beats, so a TLP sent in L1 reaches the partner.
+      if (phy_l1 && link_phy_retrain_req) phy_l1_retrain = 1;
+      if (phy_l1 && phy_l1_retrain && cycle - phy_l1_since > phy_l1_min_cycles) begin
+        phy_l1 = 0;
+        note("PHY model brings the link back to L0");
+      end
 
       // Link drop and return
       if (partner.drop_link_now) begin
@@ -600,9 +628,10 @@ module pza_link_tb
       // Partner beat toward the switch, 12 of 13 cycles
       phy_link_up <= partner.link_up;
       phy_link_tx_ready <= (cycle % 13 != 7) && ($urandom_range(99) >= tx_stall_percent);
-      if ((cycle % 13 != 12) && partner.link_up) begin
+      if ((cycle % 13 != 12) && partner.link_up && !phy_l1) begin
         partner.make_beat(beat);
         count_rx_beat(beat);
+        watch_rx_dllps(beat);
       end else begin
         beat.valid = 0;
         beat.tlp_start = 0;
@@ -690,6 +719,8 @@ module pza_link_tb
     phy_link_rx_valid = 1'b0;
     phy_link_tx_ready = 1'b0;
     egress_link_valid = 1'b0;
+    egress_link_pending = 1'b0;
+    egress_link_fc_room = '0;
     cfg_link_d3hot = 1'b0;
     for (int c = 0; c < 3; c++) begin
       ingress_link_fc_init[c] = '0;

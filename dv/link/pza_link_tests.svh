@@ -53,6 +53,33 @@ longint partner_init2_cycle = -1;
 dl_state_e first_tlp_dl_state;
 bit replay_num_test;
 
+// L1 entry under load on a downstream port
+localparam int PM_EXIT_QUEUED = 4;
+localparam int PM_EXIT_ENTER_PERIOD = 20;
+localparam int PM_EXIT_L1_CYCLES = 400;
+localparam int PM_TAKE_CYCLES = 6;
+bit pm_exit_test;
+bit phy_l1_pending;
+longint pm_accept_cycles[$];
+longint pm_last_accept = -1;
+longint pm_request_cycle = -1;
+longint pm_answer_cycle = -1;
+longint pm_last_tlp_start = -1;
+longint pm_last_ack_cycle = -1;
+bit [11:0] pm_last_ack_seq;
+int pm_tlp_starts_late;
+int pm_l1_tlps;
+int pm_l1_retrains;
+int pm_received_at_l1;
+
+// UpdateFC beyond half the counter range
+localparam int FC_ERROR_HDR_STEPS[3] = '{136, 188, 248};
+localparam int FC_ERROR_DATA_STEP = 2148;
+bit fc_error_test;
+int fc_error_index;
+int fc_errors_before;
+fc_credit_set_t fc_limit_before;
+
 // Packing batches: back-to-back writes of one size each
 localparam int PACK_COUNT = 120;
 localparam int PACK_PAYLOAD_DW[3] = '{16, 33, 64};
@@ -123,6 +150,17 @@ function automatic void test_setup();
     "pm": begin
       pm_test = 1;
       traffic_count = 50;
+    end
+    "pm_exit": begin
+      pm_exit_test = 1;
+      partner.ack_delay_min = 0;
+      partner.ack_delay_max = 0;
+      phy_l1_min_cycles = PM_EXIT_L1_CYCLES;
+    end
+    "fc_update_error", "fc_update_error_scaled": begin
+      fc_error_test = 1;
+      traffic_count = 100;
+      partner.offer_scaled_fc = (test_name == "fc_update_error_scaled");
     end
     "pm_upstream": begin
       pm_upstream_test = 1;
@@ -207,6 +245,18 @@ function automatic void test_setup();
 endfunction
 
 function automatic void test_step();
+  // The partner goes quiet in L1 once the DLLPs it queued before PM_Request_Ack are out
+  if (phy_l1_pending && partner.wire_queue.size() == 0) begin
+    phy_l1_pending = 0;
+    phy_l1 = 1;
+    phy_l1_since = cycle;
+    phy_l1_retrain = 0;
+    pm_received_at_l1 = -1;
+    pm_l1_retrains = retrain_requests;
+    note("partner takes the link to L1");
+  end
+  if (pm_exit_test && egress_start_accepted) pm_accept_cycles.push_back(cycle);
+
   case (phase)
     // Wait for DL_Active on both sides
     0: begin
@@ -247,6 +297,13 @@ function automatic void test_step();
             egress_nullify.push_back(0);
           end
           set_phase(50);
+        end else if (pm_exit_test) begin
+          note($sformatf(
+               "switch keeps %0d writes queued, the partner sends PM_Enter_L1 every %0d cycles",
+               PM_EXIT_QUEUED,
+               PM_EXIT_ENTER_PERIOD
+               ));
+          set_phase(60);
         end else if (lone_duplicate_test) begin
           note("partner sends one TLP, and the channel drops the switch's Ack of it");
           partner.send(random_tlp(8));
@@ -322,6 +379,9 @@ function automatic void test_step();
           cfg_link_d3hot <= 1'b1;
           pm_egress_before = partner.received.size();
           set_phase(4);
+        end else if (quiet_cycles > 200 && fc_error_test && fc_error_index == 0) begin
+          note("partner sends UpdateFC-P beyond half the counter range");
+          set_phase(70);
         end else if (quiet_cycles > 200 && fc_refresh_test) begin
           note("link stays idle for 40000 cycles, the partner checks UpdateFC refresh");
           set_phase(3);
@@ -342,7 +402,7 @@ function automatic void test_step();
         fail("switch sent a TLP while in L1");
       if (pm_l1_seen && !link_l1_active && pm_exit_cycle == 0) begin
         pm_exit_cycle = cycle;
-        note("switch leaves L1 after the partner's next DLLP or TLP");
+        note("switch leaves L1 once the link is back in L0");
       end
       if (pm_exit_cycle > 0 && all_done()) finished = 1;
       if (cycle - phase_cycle > 20000) begin
@@ -375,6 +435,52 @@ function automatic void test_step();
       if (cycle - phase_cycle > 20000) begin
         fail("upstream power management sequence did not finish");
         finished = 1;
+      end
+    end
+
+    // L1 under load: the partner asks until answered, then holds the link in L1
+    60: begin
+      if (egress_queue.size() < PM_EXIT_QUEUED && pm_answer_cycle < 0)
+        queue_large_writes(PM_EXIT_QUEUED - egress_queue.size(), 16);
+      if (pm_answer_cycle < 0 && (cycle - phase_cycle) % PM_EXIT_ENTER_PERIOD == 0
+          && cycle - phase_cycle >= 200)
+        partner.push_dllp(32'h2000_0000);
+      if (phy_l1 && pm_received_at_l1 < 0) pm_received_at_l1 = partner.received.size();
+      if (phy_l1 && partner.received.size() > pm_received_at_l1) begin
+        pm_l1_tlps += partner.received.size() - pm_received_at_l1;
+        pm_received_at_l1 = partner.received.size();
+      end
+      if (pm_exit_cycle == 0 && pm_answer_cycle >= 0 && !phy_l1 && cycle > pm_answer_cycle) begin
+        pm_exit_cycle = cycle;
+        note($sformatf("link back in L0 after %0d cycles in L1", cycle - pm_answer_cycle));
+      end
+      if (pm_exit_cycle > 0 && all_done()) begin
+        check_pm_exit();
+        set_phase(1);
+      end
+      if (cycle - phase_cycle > 20000) begin
+        fail("L1 entry under load did not finish");
+        finished = 1;
+      end
+    end
+
+    // UpdateFC-P beyond half the counter range, one at a time, then traffic again
+    70: begin
+      if (cycle - phase_cycle == 1) begin
+        fc_errors_before = fc_protocol_errors;
+        fc_limit_before  = link_egress_fc_limit;
+        partner.push_dllp(bad_update_fc(fc_error_index));
+      end
+      if (cycle - phase_cycle == 100) begin
+        check_update_fc_error(fc_error_index);
+        fc_error_index++;
+        if (fc_error_index < 4) begin
+          set_phase(70);
+        end else begin
+          note("traffic again after the ignored UpdateFC DLLPs");
+          queue_traffic(traffic_count);
+          set_phase(1);
+        end
       end
     end
 
@@ -505,7 +611,47 @@ endfunction
 
 // Watch the switch's DLLPs for PM_Request_Ack
 function automatic void watch_tx_dllps(beat_t beat);
+  for (int k = 0; k < lanes; k++) begin
+    if (pm_exit_test && beat.tlp_start[k]) begin
+      longint accepted = pm_accept_cycles.size() > 0 ? pm_accept_cycles.pop_front() : -1;
+      pm_last_tlp_start = cycle;
+      if (pm_request_cycle >= 0 && pm_answer_cycle < 0) begin
+        pm_tlp_starts_late++;
+        note($sformatf(
+             "TLP %03x starts %0d cycles after the partner's PM_Enter_L1, taken %0d cycles after",
+             beat.data[k][11:0],
+             cycle - pm_request_cycle,
+             accepted - pm_request_cycle
+             ));
+        if (accepted < 0 || accepted - pm_request_cycle > PM_TAKE_CYCLES)
+          fail($sformatf(
+               "TLP %03x was taken %0d cycles after the partner's PM_Enter_L1, limit %0d",
+               beat.data[k][11:0],
+               accepted - pm_request_cycle,
+               PM_TAKE_CYCLES
+               ));
+      end
+      if (pm_answer_cycle >= 0 && pm_exit_cycle == 0)
+        fail($sformatf(
+             "TLP %03x starts %0d cycles after PM_Request_Ack, before the link is back in L0",
+             beat.data[k][11:0],
+             cycle - pm_answer_cycle
+             ));
+    end
+  end
   for (int k = 0; k + 1 < lanes; k++) begin
+    if ((pm_test || pm_exit_test) && beat.dllp_start[k] && beat.data[k] == 32'h2400_0000
+        && !phy_l1 && pm_answer_cycle < 0) begin
+      phy_l1_pending  = 1;
+      pm_answer_cycle = cycle;
+      if (pm_exit_test && (pm_last_ack_seq != 12'(partner.next_rx_seq - 1) || pm_last_ack_cycle < 0))
+        fail($sformatf(
+             "PM_Request_Ack before the Ack of TLP %03x, the last Ack sent is %03x",
+             12'(partner.next_rx_seq - 1),
+             pm_last_ack_seq
+             ));
+      pm_l1_retrains = retrain_requests;
+    end
     if (beat.dllp_start[k] && beat.data[k] == 32'h2000_0000 && !pm_enter_seen) begin
       pm_enter_seen = 1;
       note("switch sends PM_Enter_L1");
@@ -515,6 +661,93 @@ function automatic void watch_tx_dllps(beat_t beat);
       note("switch answers with PM_Request_Ack");
     end
   end
+endfunction
+
+// Watch the partner's DLLPs for PM_Enter_L1 and Acks
+function automatic void watch_rx_dllps(beat_t beat);
+  if (!pm_exit_test) return;
+  for (int k = 0; k + 1 < lanes; k++) begin
+    if (beat.dllp_start[k] && beat.data[k] == 32'h2000_0000 && pm_request_cycle < 0) begin
+      pm_request_cycle = cycle;
+      note("partner sends PM_Enter_L1");
+    end
+    if (beat.dllp_start[k] && beat.data[k][31:24] == 8'h00) begin
+      pm_last_ack_cycle = cycle;
+      pm_last_ack_seq   = beat.data[k][11:0];
+    end
+  end
+endfunction
+
+// Judge L1 entry under load
+function automatic void check_pm_exit();
+  bit [11:0] last_seq = 12'(partner.next_rx_seq - 1);
+  note($sformatf(
+       "PM_Enter_L1 at %0d, last TLP start at %0d, last Ack %03x at %0d, PM_Request_Ack at %0d",
+       pm_request_cycle,
+       pm_last_tlp_start,
+       pm_last_ack_seq,
+       pm_last_ack_cycle,
+       pm_answer_cycle
+       ));
+  note($sformatf(
+       "%0d TLPs started after the request, %0d TLPs sent in L1, %0d retrain requests in L1",
+       pm_tlp_starts_late,
+       pm_l1_tlps,
+       retrain_requests - pm_l1_retrains
+       ));
+  if (pm_request_cycle < 0 || pm_answer_cycle < 0) fail("no PM_Enter_L1 and PM_Request_Ack");
+  if (pm_l1_tlps > 0) fail($sformatf("%0d TLPs sent while the link was in L1", pm_l1_tlps));
+  if (retrain_requests - pm_l1_retrains != 1)
+    fail($sformatf(
+         "%0d retrain requests with TLPs waiting in L1, expected 1",
+         retrain_requests - pm_l1_retrains
+         ));
+endfunction
+
+// UpdateFC-P whose header or data limit runs past half the counter range above the credits used
+function automatic bit [31:0] bad_update_fc(int index);
+  int factor = partner.scaled ? 4 : 1;
+  int hdr_used = int'((egress_used_hdr[CLASS_P] + factor - 1) / factor);
+  int data_used = int'((egress_used_data[CLASS_P] + factor - 1) / factor);
+  bit [7:0] hdr_field = 8'(partner.rx_sent_hdr[CLASS_P] / factor);
+  bit [11:0] data_field = 12'(partner.rx_sent_data[CLASS_P] / factor);
+  bit [1:0] scale = partner.scaled ? 2'd2 : 2'd0;
+  if (index < 3) hdr_field = 8'(hdr_used + FC_ERROR_HDR_STEPS[index]);
+  else data_field = 12'(data_used + FC_ERROR_DATA_STEP);
+  note($sformatf(
+       "UpdateFC-P header field %0d, data field %0d, %0d and %0d used, scale %0d",
+       hdr_field,
+       data_field,
+       hdr_used,
+       data_used,
+       factor
+       ));
+  return dllp_fc(DLLP_UPDATEFC_P, hdr_field, data_field, scale, scale);
+endfunction
+
+function automatic void check_update_fc_error(int index);
+  if (fc_protocol_errors != fc_errors_before + 1)
+    fail($sformatf(
+         "%0d Flow Control Protocol Errors for one bad UpdateFC",
+         fc_protocol_errors - fc_errors_before
+         ));
+  if (link_egress_fc_limit != fc_limit_before)
+    fail($sformatf(
+         "posted limits %0d/%0d became %0d/%0d after an ignored UpdateFC",
+         fc_limit_before[CLASS_P].hdr,
+         fc_limit_before[CLASS_P].data,
+         link_egress_fc_limit[CLASS_P].hdr,
+         link_egress_fc_limit[CLASS_P].data
+         ));
+  if (link_egress_fc_limit[CLASS_P].hdr != 12'(partner.rx_sent_hdr[CLASS_P])
+      || link_egress_fc_limit[CLASS_P].data != 16'(partner.rx_sent_data[CLASS_P]))
+    fail($sformatf(
+         "posted limits %0d/%0d, the partner advertised %0d/%0d",
+         link_egress_fc_limit[CLASS_P].hdr,
+         link_egress_fc_limit[CLASS_P].data,
+         partner.rx_sent_hdr[CLASS_P],
+         partner.rx_sent_data[CLASS_P]
+         ));
 endfunction
 
 // Sequence wrap: Nak of the oldest entry while the replay runs with credits starved
@@ -648,6 +881,15 @@ function automatic void test_finish();
     fail("a broken receive beat was not reported as a receiver error");
   if (pm_upstream_test && (!pm_enter_seen || !pm_l1_seen || pm_exit_cycle == 0))
     fail("no PM_Enter_L1, L1 and exit on the upstream port");
+  if (pm_exit_test && pm_exit_cycle == 0) fail("no return to L0 after PM_Request_Ack");
+  if (fc_error_test && (fc_error_index != 4 || fc_protocol_errors != 4))
+    fail($sformatf(
+         "%0d Flow Control Protocol Errors over %0d bad UpdateFC DLLPs, expected 4 of 4",
+         fc_protocol_errors,
+         fc_error_index
+         ));
+  if (!fc_error_test && fc_protocol_errors != 0)
+    fail($sformatf("%0d Flow Control Protocol Errors", fc_protocol_errors));
   if (expect_replay_rollover && (replay_timeouts < 4 || replay_rollovers < 1 || retrain_requests != replay_rollovers))
     fail("replay timeouts did not roll REPLAY_NUM over with a retrain request");
   if (expect_bad_tlp && (bad_tlps == 0 || partner.naks_received == 0 || corrupted_tx == 0 || partner.naks_sent == 0))

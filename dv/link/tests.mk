@@ -200,3 +200,15 @@ link_x16_replay_num_ARGS := +test=replay_num +lane_mode=0
 
 TESTS += link_slot5_x4_replay_num:pza_link_tb_slot5:dv/link/pza_link_tb.f
 link_slot5_x4_replay_num_ARGS := +test=replay_num +lane_mode=2
+
+TESTS += link_x16_pm_exit:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_x16_pm_exit_ARGS := +test=pm_exit +lane_mode=0
+
+TESTS += link_slot5_x4_pm_exit:pza_link_tb_slot5:dv/link/pza_link_tb.f
+link_slot5_x4_pm_exit_ARGS := +test=pm_exit +lane_mode=2
+
+TESTS += link_x16_fc_update_error:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_x16_fc_update_error_ARGS := +test=fc_update_error +lane_mode=0
+
+TESTS += link_x16_fc_update_error_scaled:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_x16_fc_update_error_scaled_ARGS := +test=fc_update_error_scaled +lane_mode=0

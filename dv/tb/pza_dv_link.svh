@@ -224,6 +224,7 @@ class pza_link_partner;
   int tlps_sent;
   int tlps_received;
   int dllps_received;
+  longint pm_enter_l1_cycles[$];
   int naks_sent;
   int naks_received;
   int duplicates;
@@ -866,6 +867,7 @@ class pza_link_partner;
       return;
     end
     if (dl_state == 4 && dllp_type[7:4] == 4'h4) leave_feature_state();
+    if (dllp_type == 8'h20) pm_enter_l1_cycles.push_back(cycle);
     if (dllp_type == 8'h00 && cycle < lose_acks_until) begin
       note($sformatf("loses Ack %03x", body[11:0]));
       return;

@@ -59,6 +59,7 @@ module pza_link
     // Partner credit limits
     output fc_credit_set_t link_egress_fc_limit,
     output logic link_egress_fc_valid,
+    input fc_credit_set_t egress_link_fc_room,
 
     // TLPs to transmit, two free DWs between packed TLPs
     input logic egress_link_valid,
@@ -70,6 +71,7 @@ module pza_link
     input logic egress_link_bad_end,
     output logic link_egress_ready,
     output logic link_egress_pack,
+    input logic egress_link_pending,
 
     // State, power management and errors
     input logic cfg_link_d3hot,
@@ -169,7 +171,11 @@ module pza_link
   end
 
   // Receive
+  // Not read, because the return from L1 follows phy_rx_valid instead.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic rx_dllp_valid;
+  logic rx_tlp_seen;
+  /* verilator lint_on UNUSEDSIGNAL */
   seq_t rx_dllp_acknak_seq;
   logic rx_dllp_acknak_valid;
   logic rx_dllp_nak_seen;
@@ -183,7 +189,6 @@ module pza_link
   logic rx_acknak_request;
   logic rx_acknak_is_nak;
   logic tx_acknak_sent;
-  logic rx_tlp_seen;
   logic rx_ack_soon;
   logic rx_tlp_received;
   logic rx_bad_tlp;
@@ -257,6 +262,8 @@ module pza_link
   logic [1:0][31:0] dllp_body;
   logic [1:0] dllp_sent;
   logic fc_protocol_error;
+  logic tx_retrain_req;
+  logic pm_retrain_req;
 
   pza_link_tx #(
       .DW(DW),
@@ -296,7 +303,7 @@ module pza_link
       .dllp_starved(dllp_starved),
       .replay_timer_limit(replay_timer_limit),
       .tx_all_acked(tx_all_acked),
-      .link_phy_retrain_req(link_phy_retrain_req),
+      .link_phy_retrain_req(tx_retrain_req),
       .tx_replay_timeout(tx_replay_timeout),
       .tx_replay_rollover(tx_replay_rollover),
       .tx_dl_protocol(tx_dl_protocol)
@@ -346,15 +353,14 @@ module pza_link
       .link_width(link_width_q),
       .link_rate(link_rate_q),
       .max_payload_size(max_payload_size_q),
-      .rx_dllp_valid(rx_dllp_valid),
       .rx_dllp_fc_valid(rx_dllp_fc_valid),
       .rx_dllp_fc(rx_dllp_fc),
       .rx_dllp_feature_valid(rx_dllp_feature_valid),
       .rx_dllp_feature(rx_dllp_feature),
       .rx_dllp_pm_enter_l1(rx_dllp_pm_enter_l1),
       .rx_dllp_pm_request_ack(rx_dllp_pm_request_ack),
-      .rx_tlp_seen(rx_tlp_seen),
       .rx_tlp_received(rx_tlp_received),
+      .phy_rx_valid(phy_link_rx_valid),
       .rx_acknak_request(rx_acknak_request),
       .rx_acknak_is_nak(rx_acknak_is_nak),
       .rx_next_rcv_seq(rx_next_rcv_seq),
@@ -364,10 +370,12 @@ module pza_link
       .link_egress_fc_limit(link_egress_fc_limit),
       .link_egress_fc_valid(link_egress_fc_valid),
       .link_ingress_fc_scaled(link_ingress_fc_scaled),
+      .egress_link_fc_room(egress_link_fc_room),
       .dllp_valid(dllp_valid),
       .dllp_body(dllp_body),
       .dllp_sent(dllp_sent),
       .cfg_link_d3hot(cfg_link_d3hot),
+      .egress_link_pending(egress_link_pending),
       .tx_all_acked(tx_all_acked),
       .link_dl_state(link_dl_state),
       .dl_active(dl_active),
@@ -375,10 +383,13 @@ module pza_link
       .dl_up_next(dl_up_next),
       .block_new(block_new),
       .link_l1_active(link_l1_active),
+      .pm_retrain_req(pm_retrain_req),
       .ack_coalesce_cycles(ack_coalesce_cycles),
       .replay_timer_limit(replay_timer_limit),
       .fc_protocol_error(fc_protocol_error)
   );
+
+  assign link_phy_retrain_req = tx_retrain_req | pm_retrain_req;
 
   // Error events toward AER
   always_comb begin

@@ -14,7 +14,6 @@ module pza_link_fc
     input logic [2:0] max_payload_size,
 
     // DLLPs received
-    input logic rx_dllp_valid,
     input logic [NUM_CLASSES-1:0] rx_dllp_fc_valid,
     input logic [NUM_CLASSES-1:0][31:0] rx_dllp_fc,
     input logic rx_dllp_feature_valid,
@@ -24,8 +23,8 @@ module pza_link_fc
     /* verilator lint_on UNUSEDSIGNAL */
     input logic rx_dllp_pm_enter_l1,
     input logic rx_dllp_pm_request_ack,
-    input logic rx_tlp_seen,
     input logic rx_tlp_received,
+    input logic phy_rx_valid,
 
     // Ack and Nak owed
     input  logic rx_acknak_request,
@@ -39,6 +38,7 @@ module pza_link_fc
     output fc_credit_set_t link_egress_fc_limit,
     output logic link_egress_fc_valid,
     output logic link_ingress_fc_scaled,
+    input fc_credit_set_t egress_link_fc_room,
 
     // DLLPs toward the packer
     output logic [1:0] dllp_valid,
@@ -47,6 +47,7 @@ module pza_link_fc
 
     // State and power management
     input logic cfg_link_d3hot,
+    input logic egress_link_pending,
     input logic tx_all_acked,
     output dl_state_e link_dl_state,
     output logic dl_active,
@@ -54,6 +55,7 @@ module pza_link_fc
     output logic dl_up_next,
     output logic block_new,
     output logic link_l1_active,
+    output logic pm_retrain_req,
     output logic [9:0] ack_coalesce_cycles,
     output logic [15:0] replay_timer_limit,
     output logic fc_protocol_error
@@ -67,6 +69,9 @@ module pza_link_fc
   localparam int unsigned CONTROL_PERIOD = 8;
   localparam int unsigned PM_PERIOD = 64;
   localparam int unsigned FC_COALESCE = 16;
+  localparam int unsigned DRAIN_IDLE = 32;
+  localparam int unsigned RX_QUIET_BASE = 16;
+  localparam int unsigned PM_COUNT_W = 13;
 
   // Link states inside DL_Init
   typedef enum logic [2:0] {
@@ -194,8 +199,10 @@ module pza_link_fc
 
   // Timer limits from the trained width and rate, in core cycles
   logic [15:0] replay_unit;
-  logic [ 9:0] ack_coalesce_cycles_d;
+  logic [9:0] ack_coalesce_cycles_d;
   logic [15:0] replay_timer_limit_d;
+  logic [PM_COUNT_W-1:0] rx_quiet_limit;
+  logic [PM_COUNT_W-1:0] rx_quiet_limit_d;
   always_comb begin
     logic [ 2:0] width_index;
     logic [ 2:0] strap_index;
@@ -238,6 +245,9 @@ module pza_link_fc
     ack_spare = 11'(ACK_PIPELINE_CYCLES) + 11'(slot_wait) + 11'(tlp_time);
     ack_coalesce_cycles_d = (11'(ack_limit) > ack_spare) ? 10'(11'(ack_limit) - ack_spare) : '0;
 
+    // Receive gaps in L0 grow with the same share of beats
+    rx_quiet_limit_d = PM_COUNT_W'(RX_QUIET_BASE) << (rate_shift + 5'(narrow_shift));
+
     replay_unit = 16'd128 << (rate_shift + width_shift);
     replay_timer_limit_d = 16'(replay_unit * 3) + 16'd64;
   end
@@ -249,9 +259,11 @@ module pza_link_fc
     if (!rst_n) begin
       ack_coalesce_cycles <= '0;
       replay_timer_limit  <= '0;
+      rx_quiet_limit      <= '0;
     end else begin
       ack_coalesce_cycles <= ack_coalesce_cycles_d;
       replay_timer_limit  <= replay_timer_limit_d;
+      rx_quiet_limit      <= rx_quiet_limit_d;
     end
   end
 
@@ -508,6 +520,45 @@ module pza_link_fc
     end
   end
 
+  // Judge each UpdateFC before it is taken
+  // The egress room is the limit less what it has booked, so the room after the update is the
+  // room now plus the increment. Past half the counter range the DLLP is ignored.
+  logic [NUM_CLASSES-1:0][15:0] update_hdr_raw;
+  logic [NUM_CLASSES-1:0][15:0] update_data_raw;
+  logic [NUM_CLASSES-1:0][15:0] update_hdr_step;
+  logic [NUM_CLASSES-1:0][15:0] update_data_step;
+  logic [NUM_CLASSES-1:0] update_error;
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic [15:0] hdr_mask;
+      logic [15:0] data_mask;
+      logic [15:0] hdr_half;
+      logic [15:0] data_half;
+      logic [15:0] hdr_outstanding;
+      logic [15:0] data_outstanding;
+      logic infinite_error;
+      logic hdr_error;
+      logic data_error;
+
+      update_hdr_raw[c] = 16'(rx_dllp_fc[c][21:14]) << partner_hdr_shift_q[c];
+      update_data_raw[c] = 16'(rx_dllp_fc[c][11:0]) << partner_data_shift_q[c];
+      hdr_mask = (16'd1 << (8 + partner_hdr_shift_q[c])) - 1'b1;
+      data_mask = 16'((17'd1 << (12 + partner_data_shift_q[c])) - 1'b1);
+      hdr_half = 16'd128 << partner_hdr_shift_q[c];
+      data_half = 16'd2048 << partner_data_shift_q[c];
+      update_hdr_step[c] = (update_hdr_raw[c] - partner_hdr_raw_q[c]) & hdr_mask;
+      update_data_step[c] = (update_data_raw[c] - partner_data_raw_q[c]) & data_mask;
+      hdr_outstanding = (16'(egress_link_fc_room[c].hdr) + update_hdr_step[c]) & hdr_mask;
+      data_outstanding = (egress_link_fc_room[c].data + update_data_step[c]) & data_mask;
+
+      infinite_error = (limit_q[c].hdr_infinite && rx_dllp_fc[c][21:14] != '0)
+                     || (limit_q[c].data_infinite && rx_dllp_fc[c][11:0] != '0);
+      hdr_error = !limit_q[c].hdr_infinite && (hdr_outstanding > hdr_half);
+      data_error = !limit_q[c].data_infinite && (data_outstanding > data_half);
+      update_error[c] = infinite_error | hdr_error | data_error;
+    end
+  end
+
   // Take the partner's credits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -554,25 +605,17 @@ module pza_link_fc
       if (state_q == LINK_ACTIVE) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           if (fc_is_update[c]) begin
-            logic [15:0] hdr_raw;
-            logic [15:0] data_raw;
-            logic [15:0] hdr_mask;
-            logic [15:0] data_mask;
-            hdr_raw   = 16'(rx_dllp_fc[c][21:14]) << partner_hdr_shift_q[c];
-            data_raw  = 16'(rx_dllp_fc[c][11:0]) << partner_data_shift_q[c];
-            hdr_mask  = (16'd1 << (8 + partner_hdr_shift_q[c])) - 1'b1;
-            data_mask = 16'((17'd1 << (12 + partner_data_shift_q[c])) - 1'b1);
-            partner_hdr_raw_q[c]  <= hdr_raw;
-            partner_data_raw_q[c] <= data_raw;
-            if (!limit_q[c].hdr_infinite) begin
-              limit_q[c].hdr <= limit_q[c].hdr + HDR_CREDIT_W'((hdr_raw - partner_hdr_raw_q[c]) & hdr_mask);
-            end
-            if (!limit_q[c].data_infinite) begin
-              limit_q[c].data <= limit_q[c].data + ((data_raw - partner_data_raw_q[c]) & data_mask);
-            end
-            if ((limit_q[c].hdr_infinite && rx_dllp_fc[c][21:14] != '0)
-                || (limit_q[c].data_infinite && rx_dllp_fc[c][11:0] != '0)) begin
+            if (update_error[c]) begin
               fc_protocol_error <= 1'b1;
+            end else begin
+              partner_hdr_raw_q[c]  <= update_hdr_raw[c];
+              partner_data_raw_q[c] <= update_data_raw[c];
+              if (!limit_q[c].hdr_infinite) begin
+                limit_q[c].hdr <= limit_q[c].hdr + HDR_CREDIT_W'(update_hdr_step[c]);
+              end
+              if (!limit_q[c].data_infinite) begin
+                limit_q[c].data <= limit_q[c].data + update_data_step[c];
+              end
             end
           end
         end
@@ -722,6 +765,12 @@ module pza_link_fc
   end
 
   // Power management: L1 entry for the upstream port in D3hot, answers on downstream ports
+  logic [PM_COUNT_W-1:0] pm_count_q;
+  logic [PM_COUNT_W-1:0] pm_count_d;
+  logic rx_valid_q;
+  logic drain_idle;
+  logic pm_retrain_done_q;
+
   always_comb begin
     pm_state_d = pm_state_q;
     if (state_q != LINK_ACTIVE) begin
@@ -734,7 +783,9 @@ module pza_link_fc
         end
         PM_DRAIN_ENTER: begin
           if (!cfg_link_d3hot) pm_state_d = PM_NONE;
-          else if (tx_all_acked) pm_state_d = PM_SEND_ENTER;
+          else if (pm_count_q == PM_COUNT_W'(DRAIN_IDLE - 1) && drain_idle) begin
+            pm_state_d = PM_SEND_ENTER;
+          end
         end
         PM_SEND_ENTER: begin
           if (!cfg_link_d3hot) pm_state_d = PM_NONE;
@@ -743,11 +794,11 @@ module pza_link_fc
         PM_DRAIN_ACK: begin
           if (tx_all_acked) pm_state_d = PM_SEND_ACK;
         end
-        PM_SEND_ACK, PM_L1: begin
-          if (UPSTREAM ? !cfg_link_d3hot
-                       : (rx_tlp_seen | (rx_dllp_valid & !rx_dllp_pm_enter_l1))) begin
-            pm_state_d = PM_NONE;
-          end
+        PM_SEND_ACK: begin
+          if (pm_count_q == rx_quiet_limit && !rx_valid_q) pm_state_d = PM_L1;
+        end
+        PM_L1: begin
+          if (UPSTREAM ? !cfg_link_d3hot : rx_valid_q) pm_state_d = PM_NONE;
         end
         default: pm_state_d = PM_NONE;
       endcase
@@ -762,7 +813,51 @@ module pza_link_fc
     end
   end
 
-  assign block_new = (pm_state_q != PM_NONE);
+  // Count idle cycles in the drain and quiet receive cycles after PM_Request_Ack
+  always_comb begin
+    pm_count_d = '0;
+    if (pm_state_d == pm_state_q) begin
+      case (pm_state_q)
+        PM_DRAIN_ENTER: begin
+          if (drain_idle && pm_count_q != PM_COUNT_W'(DRAIN_IDLE - 1))
+            pm_count_d = pm_count_q + 1'b1;
+        end
+        PM_SEND_ACK: begin
+          if (!rx_valid_q) pm_count_d = pm_count_q + 1'b1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pm_count_q <= '0;
+      rx_valid_q <= 1'b0;
+    end else begin
+      pm_count_q <= pm_count_d;
+      rx_valid_q <= phy_rx_valid;
+    end
+  end
+
+  // Ask the PHY once per L1 stay to retrain when a TLP waits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pm_retrain_req <= 1'b0;
+      pm_retrain_done_q <= 1'b0;
+    end else begin
+      pm_retrain_req <= 1'b0;
+      if (pm_state_q != PM_L1) begin
+        pm_retrain_done_q <= 1'b0;
+      end else if (!UPSTREAM && egress_link_pending && !pm_retrain_done_q) begin
+        pm_retrain_req <= 1'b1;
+        pm_retrain_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign drain_idle = tx_all_acked & !egress_link_pending;
+  assign block_new = (pm_state_q != PM_NONE) & (pm_state_q != PM_DRAIN_ENTER);
   assign link_l1_active = (pm_state_q == PM_L1) | (pm_state_q == PM_SEND_ACK);
   // The link state falls with phy_link_up in the same cycle
   assign enter_active = (state_q == LINK_INIT2)
