@@ -188,3 +188,5 @@ tb_corner_bus_reset_ARGS := +test=tb_corner_bus_reset +lane_mode=0
 
 TESTS += tb_broadcast_release:pza_tb:dv/pza_tb.f
 tb_broadcast_release_ARGS := +test=tb_broadcast_release +lane_mode=2
+TESTS += tb_d3hot_entry:pza_tb:dv/pza_tb.f
+tb_d3hot_entry_ARGS := +test=tb_d3hot_entry +lane_mode=0

@@ -215,3 +215,14 @@ link_slot3_x8_ack_latency_x2_32gts_ARGS := +test=ack_latency_loaded +lane_mode=1
 
 TESTS += link_x16_ack_latency_8gts:pza_link_tb_slot1:dv/link/pza_link_tb.f
 link_x16_ack_latency_8gts_ARGS := +test=ack_latency_loaded +lane_mode=0 +trained_lanes=16 +trained_rate=3
+TESTS += link_x16_pm_exit:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_x16_pm_exit_ARGS := +test=pm_exit +lane_mode=0
+
+TESTS += link_slot5_x4_pm_exit:pza_link_tb_slot5:dv/link/pza_link_tb.f
+link_slot5_x4_pm_exit_ARGS := +test=pm_exit +lane_mode=2
+
+TESTS += link_x16_fc_update_error:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_x16_fc_update_error_ARGS := +test=fc_update_error +lane_mode=0
+
+TESTS += link_x16_fc_update_error_scaled:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_x16_fc_update_error_scaled_ARGS := +test=fc_update_error_scaled +lane_mode=0
