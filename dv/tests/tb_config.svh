@@ -235,6 +235,46 @@ class tb_config extends pza_test_base;
     end
   endtask
 
+  // Count only the good copies of cut-through writes that the root nullifies at their end
+  task nullified_counter_phase();
+    bit slave_error;
+    int nullified_before = env.partners[1].nullified_received;
+    begin_case("512-byte writes to port 1, every other one nullified at its end");
+    for (int p = 0; p <= 1; p++) begin
+      config_write(p != 0, bridge_target(p), 12'h050, 32'h0000_0850);
+      env.agents[p].max_payload = 512;
+    end
+    env.drain(20000);
+
+    // Clear the traffic counters of both ports
+    for (int p = 0; p <= 1; p++)
+      for (int offset = 0; offset < 'h20; offset += 8)
+        apb.write(COUNT_BASE + 12'(128 * p) + 12'(offset), 32'hFFFF_FFFF, slave_error);
+    counters.clear();
+
+    // Send each write nullified, then again with a good end
+    for (int i = 0; i < 8; i++) begin
+      env.partners[0].nullify_next = 1;
+      counted(0, env.agents[0].write(port_memory_base(1) + 64'h0008_0000 + 64'(512 * i), 128));
+      while (env.partners[0].nullify_next != 0 || env.partners[0].tx_queue.size() != 0)
+      env.wait_cycles(1);
+    end
+    env.drain(40000);
+    progress(
+        $sformatf(
+        "port 1 received %0d nullified TLPs", env.partners[1].nullified_received - nullified_before
+        ));
+    if (env.partners[1].nullified_received == nullified_before)
+      env.fail("no nullified write was cut through to port 1");
+
+    for (int p = 0; p <= 1; p++) begin
+      check_counter(p, 12'h00, counters.tlp_in[p], "TLP_IN");
+      check_counter(p, 12'h08, counters.tlp_out[p], "TLP_OUT");
+      check_counter(p, 12'h10, counters.dw_in[p], "DW_IN");
+      check_counter(p, 12'h18, counters.dw_out[p], "DW_OUT");
+    end
+  endtask
+
   task run();
     bit up;
     int count;
@@ -286,5 +326,6 @@ class tb_config extends pza_test_base;
     env.drain(40000);
 
     counter_phase();
+    nullified_counter_phase();
   endtask
 endclass

@@ -9,7 +9,9 @@ module pza_egress_tx
     localparam int unsigned BITS = DW * DW_BITS,
     localparam int unsigned DW_INDEX_W = $clog2(DW),
     localparam bit TRACKED = (SLOT != 0),
-    localparam bit AGGREGATES = (SLOT == 0)
+    localparam bit AGGREGATES = (SLOT == 0),
+    localparam int unsigned COUNT_OPEN_W = 11,
+    localparam int unsigned COUNT_BACKLOG_W = 12
 ) (
     input logic clk,
     input logic rst_n,
@@ -632,17 +634,51 @@ module pza_egress_tx
     end
   end
 
-  // Count TLPs and DWs handed to the link layer
+  // Count TLPs and DWs handed to the link layer. The DWs of a TLP are held until its end
+  // and dropped at a bad one, then paid out at most 63 a cycle.
+  logic out_take;
+  logic [5:0] start_dws;
+  logic [5:0] end_dws;
+  logic [COUNT_OPEN_W-1:0] open_dws_q;
+  logic [COUNT_OPEN_W-1:0] ending_dws;
+  logic [COUNT_BACKLOG_W-1:0] count_backlog_q;
+  logic [COUNT_BACKLOG_W-1:0] backlog;
+  logic start_after_end;
+
+  assign out_take = out_valid_q && link_ready;
+  assign start_after_end = out_end_q && out_start_q && out_start_dw_q > out_end_dw_q;
+  assign start_dws = beat_dw - 6'(out_start_dw_q);
+  assign end_dws = 6'(out_end_dw_q) + 1'b1 - ((out_start_q && !start_after_end) ?
+      6'(out_start_dw_q) : '0);
+  assign ending_dws = ((out_start_q && !start_after_end) ? '0 : open_dws_q) + COUNT_OPEN_W'(end_dws);
+  assign backlog = count_backlog_q + ((out_take && out_end_q && !out_bad_q) ?
+      COUNT_BACKLOG_W'(ending_dws) : '0);
+
+  // Track the DWs of the open TLP
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_dws_q <= '0;
+    end else if (out_take) begin
+      if (out_start_q && (start_after_end || !out_end_q)) begin
+        open_dws_q <= COUNT_OPEN_W'(start_dws);
+      end else if (out_end_q) begin
+        open_dws_q <= '0;
+      end else begin
+        open_dws_q <= open_dws_q + COUNT_OPEN_W'(beat_dw);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count <= '0;
+      count_backlog_q <= '0;
       pme_turn_off_sent <= 1'b0;
     end else begin
-      count.tlps <= 4'(out_valid_q && link_ready && out_end_q && !out_bad_q);
-      count.dws <= !(out_valid_q && link_ready) ? 6'd0 :
-          (!out_end_q ? beat_dw : 6'(out_end_dw_q) + 6'd1 +
-          ((out_start_q && out_start_dw_q > out_end_dw_q) ? beat_dw - 6'(out_start_dw_q) : 6'd0));
-      pme_turn_off_sent <= out_valid_q && link_ready && out_end_q && !out_bad_q && out_pme_q;
+      count.tlps <= 4'(out_take && out_end_q && !out_bad_q);
+      count.dws <= (backlog > COUNT_BACKLOG_W'(63)) ? 6'd63 : backlog[5:0];
+      count_backlog_q <= (backlog > COUNT_BACKLOG_W'(63)) ? backlog - COUNT_BACKLOG_W'(63) : '0;
+      pme_turn_off_sent <= out_take && out_end_q && !out_bad_q && out_pme_q;
     end
   end
 

@@ -285,6 +285,7 @@ module pza_egress_bench
   int count_tlps;
   int count_dws;
   int dws_sent;
+  int open_dws;
   int tlps_sent;
   int allocated;
   int answered;
@@ -1717,6 +1718,7 @@ module pza_egress_bench
       count_tlps = 0;
       count_dws = 0;
       dws_sent = 0;
+      open_dws = 0;
       tlps_sent = 0;
       pme_seen = 0;
       poisoned_seen = 0;
@@ -1724,10 +1726,17 @@ module pza_egress_bench
       count_tlps += int'(egress_count.tlps);
       count_dws += int'(egress_count.dws);
       // A beat taken just before a reset is never counted, as the reset clears the counter register
+      // and only the DWs of TLPs that end good are counted
       if (egress_link_valid && link_egress_ready && !in_reset(cycle + 1)) begin
-        dws_sent += !egress_link_end ? int'(W) : int'(egress_link_end_dw) + 1 +
-            ((egress_link_start && egress_link_start_dw > egress_link_end_dw) ?
-             int'(W) - int'(egress_link_start_dw) : 0);
+        bit whole;
+        whole = egress_link_start && egress_link_end && egress_link_start_dw <= egress_link_end_dw;
+        if (egress_link_end && !egress_link_bad_end) begin
+          dws_sent += whole ? int'(egress_link_end_dw) - int'(egress_link_start_dw) + 1 :
+              open_dws + int'(egress_link_end_dw) + 1;
+        end
+        if (egress_link_start && !whole) open_dws = int'(W) - int'(egress_link_start_dw);
+        else if (egress_link_end) open_dws = 0;
+        else open_dws += int'(W);
         if (egress_link_end && !egress_link_bad_end) tlps_sent++;
       end
       if (egress_cfg_pme_turn_off_sent) pme_seen++;
