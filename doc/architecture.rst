@@ -696,6 +696,15 @@ the output stage drops the beat it holds, because the link layer takes nothing
 outside DL_Active and the stop must not wait for the link to return. A dropped
 beat is not counted in ``TLP_OUT``.
 
+The egress builds each beat from the DWs carried past the last crossbar beat
+and the payload of the next one, rotated behind the header. A waiting TLP is
+packed into the tail beat of the one before it, with its header running on into
+the next beat where it does not fit, or starts at DW 1 or 2 of the beat after
+an end in the last two DWs. That window is read from the output register and
+the link layer's registered packing offer, so the payload rotation depends only
+on flops and the crossbar output. The DWs of a TLP are added to ``DW_OUT`` at
+its good end and paid out at most 63 a cycle.
+
 The egress also reports each poisoned request it sends on its link with a good
 end, so that the configuration unit can set Master Data Parity Error.
 

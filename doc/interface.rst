@@ -355,9 +355,13 @@ DW. A TLP starts at DW 0 of a beat, or packed three DWs after the end of the
 TLP before it, which leaves two free DWs for that TLP's LCRC and the next
 sequence number. A packed TLP runs past the beat where it starts, and a beat
 has at most one start and one end. The link layer offers packing with
-``link_egress_pack`` while it can take a new TLP, and the egress packs a TLP
-into the tail beat of the one before it when the new header fits there. The
-link layer writes each beat as one replay row, keeps the start and end row and
+``link_egress_pack`` while it can take a new TLP. The egress packs a waiting
+TLP into the tail beat of the one before it (the beat that holds only the DWs
+carried past its last crossbar beat), and the new header can run on into the
+next beat. Behind an end in the last two DWs of a beat, the waiting TLP starts
+at DW 1 or 2 of the next beat, which is offered right after the ending beat
+and only when packing was offered as that beat was taken. The link layer
+writes each beat as one replay row, keeps the start and end row and
 DW of every TLP by sequence number, and replays each TLP turned back to DW 0.
 
 For back-to-back writes with a 4-DW header, the table gives the PHY beat slots
@@ -403,6 +407,14 @@ The measured figures come from ``make test.link_x16_packing``,
 (120 writes of each size, seed 1). A test fails when a batch takes more slots
 than the wire needs plus one beat at the edge of the window and the DWs of the
 DLLPs sent in it.
+
+Through the switch, 48 writes stored while the partner holds its posted
+credits, or streamed by the root to a narrower port, take the wire figures for
+64 and 256 bytes at every width (``make test.tb_transmit_packing_x16``,
+``_x8`` and ``_x4``, which fail above 2% over the wire figure plus one beat per
+batch). A 132-byte write takes 2, 3 and 5 beats at x16, x8 and x4, because its
+last payload DW needs a crossbar beat of its own and the egress takes one
+crossbar beat a cycle.
 
 Requests to the PHY
 -------------------

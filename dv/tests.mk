@@ -185,3 +185,21 @@ tb_corner_ordering_ARGS := +test=tb_corner_ordering +lane_mode=0
 
 TESTS += tb_corner_bus_reset:pza_tb:dv/pza_tb.f
 tb_corner_bus_reset_ARGS := +test=tb_corner_bus_reset +lane_mode=0
+
+TESTS += tb_transmit_packing_x16:pza_tb:dv/pza_tb.f
+tb_transmit_packing_x16_ARGS := +test=tb_transmit_packing +lane_mode=0
+
+TESTS += tb_transmit_packing_x8:pza_tb:dv/pza_tb.f
+tb_transmit_packing_x8_ARGS := +test=tb_transmit_packing +lane_mode=1
+
+TESTS += tb_transmit_packing_x4:pza_tb:dv/pza_tb.f
+tb_transmit_packing_x4_ARGS := +test=tb_transmit_packing +lane_mode=2
+
+TESTS += tb_transmit_packing_132_x16:pza_tb:dv/pza_tb.f
+tb_transmit_packing_132_x16_ARGS := +test=tb_transmit_packing +lane_mode=0 +packing_dws=33
+
+TESTS += tb_transmit_packing_132_x8:pza_tb:dv/pza_tb.f
+tb_transmit_packing_132_x8_ARGS := +test=tb_transmit_packing +lane_mode=1 +packing_dws=33
+
+TESTS += tb_transmit_packing_132_x4:pza_tb:dv/pza_tb.f
+tb_transmit_packing_132_x4_ARGS := +test=tb_transmit_packing +lane_mode=2 +packing_dws=33

@@ -51,5 +51,6 @@ package pza_dv_pkg;
   `include "tb_corner_routing.svh"
   `include "tb_corner_ordering.svh"
   `include "tb_corner_bus_reset.svh"
+  `include "tb_transmit_packing.svh"
 
 endpackage

@@ -464,6 +464,11 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_transmit_packing": begin
+        tb_transmit_packing test;
+        test = new(env, apb);
+        test.run();
+      end
       default: env.fail($sformatf("unknown test %s", test_name));
     endcase
     env.errors += apb.errors;

@@ -85,7 +85,8 @@ module pza_egress_tx
     TX_BODY,
     TX_TAIL,
     TX_DROP,
-    TX_INTX
+    TX_INTX,
+    TX_HEAD
   } tx_state_e;
 
   typedef logic [DW-1:0][DW_BITS-1:0] beat_t;
@@ -120,6 +121,7 @@ module pza_egress_tx
   logic [10:0] payload_q;
   logic [DW_INDEX_W-1:0] tail_end_dw_q;
   logic tail_bad_q;
+  logic [DW_INDEX_W-1:0] head_offset_q;
   logic alloc_q;
   cpl_info_t tracked_info_q;
   port_t tracked_source_q;
@@ -147,6 +149,12 @@ module pza_egress_tx
   logic [6:0] tlp_end;
   logic spill;
   logic pack_next;
+  logic straddle;
+  shift_t header_dws;
+  logic after_end_window;
+  logic late_end_taken_q;
+  shift_t after_end_offset;
+  logic after_end_pack;
   logic [DW_INDEX_W-1:0] end_dw_here;
   logic [DW_INDEX_W-1:0] end_dw_tail;
   logic tracked_np;
@@ -187,7 +195,7 @@ module pza_egress_tx
   assign xbar_pme = is_pme_turn_off(xbar_hdr);
   assign xbar_info = request_cpl_info(xbar_hdr);
   assign in_dw = xbar_data;
-  assign starting = state_q == TX_IDLE || state_q == TX_TAIL;
+  assign starting = state_q == TX_IDLE || state_q == TX_TAIL || state_q == TX_HEAD;
 
   // Convert Type 1 configuration requests to Type 0
   always_comb begin
@@ -210,9 +218,36 @@ module pza_egress_tx
   assign hdr4 = starting ? hdr_is_4dw(xbar_hdr) : hdr4_q;
   assign payload = starting ? xbar_side.payload_dw : payload_q;
 
-  // A TLP packed into a tail starts two free DWs after it, else at DW 0
-  assign offset = (state_q == TX_TAIL) ? shift_t'(tail_end_dw_q) + shift_t'(3) : '0;
-  assign shift = starting ? offset + (hdr4 ? shift_t'(4) : shift_t'(3)) : shift_q;
+  // Open a start at DW 1 or 2 behind an end in the last two DWs of the beat being taken. The
+  // window comes from registers only, because the offset steers the payload rotation. It stays
+  // shut for a beat starting at DW 0 right after such an end, because the link layer holds that
+  // beat a cycle and samples its packing offer then.
+  assign header_dws = hdr4 ? shift_t'(4) : shift_t'(3);
+  assign after_end_window = state_q == TX_IDLE && link_pack && out_valid_q && out_end_q &&
+      7'(out_end_dw_q) + 7'd2 >= 7'(beat_dw) && !(late_end_taken_q && out_start_dw_q == '0);
+  assign after_end_offset = shift_t'(out_end_dw_q) + shift_t'(3) - shift_t'(beat_dw);
+  assign after_end_pack = after_end_window &&
+      (!xbar_last || 7'(last_dw) + 7'(after_end_offset) + 7'(header_dws) > 7'(beat_dw));
+
+  // Place the header. In TX_HEAD the offset is still that of header DW 0 in the beat before.
+  always_comb begin
+    case (state_q)
+      TX_TAIL: offset = shift_t'(tail_end_dw_q) + shift_t'(3);
+      TX_HEAD: offset = shift_t'(head_offset_q);
+      default: offset = after_end_pack ? after_end_offset : '0;
+    endcase
+  end
+
+  always_comb begin
+    if (!starting) begin
+      shift = shift_q;
+    end else if (state_q == TX_HEAD) begin
+      shift = offset + header_dws - shift_t'(beat_dw);
+    end else begin
+      shift = offset + header_dws;
+    end
+  end
+  assign straddle = shift > shift_t'(beat_dw);
 
   // Rotate the payload behind the header, the DWs past the beat carried to the next one
   always_comb begin
@@ -231,9 +266,9 @@ module pza_egress_tx
         merged[index] = rotated[index];
       end else if (!starting) begin
         merged[index] = carry_q[index];
-      end else if (index >= int'(offset)) begin
+      end else if (state_q == TX_HEAD || index >= int'(offset)) begin
         merged[index] = xbar_hdr[header_dw];
-      end else if (index <= int'(tail_end_dw_q)) begin
+      end else if (state_q == TX_TAIL && index <= int'(tail_end_dw_q)) begin
         merged[index] = carry_q[index];
       end else begin
         merged[index] = '0;
@@ -298,7 +333,7 @@ module pza_egress_tx
 
   // Pack the next TLP into a tail, unless a local TLP has its turn
   assign pack_next = link_pack && xbar_start && !(local_valid && !last_local_q) && !discard
-                   && !xbar_intx && shift <= shift_t'(beat_dw) && (!xbar_last || spill);
+                   && !xbar_intx && offset < shift_t'(beat_dw) && (straddle || !xbar_last || spill);
 
   // Step through each booked TLP
   always_comb begin
@@ -386,6 +421,7 @@ module pza_egress_tx
             alloc = tracked_np && !(xbar_last && xbar_bad_end);
             load = 1'b1;
             load_start = 1'b1;
+            load_start_dw = DW_INDEX_W'(offset);
             load_pme = xbar_pme;
             posted_start = xbar_posted;
             if (!xbar_last) begin
@@ -431,8 +467,8 @@ module pza_egress_tx
         end
       end
 
-      // The TLP was resolved with its last row. The next crossed TLP joins its tail when its
-      // header fits there and it runs past this beat.
+      // The TLP was resolved with its last row. The next crossed TLP joins its tail when it
+      // starts within this beat and runs past it.
       TX_TAIL: begin
         if (link_lost) begin
           state_next = TX_IDLE;
@@ -443,7 +479,13 @@ module pza_egress_tx
           load_end_dw = tail_end_dw_q;
           load_bad = tail_bad_q;
           state_next = TX_IDLE;
-          if (pack_next) begin
+          if (pack_next && straddle) begin
+            // Send the first header DWs with the tail and take the packet with the rest
+            load_data = merged;
+            load_start = 1'b1;
+            load_start_dw = DW_INDEX_W'(offset);
+            state_next = TX_HEAD;
+          end else if (pack_next) begin
             xbar_ready = 1'b1;
             take = 1'b1;
             np_arrived = tracked_np;
@@ -461,6 +503,37 @@ module pza_egress_tx
               posted_nullified = xbar_bad_end && xbar_posted;
               state_next = TX_TAIL;
             end
+          end
+        end
+      end
+
+      TX_HEAD: begin
+        return_class = xbar_class;
+        return_data  = xbar_data_credits;
+        if (link_lost) begin
+          state_next = TX_IDLE;
+        end else if (out_free && xbar_valid) begin
+          xbar_ready = 1'b1;
+          take = 1'b1;
+          np_arrived = tracked_np;
+          alloc = tracked_np && !(xbar_last && xbar_bad_end);
+          load = 1'b1;
+          load_pme = xbar_pme;
+          posted_start = xbar_posted;
+          if (!xbar_last) begin
+            state_next = TX_BODY;
+          end else if (spill) begin
+            finish = 1'b1;
+            return_valid = xbar_bad_end;
+            posted_nullified = xbar_bad_end && xbar_posted;
+            state_next = TX_TAIL;
+          end else begin
+            load_end = 1'b1;
+            load_bad = xbar_bad_end;
+            finish = 1'b1;
+            return_valid = xbar_bad_end;
+            posted_nullified = xbar_bad_end && xbar_posted;
+            state_next = TX_IDLE;
           end
         end
       end
@@ -532,6 +605,14 @@ module pza_egress_tx
   end
 
   // Keep what later beats of the TLP need
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_offset_q <= '0;
+    end else if (state_q == TX_TAIL && state_next == TX_HEAD) begin
+      head_offset_q <= DW_INDEX_W'(offset);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry_q <= '0;
@@ -653,6 +734,15 @@ module pza_egress_tx
   assign ending_dws = ((out_start_q && !start_after_end) ? '0 : open_dws_q) + COUNT_OPEN_W'(end_dws);
   assign backlog = count_backlog_q + ((out_take && out_end_q && !out_bad_q) ?
       COUNT_BACKLOG_W'(ending_dws) : '0);
+
+  // Note an end in the last two DWs of the beat taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_end_taken_q <= 1'b0;
+    end else if (out_take || link_lost) begin
+      late_end_taken_q <= out_take && out_end_q && 7'(out_end_dw_q) + 7'd2 >= 7'(beat_dw);
+    end
+  end
 
   // Track the DWs of the open TLP
   always_ff @(posedge clk or negedge rst_n) begin

@@ -238,7 +238,7 @@ module pza_egress_bench
   // Hold back a window whose link drops until a TLP with two more beats to go is
   // on the link, so that the drop cuts it off. The window moves between clock
   // edges, like the reset.
-  localparam int LinkDropDelayLimit = 150;
+  localparam int LinkDropDelayLimit = 250;
   int link_drop_delay[Windows];
 
   function automatic bit long_tlp_in_flight();
@@ -1340,6 +1340,9 @@ module pza_egress_bench
 
   logic offered_start_q;
   logic pack_offered_q;
+  int   late_start_dw;
+  int   straddled_starts;
+  int   late_starts;
   int   packed_starts;
 
   // Packing offered in some cycle since the last beat was taken, when the next one was loaded
@@ -1354,8 +1357,8 @@ module pza_egress_bench
   end
 
   // Next TLP on offer when the output register last loaded. It can join the
-  // tail of the beat loaded then if its header fits behind two free DWs and it
-  // runs past that beat.
+  // tail of the beat loaded then if it starts within the beat, two free DWs
+  // behind the end, and runs past that beat.
   logic next_waiting_q;
   int   next_header_dw_q;
   int   next_total_dw_q;
@@ -1371,7 +1374,7 @@ module pza_egress_bench
       next_one_beat_q  <= 1'b0;
     end else if (!egress_link_valid || link_egress_ready) begin
       next_waiting_q <= xbar_egress_valid && xbar_egress_first && !xbar_egress_bad_end &&
-          link_egress_pack;
+          !egress_xbar_ready && link_egress_pack;
       next_header_dw_q <= xbar_egress_side.hdr[0][29] ? 4 : 3;
       next_total_dw_q <= (xbar_egress_side.hdr[0][29] ? 4 : 3) + int'(xbar_egress_side.payload_dw);
       next_one_beat_q <= xbar_egress_last;
@@ -1388,7 +1391,7 @@ module pza_egress_bench
                  !(egress_link_start && egress_link_start_dw <= egress_link_end_dw)) begin
       tail_checks++;
       start_at = int'(egress_link_end_dw) + 3;
-      if (next_waiting_q && !egress_link_start && start_at + next_header_dw_q <= int'(W) &&
+      if (next_waiting_q && !egress_link_start && start_at < int'(W) &&
           (!next_one_beat_q || start_at + next_total_dw_q > int'(W))) begin
         fail($sformatf(
              "TLP ends at DW %0d and the next one, waiting with a %0d-DW header, starts in a later beat",
@@ -1417,6 +1420,9 @@ module pza_egress_bench
       link_egress_ready <= 1'b0;
       link_egress_pack  <= 1'b0;
       receiving = null;
+      late_start_dw = 0;
+      straddled_starts = 0;
+      late_starts = 0;
       received = 0;
       received_bad = 0;
       withdrawn = 0;
@@ -1462,7 +1468,7 @@ module pza_egress_bench
           end
         end else if (!egress_link_start) begin
           fail("beat outside a TLP");
-        end else if (egress_link_start_dw != '0) begin
+        end else if (egress_link_start_dw != '0 && int'(egress_link_start_dw) != late_start_dw) begin
           fail($sformatf("TLP starts at DW %0d after an idle DW", egress_link_start_dw));
         end
         if (egress_link_start) begin
@@ -1472,15 +1478,24 @@ module pza_egress_bench
           if (egress_link_start_dw != '0 && piece_end != int'(W) - 1) begin
             fail("packed TLP ends in the beat where it starts");
           end
-          if (egress_link_start_dw != '0 && int'(egress_link_start_dw) +
-              (egress_link_data[int'(egress_link_start_dw)*32+29] ? 4 : 3) > int'(W)) begin
-            fail("packed TLP header runs past the beat");
+          if (int'(egress_link_start_dw) + (egress_link_data[int'(egress_link_start_dw)*32+29] ?
+              4 : 3) > int'(W)) begin
+            straddled_starts++;
+          end
+          if (egress_link_start_dw != '0 &&
+              !(egress_link_end && egress_link_end_dw < egress_link_start_dw)) begin
+            late_starts++;
           end
           for (int index = int'(egress_link_start_dw); index <= piece_end; index++) begin
             receiving.dws.push_back(egress_link_data[index*32+:32]);
           end
           if (egress_link_end && egress_link_end_dw >= egress_link_start_dw) finish_tlp();
         end
+
+        // A TLP may start at DW 1 or 2 of the next beat behind an end in the last two DWs,
+        // while the link layer offered packing as that end was taken
+        late_start_dw = (egress_link_end && int'(egress_link_end_dw) + 2 >= int'(W) &&
+                         link_egress_pack) ? int'(egress_link_end_dw) + 3 - int'(W) : 0;
       end
       if (reset_starts(cycle + 1)) forget_in_flight();
     end
@@ -1795,7 +1810,12 @@ module pza_egress_bench
       $display(
           "[egress slot %0d] %0d TLP ends checked for room, %0d with the next TLP packed behind",
           SLOT, tail_checks, tails_packed);
+      $display(
+          "[egress slot %0d] %0d packed headers ran into the next beat, %0d TLPs started at DW 1 or 2",
+          SLOT, straddled_starts, late_starts);
       if (tails_packed == 0) fail("no TLP was packed into the beat where another ends");
+      if (late_starts == 0) fail("no TLP started at DW 1 or 2 behind an end in the last two DWs");
+      if (W <= 16 && straddled_starts == 0) fail("no packed header ran into the next beat");
     end
     repeat (100) @(posedge clk);
     if (count_tlps != tlps_sent) begin
