@@ -190,3 +190,20 @@ TESTS += tb_broadcast_release:pza_tb:dv/pza_tb.f
 tb_broadcast_release_ARGS := +test=tb_broadcast_release +lane_mode=2
 TESTS += tb_d3hot_entry:pza_tb:dv/pza_tb.f
 tb_d3hot_entry_ARGS := +test=tb_d3hot_entry +lane_mode=0
+TESTS += tb_transmit_packing_x16:pza_tb:dv/pza_tb.f
+tb_transmit_packing_x16_ARGS := +test=tb_transmit_packing +lane_mode=0
+
+TESTS += tb_transmit_packing_x8:pza_tb:dv/pza_tb.f
+tb_transmit_packing_x8_ARGS := +test=tb_transmit_packing +lane_mode=1
+
+TESTS += tb_transmit_packing_x4:pza_tb:dv/pza_tb.f
+tb_transmit_packing_x4_ARGS := +test=tb_transmit_packing +lane_mode=2
+
+TESTS += tb_transmit_packing_132_x16:pza_tb:dv/pza_tb.f
+tb_transmit_packing_132_x16_ARGS := +test=tb_transmit_packing +lane_mode=0 +packing_dws=33
+
+TESTS += tb_transmit_packing_132_x8:pza_tb:dv/pza_tb.f
+tb_transmit_packing_132_x8_ARGS := +test=tb_transmit_packing +lane_mode=1 +packing_dws=33
+
+TESTS += tb_transmit_packing_132_x4:pza_tb:dv/pza_tb.f
+tb_transmit_packing_132_x4_ARGS := +test=tb_transmit_packing +lane_mode=2 +packing_dws=33

@@ -53,5 +53,6 @@ package pza_dv_pkg;
   `include "tb_corner_bus_reset.svh"
   `include "tb_broadcast_release.svh"
   `include "tb_d3hot_entry.svh"
+  `include "tb_transmit_packing.svh"
 
 endpackage
