@@ -5,6 +5,7 @@ class tb_port_down_writes extends pza_test_base;
   localparam int SOURCE = 1;
   localparam int TARGET = 2;
   localparam real BACKLOG_SHARE = 0.9;
+  localparam bit [2:0] RELAXED_ORDERING = 3'b010;
   int down_lengths[$] = '{150, 400, 100, 1000, 250, 2000, 120, 600, 100, 300};
   bit feeding;
   bit hold_peer;
@@ -70,7 +71,11 @@ class tb_port_down_writes extends pza_test_base;
     return 0;
   endfunction
 
-  // Keep the source ingress busy with short reads to the root and completions to root reads
+  // Keep the source ingress busy with short reads to the root and completions to root reads.
+  // The root reads carry Relaxed Ordering so that their completions can pass the peer writes
+  // queued ahead of them while port 1 lacks posted credit. Without it the completions wait as long
+  // as port 2 is down, the root reads fill the tracker of port 1 and then every non-posted credit
+  // of port 0, and the root sends nothing more.
   task busy_traffic();
     while (feeding) begin
       if (counting) begin
@@ -82,7 +87,9 @@ class tb_port_down_writes extends pza_test_base;
         busy_reads++;
       end
       while (env.partners[0].tx_queue.size() < 16 && env.agents[0].outstanding.num() < 600) begin
-        void'(env.agents[0].read(port_memory_base(SOURCE) + 64'(4 * (busy_completions % 8192)), 1));
+        void'(env.agents[0].read(
+            port_memory_base(SOURCE) + 64'(4 * (busy_completions % 8192)), 1, RELAXED_ORDERING
+        ));
         busy_completions++;
       end
       env.wait_cycles(1);

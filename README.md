@@ -727,10 +727,10 @@ in CI and their failures do not fail it. Beyond those:
   its reader booking for seven cycles.
 - Against a root with a 600 ns credit round trip, completions after posted
   writes reach 71.6% to 88.5% of the x16 link (`tb_credit_rate_scaled`), and
-  held reads slow posted writes to 87.5% (`tb_header_banks`). While port 2 is
-  down, port 1 of `tb_port_down_writes` waits for credits in only 60.0% to
-  76.7% of its cycles, against the 90% the test requires. None of the three
-  causes has been traced.
+  held reads slow posted writes to 87.5% (`tb_header_banks`). In the
+  250-cycle round of `tb_port_down_writes`, port 1 waits for credits in only
+  83.6% of the cycles while port 2 is down, against the 90% the test
+  requires. None of the three causes has been traced.
 - A clear marker is booked with four posted-header credits, so against a
   partner that advertises fewer than four posted headers (the minimum is one)
   it never fits, and the INTx messages of the upstream port stop behind it
