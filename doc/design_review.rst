@@ -357,10 +357,11 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
        bridge still holds it.
      - serious, wrong wire and credit overrun
      - The upstream egress decides in transmit order, where crossed and local
-       TLPs merge. A clear marker is booked with four posted-header credits
-       and returns those it does not use.
-     - ``egress_unit``, ``pza_sched_tb``, ``tb_intx``, ``tb_intx_order``
-       (listed as a known issue)
+       TLPs merge. A clear marker is booked with one posted-header credit,
+       and each further Deassert_INTx it sends waits for a credit of its own
+       while the posted class takes no new booking.
+     - ``egress_unit``, ``pza_sched_tb``, ``tb_intx``, ``tb_intx_order``,
+       ``tb_intx_short_credits``
    * - R31
      - With reads and completions in equal numbers the reader is 98% busy.
        At the x16 strap two readers take for output 0 in the same cycle in

@@ -1111,7 +1111,9 @@ Credits and buffers
 A data credit is 16 bytes and a header credit is one header. Each quad owns
 20 KiB of receive payload (eight sub-banks of 160 rows of 16 bytes) and 224
 header entries (eight banks of 28), and a port uses those of its quads. A TLP
-of n payload bytes takes ceil(n/16) granules and data credits. Of the 224
+of n payload bytes takes ceil(n/16) data credits. It takes as many granules,
+or ceil((n+4)/16) with a TLP Digest, which is stored and forwarded but is not
+payload. Of the 224
 header entries of a quad, 192 are advertised and 32 (four per bank) are spare.
 
 Each class has its own allocation and never lends credits to another class,
@@ -1293,18 +1295,18 @@ Partner credits
 The egress keeps the partner's credits per class with the modular counters of
 PCI Express Base Specification, Revision 5.0, Section 2.6.1. A TLP is booked to
 an egress only when its class has the header and data credits it needs, and the
-credits are taken when the booking is accepted. If the TLP at the front of the
-arbitration does not fit, the egress holds that class for it until returned
-credits cover it, so a large TLP is never starved by small ones. The same
-hold covers an INTx clear marker that wins with fewer than its four
-posted-header credits. A full non-posted tracker closes only the NP class (see
+credits are taken when the booking is accepted. Every booking takes one header
+credit and ceil(n/16) data credits for n payload bytes, a digest not counted.
+If the TLP at the front of the arbitration does not fit, the egress holds that
+class for it until returned credits cover it, so a large TLP is never starved
+by small ones. A full non-posted tracker closes only the NP class (see
 Tracker).
 
 A booked TLP that is not sent returns its credits to its class. This covers a
 TLP nullified at the egress, one discarded by the egress of a down port, a
 take that the crossbar output discards because its egress is down (one header
 credit and the data credits it was booked with), a consumed INTx message and
-the unused credits of a clear marker (Interrupts). A port whose link stays
+a clear marker that lowers no wire (Interrupts). A port whose link stays
 DL_Active through containment therefore has all its partner credits back when
 its down handling ends.
 
@@ -3180,11 +3182,14 @@ and the wire stays asserted.
 Every message is booked with one posted-header credit. A message that changes
 no OR is consumed and not sent, and its credit is returned at once.
 
-When a downstream port goes down, its clear marker is booked with four
-posted-header credits, one for each wire it may lower. When the upstream egress
-takes it, it clears all four of the port's source bits, sends Deassert_INTx for
-every wire whose OR falls and returns the credits it does not use. No INTx
-message makes the egress exceed the partner's posted-header credits. A hot
+When a downstream port goes down, its clear marker is booked with one
+posted-header credit. When the upstream egress takes it, it clears all four of
+the port's source bits and sends Deassert_INTx for every wire whose OR falls,
+one at a time and before any later TLP. The first message uses the marker's
+credit. Each further one waits for a free posted-header credit of its own,
+and the posted class of the upstream port takes no new booking meanwhile, so
+a root that advertises a single posted header is enough. No INTx message makes
+the egress exceed the partner's posted-header credits. A hot
 reset or DL_Down of the upstream port clears every source without a message.
 
 PME_Turn_Off and PME_TO_Ack

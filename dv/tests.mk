@@ -185,3 +185,12 @@ tb_corner_ordering_ARGS := +test=tb_corner_ordering +lane_mode=0
 
 TESTS += tb_corner_bus_reset:pza_tb:dv/pza_tb.f
 tb_corner_bus_reset_ARGS := +test=tb_corner_bus_reset +lane_mode=0
+
+TESTS += tb_digest_credits:pza_tb:dv/pza_tb.f
+tb_digest_credits_ARGS := +test=tb_digest_credits +lane_mode=1
+
+TESTS += tb_intx_short_credits:pza_tb:dv/pza_tb.f
+tb_intx_short_credits_ARGS := +test=tb_intx_short_credits +lane_mode=2 +root_posted_headers=2
+
+TESTS += tb_intx_one_header:pza_tb:dv/pza_tb.f
+tb_intx_one_header_ARGS := +test=tb_intx_short_credits +lane_mode=2 +root_posted_headers=1

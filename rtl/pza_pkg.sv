@@ -366,6 +366,7 @@ package pza_pkg;
     port_t egress;
     tlp_class_e tlp_class;
     logic [10:0] payload_dw;
+    logic digest;  // the last stored DW is the TLP Digest, not payload
     logic [5:0] rows;  // 1,024-bit crossbar rows, at least one
     logic relaxed_order;
     logic id_based_order;

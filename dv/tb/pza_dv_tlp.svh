@@ -94,6 +94,7 @@ class pza_tlp;
   bit [6:0] lower_address;
   bit [7:0] msg_code;
   bit [31:0] payload[$];
+  bit [31:0] digest;  // TLP Digest, present when td is set
 
   // Testbench bookkeeping
   static int unsigned next_uid = 1;
@@ -151,7 +152,7 @@ class pza_tlp;
   endfunction
 
   function int unsigned size_dw();
-    return (is_4dw() ? 4 : 3) + (has_data() ? payload.size() : 0);
+    return (is_4dw() ? 4 : 3) + (has_data() ? payload.size() : 0) + int'(td);
   endfunction
 
   // Pack header and payload, DW0 first, byte 0 in bits 31:24
@@ -177,6 +178,7 @@ class pza_tlp;
       dws.push_back({address[31:2], 2'b00});
     end
     if (has_data()) foreach (payload[i]) dws.push_back(payload[i]);
+    if (td) dws.push_back(digest);
     return dws;
   endfunction
 
@@ -221,7 +223,8 @@ class pza_tlp;
       else address = {32'd0, dws[2][31:2], 2'b00};
     end
     payload.delete();
-    if (fmt[1]) for (int i = hdr_dw; i < dws.size(); i++) payload.push_back(dws[i]);
+    digest = td ? dws[dws.size()-1] : 32'd0;
+    if (fmt[1]) for (int i = hdr_dw; i < dws.size() - int'(td); i++) payload.push_back(dws[i]);
   endfunction
 
   function pza_tlp copy();

@@ -464,6 +464,16 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_digest_credits": begin
+        tb_digest_credits test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_intx_short_credits": begin
+        tb_intx_short_credits test;
+        test = new(env, apb);
+        test.run();
+      end
       default: env.fail($sformatf("unknown test %s", test_name));
     endcase
     env.errors += apb.errors;

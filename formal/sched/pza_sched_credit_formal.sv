@@ -16,7 +16,6 @@ module pza_sched_credit_formal
     input logic [ACTIVE-1:0][3:0] request_data,
     input logic [ACTIVE-1:0][2:0] request_rows,
     input logic [ACTIVE-1:0] request_intx,
-    input logic [2:0] intx_messages,
     input logic [ACTIVE-1:0] request_blocked,
     input logic accept_free,
     input logic [NUM_CLASSES-1:0] class_open,
@@ -99,9 +98,8 @@ module pza_sched_credit_formal
     logic [CountW:0] data_next;
 
     assign booked = book_q.valid && book_q.tlp_class == tlp_class_e'(class_index);
-    // A clear marker debits up to four header credits
-    assign hdr_debit = !booked ? '0 :
-        (book_q.intx_op != INTX_NONE) ? CountW'(intx_messages) : CountW'(1);
+    // Every booking debits one header credit, a clear marker included
+    assign hdr_debit = booked ? CountW'(1) : '0;
     assign data_debit = booked ? CountW'(book_q.data_credits) : '0;
     assign hdr_next = {1'b0, hdr_count_q[class_index]} - {1'b0, hdr_debit}
         + (CountW + 1)'(hdr_return[class_index]);
@@ -171,10 +169,6 @@ module pza_sched_credit_formal
     end
   end
 
-  always_comb begin
-    if (rst_n) assume (intx_messages <= 3'd4);
-  end
-
   // Reach an empty class and a full staging, so the proof is not vacuous
   always_comb begin
     if (rst_n) begin
@@ -186,7 +180,7 @@ module pza_sched_credit_formal
                                      && data_count_q[book_q.tlp_class] >= CountW'(16));
       c_intx_tight :
       cover (book_q.valid && book_q.intx_op != INTX_NONE
-                            && hdr_count_q[book_q.tlp_class] == CountW'(4));
+                            && hdr_count_q[book_q.tlp_class] == CountW'(1));
     end
   end
 

@@ -83,6 +83,62 @@ module pza_egress_credit
   logic [9:0] tracker_room;
   logic [9:0] np_claimed;
   logic np_open;
+  logic posted_link_room;
+  logic [1:0] intx_owed_q;
+  logic intx_held_q;
+  logic [1:0] intx_settle_q;
+  logic intx_debit_q;
+  logic intx_run;
+  logic intx_take;
+  logic intx_debit;
+  logic tx_return_valid;
+  logic [2:0] tx_return_hdr;
+
+  // A clear marker that lowers k wires holds only the credit it was booked
+  // with, so the transmit path reports 1 - k unused credits, which wraps to 5
+  // to 7 for two to four wires. Such a report starts a run that owes k - 1
+  // credits. A return during the run is its discard at port-down, and only
+  // the credit the run holds goes back.
+  assign intx_run = intx_owed_q != '0 || intx_held_q;
+  assign intx_take = !intx_run && return_valid && return_class == CLASS_P && return_hdr[2]
+      && return_hdr[1:0] != '0;
+  assign tx_return_valid = return_valid && !intx_take && (!intx_run || intx_held_q);
+  assign tx_return_hdr = intx_run ? 3'(intx_held_q) : return_hdr;
+
+  // Take one owed credit once the scheduler has seen the posted class closed
+  // for two cycles, so every booking it made is in the count, and only while
+  // no credit is held, so the run never holds more than one
+  assign intx_debit = intx_owed_q != '0 && !intx_held_q && intx_settle_q == 2'd2 && fc_valid
+      && (credit_q[CLASS_P].hdr_infinite || credit_q[CLASS_P].hdr != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intx_owed_q <= '0;
+      intx_held_q <= 1'b0;
+    end else if (!fc_valid || (intx_run && return_valid)) begin
+      intx_owed_q <= '0;
+      intx_held_q <= 1'b0;
+    end else if (intx_take) begin
+      intx_owed_q <= 2'(3'd0 - return_hdr);
+      intx_held_q <= 1'b1;
+    end else if (intx_debit) begin
+      intx_owed_q <= intx_owed_q - 1'b1;
+      intx_held_q <= 1'b1;
+    end else if (posted_start) begin
+      intx_held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intx_settle_q <= '0;
+      intx_debit_q  <= 1'b0;
+    end else begin
+      intx_settle_q <= (intx_owed_q == '0) ? 2'd0 :
+          ((intx_settle_q == 2'd2) ? 2'd2 : intx_settle_q + 1'b1);
+      intx_debit_q <= intx_debit;
+    end
+  end
 
   // Apply returns and sent TLPs a cycle late, and returns a second cycle later
   // once the two sources are summed per class. They depend on the crossbar
@@ -103,9 +159,9 @@ module pza_egress_credit
       np_arrived_q <= 1'b0;
       np_discarded_q <= 1'b0;
     end else begin
-      return_valid_q <= return_valid;
+      return_valid_q <= tx_return_valid;
       return_class_q <= return_class;
-      return_hdr_q <= return_hdr;
+      return_hdr_q <= tx_return_hdr;
       return_data_q <= return_data;
       return_epoch_q <= return_epoch;
       discard_valid_q <= discard_valid;
@@ -156,8 +212,8 @@ module pza_egress_credit
     logic [ HDR_CREDIT_W-1:0] hdr_room;
     logic [DATA_CREDIT_W-1:0] data_room;
 
-    assign hdr_debit = (debit_valid && debit_class == tlp_class_e'(index)) ?
-        HDR_CREDIT_W'(debit_hdr) : '0;
+    assign hdr_debit = ((debit_valid && debit_class == tlp_class_e'(index)) ?
+        HDR_CREDIT_W'(debit_hdr) : '0) + HDR_CREDIT_W'(intx_debit && tlp_class_e'(index) == CLASS_P);
     assign data_debit = (debit_valid && debit_class == tlp_class_e'(index)) ? debit_data : '0;
     assign hdr_return = return_hdr_sum_q[index];
     assign data_return = return_data_sum_q[index];
@@ -217,9 +273,12 @@ module pza_egress_credit
 
   assign posted_left = fc_limit[CLASS_P].hdr - posted_sent_q - HDR_CREDIT_W'(posted_start_q)
       + HDR_CREDIT_W'(posted_nullified_q);
-  assign posted_room = fc_limit[CLASS_P].hdr_infinite || (posted_left != '0 && room_of(
+  assign posted_link_room = fc_limit[CLASS_P].hdr_infinite || (posted_left != '0 && room_of(
       DATA_CREDIT_W'(posted_left), HDR_CREDIT_W
   ) != '0);
+
+  // Send a message of a run only with the credit it holds
+  assign posted_room = posted_link_room && (!intx_run || intx_held_q);
 
   // Count a request as pending until the cycle after it arrives, then as an
   // allocation in flight for the two cycles before the free count shows it.
@@ -241,12 +300,14 @@ module pza_egress_credit
     end
   end
 
-  // Open classes only on a live link
+  // Open classes only on a live link. The posted class stays closed while a
+  // run owes credits and for one cycle after each is taken, until the
+  // scheduler's estimate shows it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       class_open_q <= '0;
     end else begin
-      class_open_q[CLASS_P]   <= fc_valid && !port_down;
+      class_open_q[CLASS_P]   <= fc_valid && !port_down && intx_owed_q == '0 && !intx_debit_q;
       class_open_q[CLASS_NP]  <= fc_valid && !port_down && np_open;
       class_open_q[CLASS_CPL] <= fc_valid && !port_down;
     end

@@ -18,7 +18,10 @@ module pza_egress_credit_checker
     input logic [8:0] tracker_free_count,
     input logic return_valid,
     input logic return_epoch,
-    input logic epoch_q
+    input logic epoch_q,
+    input logic posted_open_q,
+    input logic intx_debit,
+    input logic intx_held_q
 );
 
   // Consumed credits never run ahead of the limit
@@ -53,6 +56,13 @@ module pza_egress_credit_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       tracker_alloc |-> tracker_free_count > 9'(tracker_alloc_q));
 
+  // An owed INTx credit is taken only while the scheduler sees the posted
+  // class closed, and never while the run holds one
+  a_intx_debit_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) intx_debit |-> !posted_open_q && $past(
+      !posted_open_q
+  ) && !intx_held_q);
+
   // Returns of an old link session are ignored, never applied
   a_epoch_known :
   assert property (@(posedge clk) disable iff (!rst_n) return_valid |-> !$isunknown(
@@ -78,5 +88,8 @@ bind pza_egress_credit pza_egress_credit_checker u_checker (
     .tracker_free_count(tracker_free_count),
     .return_valid      (return_valid_q),
     .return_epoch      (return_epoch_q),
-    .epoch_q           (epoch_q)
+    .epoch_q           (epoch_q),
+    .posted_open_q     (class_open_q[CLASS_P]),
+    .intx_debit        (intx_debit),
+    .intx_held_q       (intx_held_q)
 );

@@ -8,9 +8,6 @@ package pza_egress_pkg;
   localparam int unsigned INTX_WIRES = 4;
   localparam int unsigned NP_PENDING_W = 6;
 
-  // Posted-header credits of a clear marker, one per wire it may lower
-  localparam int unsigned INTX_CLEAR_HDR_CREDITS = 4;
-
   // Switch-generated TLP in the local queue
   typedef struct packed {
     local_tlp_t tlp;
@@ -91,15 +88,19 @@ package pza_egress_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Data credits of a payload
-  function automatic logic [DATA_CREDIT_W-1:0] payload_data_credits(logic [10:0] payload_dw);
-    return (DATA_CREDIT_W'(payload_dw) + DATA_CREDIT_W'(3)) >> 2;
+  // Data credits of a payload, without the digest
+  function automatic logic [DATA_CREDIT_W-1:0] payload_data_credits(logic [10:0] payload_dw,
+                                                                    logic digest);
+    return (DATA_CREDIT_W'(payload_dw) - DATA_CREDIT_W'(digest) + DATA_CREDIT_W'(3)) >> 2;
   endfunction
 
-  // Header credits a booking debits
+  // Header credits a booking debits. A clear marker is booked with one as
+  // well, and each further Deassert_INTx it sends takes its own at transmit.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [2:0] booked_hdr_credits(intx_op_e op);
-    return (op == INTX_CLEAR) ? 3'(INTX_CLEAR_HDR_CREDITS) : 3'd1;
+    return 3'd1;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // INTx operation of a message header
   function automatic intx_op_e header_intx_op(tlp_hdr_t hdr);

@@ -200,7 +200,7 @@ module pza_egress_tx
   assign xbar_start = xbar_valid && xbar_first;
   assign xbar_class = header_class(xbar_side.hdr);
   assign xbar_posted = xbar_class == CLASS_P;
-  assign xbar_data_credits = payload_data_credits(xbar_side.payload_dw);
+  assign xbar_data_credits = payload_data_credits(xbar_side.payload_dw, hdr_td(xbar_side.hdr));
   assign xbar_intx = AGGREGATES && xbar_side.intx_op != INTX_NONE;
   assign xbar_hdr_credits = booked_hdr_credits(xbar_side.intx_op);
   assign tracked_np = TRACKED && xbar_class == CLASS_NP;

@@ -364,6 +364,7 @@ module pza_ingress_check
     head_desc.egress = result.egress;
     head_desc.tlp_class = result.tlp_class;
     head_desc.payload_dw = payload_dw;
+    head_desc.digest = hdr_td(hdr);
     head_desc.rows = (payload_dw == '0) ? 6'd1 : 6'((payload_dw + 11'd31) >> 5);
     head_desc.relaxed_order = hdr_attr(hdr) [1];
     head_desc.id_based_order = hdr_attr(hdr) [2];

@@ -207,7 +207,7 @@ module pza_ingress_reader_take
     if (!booking.stored) hold = hold << shift;
     take.hold = (hold > (TAKE_HOLD_W + 10)'(2 ** TAKE_HOLD_W - 1)) ? '1 : TAKE_HOLD_W'(hold);
     take.tlp_class = booking.desc.tlp_class;
-    credits = (12'(booking.desc.payload_dw) + 12'd3) >> 2;
+    credits = (12'(booking.desc.payload_dw) - 12'(booking.desc.digest) + 12'd3) >> 2;
     take.data_credits = DATA_CREDIT_W'(credits);
     return take;
   endfunction

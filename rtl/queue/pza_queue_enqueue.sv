@@ -52,6 +52,7 @@ module pza_queue_enqueue
     hdr_index_t index;
     logic [5:0] rows;
     logic [10:0] payload_dw;
+    logic digest;
     intx_op_e intx_op;
     logic [1:0] intx_pin;
     logic relaxed_order;
@@ -241,6 +242,7 @@ module pza_queue_enqueue
           index: entry_desc.hdr_index,
           rows: entry_desc.rows,
           payload_dw: entry_desc.payload_dw,
+          digest: entry_desc.digest,
           intx_op: entry_desc.intx_op,
           intx_pin: entry_desc.intx_pin,
           relaxed_order: entry_desc.relaxed_order,
@@ -265,7 +267,7 @@ module pza_queue_enqueue
       enqueue_group_link[group].index = group_entry_q[group].index;
       enqueue_group_link[group].info.request.rows = group_entry_q[group].rows;
       enqueue_group_link[group].info.request.data_credits =
-          payload_credits(group_entry_q[group].payload_dw);
+          payload_credits(group_entry_q[group].payload_dw, group_entry_q[group].digest);
       enqueue_group_link[group].info.request.intx_op = group_entry_q[group].intx_op;
       enqueue_group_link[group].info.request.intx_pin = group_entry_q[group].intx_pin;
       enqueue_group_link[group].info.order.stamp = posted_enqueue_count[StampEgress];
@@ -280,7 +282,8 @@ module pza_queue_enqueue
   always_comb begin
     enqueue_index = enqueue_desc.hdr_index;
     enqueue_info.request.rows = enqueue_desc.rows;
-    enqueue_info.request.data_credits = payload_credits(enqueue_desc.payload_dw);
+    enqueue_info.request.data_credits =
+        payload_credits(enqueue_desc.payload_dw, enqueue_desc.digest);
     enqueue_info.request.intx_op = enqueue_desc.intx_op;
     enqueue_info.request.intx_pin = enqueue_desc.intx_pin;
     enqueue_info.order.stamp = '0;

@@ -75,9 +75,9 @@ package pza_queue_pkg;
     return LIST_W'(egress * NUM_CLASSES + int'(tlp_class));
   endfunction
 
-  // Data credits of a payload, 4 DWs each
-  function automatic logic [8:0] payload_credits(logic [10:0] payload_dw);
-    return 9'((12'(payload_dw) + 12'd3) >> 2);
+  // Data credits of a payload, 4 DWs each, without the digest
+  function automatic logic [8:0] payload_credits(logic [10:0] payload_dw, logic digest);
+    return 9'((12'(payload_dw) - 12'(digest) + 12'd3) >> 2);
   endfunction
 
 endpackage

@@ -11,8 +11,7 @@ module pza_sched_egress
     parameter int unsigned DATA_W = DATA_CREDIT_W,
     parameter int unsigned MAX_REQUEST_CREDITS = 256,
     localparam int unsigned RowsW = 6,
-    localparam int unsigned RequesterW = $clog2(NUM_REQUESTERS),
-    localparam int unsigned IntxHdrCredits = 4
+    localparam int unsigned RequesterW = $clog2(NUM_REQUESTERS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,7 +51,6 @@ module pza_sched_egress
   logic [NUM_CLASSES-1:0] class_data_plenty;
   logic [RowsW:0] rows_booked;
   logic [NUM_CLASSES-1:0] class_hdr_single_ok;
-  logic [NUM_CLASSES-1:0] class_hdr_intx_ok;
   logic [RowsW:0] rows_room;
   logic rows_room_short;
   logic rows_room_capacity;
@@ -106,8 +104,8 @@ module pza_sched_egress
       .credit_rows_avail_q   (credit_rows_avail_q)
   );
 
-  // A clear marker may lower four wires and is booked with a header credit for each
-  assign book_hdr = (book_q.intx_op == INTX_CLEAR) ? 3'(IntxHdrCredits) : 3'd1;
+  // Book one header credit for every TLP, an INTx clear marker included
+  assign book_hdr = 3'd1;
 
   // Add the booking the estimate does not hold yet
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
@@ -117,13 +115,9 @@ module pza_sched_egress
     assign class_hdr_booked[class_index] = booked_here ? book_hdr : '0;
     assign class_booked[class_index] = booked_here;
 
-    // Compare the header credits for one header and for a clear marker ahead
-    // of the request, which then only selects a result
+    // Compare the header credits ahead of the request, which then only selects a result
     assign class_hdr_single_ok[class_index] = credit_hdr_infinite_q[class_index]
         || ((HDR_W + 1)'(1) + (HDR_W + 1)'(class_hdr_booked[class_index]))
-        <= (HDR_W + 1)'(credit_hdr_avail_q[class_index]);
-    assign class_hdr_intx_ok[class_index] = credit_hdr_infinite_q[class_index]
-        || ((HDR_W + 1)'(IntxHdrCredits) + (HDR_W + 1)'(class_hdr_booked[class_index]))
         <= (HDR_W + 1)'(credit_hdr_avail_q[class_index]);
 
     // With this much left any request fits after any booking, so the exact
@@ -151,9 +145,7 @@ module pza_sched_egress
     logic data_plenty;
     logic [DATA_W-1:0] data_avail;
     logic open;
-    logic hdr_covered;
     logic hdr_single_ok;
-    logic hdr_intx_ok;
     logic hold_valid;
     logic holder_here;
 
@@ -166,7 +158,6 @@ module pza_sched_egress
       data_avail = '0;
       open = 1'b0;
       hdr_single_ok = 1'b0;
-      hdr_intx_ok = 1'b0;
       hold_valid = 1'b0;
       holder_here = 1'b0;
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
@@ -178,7 +169,6 @@ module pza_sched_egress
           data_avail = credit_data_avail_q[class_index];
           open = class_open[class_index];
           hdr_single_ok = class_hdr_single_ok[class_index];
-          hdr_intx_ok = class_hdr_intx_ok[class_index];
           hold_valid = hold_valid_q[class_index];
           holder_here = hold_requester_q[class_index] == RequesterW'(requester)
               && hold_fit_q[class_index];
@@ -189,17 +179,12 @@ module pza_sched_egress
     assign request_rows[requester] = (request[requester].rows > RowsW'(ROWS_CAPACITY)) ?
         RowsW'(ROWS_CAPACITY) : request[requester].rows;
 
-    // One header credit gates the tree. A clear marker that wins without its
-    // four is held for like a short data fit, because one-credit TLPs would
-    // otherwise take every returned credit ahead of it.
-    assign hdr_covered = request[requester].intx_op != INTX_CLEAR || hdr_intx_ok;
-
-    // Exact fit, checked beside the tree. While credits are short a class
-    // booked in the last cycle waits one cycle, which keeps one carry chain
-    // in this stage.
-    assign request_covered[requester] = hdr_covered && (data_infinite || data_plenty
+    // One header credit gates the tree. The exact data fit is checked beside
+    // it, and while credits are short a class booked in the last cycle waits
+    // one cycle, which keeps one carry chain in this stage.
+    assign request_covered[requester] = data_infinite || data_plenty
         || (DATA_CREDIT_W + 1)'(request[requester].data_credits)
-           <= (DATA_CREDIT_W + 1)'(data_avail));
+           <= (DATA_CREDIT_W + 1)'(data_avail);
     assign request_fits[requester] = request_covered[requester]
         && (data_infinite || data_plenty || !data_booked);
 

@@ -984,10 +984,12 @@ module pza_egress_bench
   int last_hdr;
   int last_data;
 
-  // A clear marker is booked with a posted-header credit for each of the four wires
+  // Every booking takes one header credit, a clear marker included
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int hdr_of(intx_op_e op);
-    return (op == INTX_CLEAR) ? 4 : 1;
+    return 1;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic bit fits(tlp_class_e tlp_class, int data_credits, intx_op_e op);
     fc_credit_t credit;

@@ -239,13 +239,10 @@ module pza_sched_tb;
 
     // Debit the egress, which must never go below zero
     if (!credit_infinite[egress][class_index]) begin
-      int hdr_debit;
-
-      // A clear marker is debited one header credit for each of the four wires
-      hdr_debit = (book.intx_op == INTX_CLEAR) ? 4 : 1;
-      credit_hdr[egress][class_index] -= hdr_debit;
+      // Debit one header credit for every booking, a clear marker included
+      credit_hdr[egress][class_index] -= 1;
       credit_data[egress][class_index] -= int'(book.data_credits);
-      credit_hdr_owed[egress][class_index] += hdr_debit;
+      credit_hdr_owed[egress][class_index] += 1;
       credit_data_owed[egress][class_index] += int'(book.data_credits);
       if (credit_hdr[egress][class_index] < 0 || credit_data[egress][class_index] < 0) begin
         fail($sformatf("egress %0d class %0d booked past its credits", egress, class_index));
@@ -302,7 +299,7 @@ module pza_sched_tb;
       for (int egress = 0; egress < NUM_PORTS; egress++) begin
         for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
           if (phase == PHASE_CLEAR_SHORT && egress == 0) begin
-            // Trickle header credits back, so a clear marker often finds fewer than four
+            // Trickle header credits back, so a clear marker often finds a single one
             if (cycle % 4 == 0 && credit_hdr_owed[egress][class_index] > 0) begin
               credit_hdr[egress][class_index] += 1;
               credit_hdr_owed[egress][class_index] -= 1;
@@ -593,8 +590,7 @@ module pza_sched_tb;
     end
     clear_bookings = 0;
     run_phase(PHASE_CLEAR_SHORT, 3000);
-    $display("pza_sched_tb: %0d clear markers booked with four header credits each",
-             clear_bookings);
+    $display("pza_sched_tb: %0d clear markers booked with one header credit each", clear_bookings);
     if (clear_bookings < 5) fail("clear markers starved while header credits were short");
     run_phase(PHASE_IDLE, 200);
 

@@ -34,7 +34,7 @@ What is built, and what the tests show of it:
 | Ordering queues: linked queues per egress and class, posted stamps, RO, IDO, broadcast ring with a place per egress, UR answers, drain | `rtl/queue/` | `pza_queue_tb` |
 | Fabric scheduler: RTS/CTS trees of two-input round-robin cells, accept trees with one accept per ingress every cycle, pipelined credit eligibility, class hold | `rtl/sched/` | `pza_sched_tb`, proofs in `formal/sched` |
 | Crossbar: crossing order set by the readers' takes, one accepted per output and cycle by a round-robin tree, an exact pending count per output, one held nine-to-one select per output, discard at a down output with staging rows and partner credits returned, up to twelve bookings per ingress at slots 0 to 2 and ten at slots 3 to 8, staging in a two-port RAM, width conversion | `rtl/xbar/`, `rtl/ingress/pza_ingress_reader*.sv` | `xbar_unit`, top-level tests |
-| Egress: partner credits with the credits of discarded takes returned, local TLP queue, INTx aggregation decided in transmit order, tracker allocation, port-down stop, packed stream to the link layer | `rtl/egress/` | `egress_unit`, `tb_intx`, `tb_intx_order` |
+| Egress: partner credits with the credits of discarded takes returned, local TLP queue, INTx aggregation decided in transmit order, tracker allocation, port-down stop, packed stream to the link layer | `rtl/egress/` | `egress_unit`, `tb_intx`, `tb_intx_order`, `tb_intx_short_credits` |
 | Configuration: nine Type 1 bridges with PM, MSI, PCI Express with Slot registers and AER, routing table; VGA and ISA decode hardwired off | `rtl/cfg/` | `pza_cfg_tb`, `tb_config` |
 | Hot-plug and containment: port-down causes, drain, 256-entry trackers with completer-abort sweep and age-out | `rtl/hotplug/` | `hotplug_unit_x16`, `hotplug_unit_x4`, `tb_surprise_down`, `tb_hotplug`, proofs in `formal/tracker` |
 | Management: APB with crossing into `clk`, containment controls, counters | `rtl/mgmt/` | `mgmt_unit_x16`, `mgmt_unit_x4`, `mgmt_unit_fast_pclk`, `tb_config` |
@@ -48,7 +48,8 @@ Ack delays, all checked by the scoreboard against the reference model.
 `tb_main_x16_scaled`, `tb_latency`, `tb_link_faults`, `tb_routing`,
 `tb_ordering`, `tb_window_move`, `tb_surprise_down`, `tb_hotplug`,
 `tb_containment`, `tb_contain_cut_through`, `tb_contain_link_up`, `tb_lost_request_x16`,
-`tb_lost_request_x4`, `tb_intx`, `tb_intx_order`, `tb_replay_rollover_x16`,
+`tb_lost_request_x4`, `tb_intx`, `tb_intx_order`, `tb_intx_order_two_headers`,
+`tb_intx_short_credits`, `tb_intx_one_header`, `tb_digest_credits`, `tb_replay_rollover_x16`,
 `tb_replay_rollover_x4`,
 `tb_broadcast`, `tb_pme_gather`, `tb_config`, `tb_credit_rate_unscaled`, the
 three `tb_fabric` straps, the two `tb_fabric_trained` runs, which train ports
@@ -731,10 +732,6 @@ in CI and their failures do not fail it. Beyond those:
   down, port 1 of `tb_port_down_writes` waits for credits in only 60.0% to
   76.7% of its cycles, against the 90% the test requires. None of the three
   causes has been traced.
-- A clear marker is booked with four posted-header credits, so against a
-  partner that advertises fewer than four posted headers (the minimum is one)
-  it never fits, and the INTx messages of the upstream port stop behind it
-  (`tb_intx_order_two_headers`).
 - After a Secondary Bus Reset of the upstream bridge commits, the bridge has
   Bus Master Enable clear and drops the posted writes that its downstream
   ports send to the root, while the reference model resets its bridges only
