@@ -207,3 +207,12 @@ tb_transmit_packing_132_x8_ARGS := +test=tb_transmit_packing +lane_mode=1 +packi
 
 TESTS += tb_transmit_packing_132_x4:pza_tb:dv/pza_tb.f
 tb_transmit_packing_132_x4_ARGS := +test=tb_transmit_packing +lane_mode=2 +packing_dws=33
+
+TESTS += tb_digest_credits:pza_tb:dv/pza_tb.f
+tb_digest_credits_ARGS := +test=tb_digest_credits +lane_mode=1
+
+TESTS += tb_intx_short_credits:pza_tb:dv/pza_tb.f
+tb_intx_short_credits_ARGS := +test=tb_intx_short_credits +lane_mode=2 +root_posted_headers=2
+
+TESTS += tb_intx_one_header:pza_tb:dv/pza_tb.f
+tb_intx_one_header_ARGS := +test=tb_intx_short_credits +lane_mode=2 +root_posted_headers=1
