@@ -876,7 +876,8 @@ in Bridge Control are hardwired to zero, so a bridge never claims the VGA
 memory range (0xA0000 to 0xBFFFF) or the VGA I/O ranges by those bits, and
 never excludes the ISA aliases from its I/O window. Software that needs a VGA
 device behind a downstream port must cover it with that port's windows. A bridge claims a bus number
-from its Secondary to its Subordinate Bus Number.
+from its Secondary to its Subordinate Bus Number. A downstream bridge whose
+Secondary Bus Number is 0 claims no bus number.
 
 Memory and I/O requests that go downstream through a bridge need its Memory
 Space Enable or I/O Space Enable. Memory and I/O requests that go upstream
@@ -910,7 +911,9 @@ Requests by address
        bridge allow.
 
 The rows are checked in order. Where several downstream bridges claim one
-address (a software error), the lowest-numbered port is chosen. Messages routed
+address or bus number (a software error), the lowest-numbered of them decides,
+here and under Completions and messages by ID, and the TLP is
+``ROUTE_UNSUPPORTED`` only when that port is its ingress. Messages routed
 by address follow the same table without the enables and the peer-to-peer mask.
 Memory Read Lock requests and AtomicOp requests (FetchAdd, Swap, CAS) are
 ``ROUTE_UNSUPPORTED``, because the switch supports neither locked transactions
@@ -976,7 +979,8 @@ Implicit routing
      - Malformed
      - ``ROUTE_PORT`` 0 as an INTx operation (see Interrupts)
    * - Local (100): Set_Slot_Power_Limit
-     - ``ROUTE_MESSAGE``, captured in Device Capabilities
+     - ``ROUTE_MESSAGE``, captured in Device Capabilities. A poisoned one is
+       ``ROUTE_UNSUPPORTED`` and is not captured.
      - ``ROUTE_MESSAGE``, ignored
    * - Local (100): Vendor_Defined Type 0
      - ``ROUTE_UNSUPPORTED``
@@ -984,9 +988,10 @@ Implicit routing
    * - Local (100): any other
      - ``ROUTE_MESSAGE``, ignored
      - ``ROUTE_MESSAGE``, ignored
-   * - Gathered to root (101): PME_TO_Ack
+   * - Gathered to root (101), any message code
      - ``ROUTE_UNSUPPORTED``
-     - ``ROUTE_MESSAGE`` (see PME_Turn_Off)
+     - ``ROUTE_MESSAGE``. PME_TO_Ack counts toward the gather (see
+       PME_Turn_Off), and any other code is ignored.
    * - Reserved routing (110, 111)
      - ``ROUTE_MESSAGE``, ignored
      - ``ROUTE_MESSAGE``, ignored
@@ -1263,8 +1268,14 @@ UpdateFC. A duplicate or out-of-sequence TLP takes nothing. A TLP that the
 ingress drops, or answers with an Unsupported Request completion, returns its
 credits when its storage is freed. A TLP that finds no room, which only
 happens when the partner exceeds its credits, has its writes suppressed, is
-dropped and is a Receiver Overflow error. The credits of that session are
-then not advertised further until the link restarts.
+dropped and is a Receiver Overflow error. A TLP whose header or data credits,
+added to those its class has taken earlier in the session, exceed what the
+class has been advertised is dropped in the same way even when it finds room,
+and a copy of it that has already started cut-through is nullified. The
+credits of that session are then not advertised further until the link
+restarts. A Malformed TLP whose Fmt and Type are not defined takes and returns
+the credits of the class its Type field names: CPL for the completion types, P
+for the message types and for the memory type with data, and NP for the rest.
 
 Release of stored TLPs
 ----------------------
@@ -3214,8 +3225,8 @@ with bytes 8 to 15 zero.
      - Fields
    * - Unsupported Request completion
      - Completer: bridge of the port the request came in on
-     - Cpl without data, status UR. Requester ID, tag, TC and Attr copied
-       from the request.
+     - Cpl without data, or CplLk for a Memory Read Lock, status UR.
+       Requester ID, tag, TC and Attr copied from the request.
    * - Completer-abort completion
      - Completer: bridge of the down port
      - Cpl without data, status CA. Requester ID, tag, TC and Attr copied

@@ -185,3 +185,9 @@ tb_corner_ordering_ARGS := +test=tb_corner_ordering +lane_mode=0
 
 TESTS += tb_corner_bus_reset:pza_tb:dv/pza_tb.f
 tb_corner_bus_reset_ARGS := +test=tb_corner_bus_reset +lane_mode=0
+
+TESTS += tb_route_claims:pza_tb:dv/pza_tb.f
+tb_route_claims_ARGS := +test=tb_route_claims +lane_mode=0
+
+TESTS += tb_header_rules:pza_tb:dv/pza_tb.f
+tb_header_rules_ARGS := +test=tb_header_rules +lane_mode=0

@@ -356,6 +356,7 @@ package pza_pkg;
     logic [2:0]  attr;
     logic [6:0]  lower_address;
     logic [11:0] byte_count;
+    logic        locked;         // answer to a Memory Read Lock, sent as CplLk
   } cpl_info_t;
 
   // Descriptor of one queued TLP
@@ -394,7 +395,7 @@ package pza_pkg;
     tlp_hdr_t hdr;
     hdr = '0;
     hdr[0][31:29] = FMT_3DW_NO_DATA;
-    hdr[0][28:24] = TYPE_CPL;
+    hdr[0][28:24] = info.locked ? TYPE_CPL_LOCKED : TYPE_CPL;
     hdr[0][23] = info.tag[9];
     hdr[0][22:20] = info.tc;
     hdr[0][19] = info.tag[8];

@@ -132,6 +132,9 @@ class pza_ref_model;
   bit [7:0] captured_bus;
   bit [8:0] p2p_mask[9];
   bit [8:0] port_down;
+  bit [7:0] power_limit_value;  // last Set_Slot_Power_Limit captured from the root
+  bit [1:0] power_limit_scale;
+  bit power_limit_captured;
   int trained_lanes[9];  // 0 is the strap width
   int trained_rate[9];  // rate code of phy_link_rate, 0 is 32 GT/s
   pza_intx_wires intx;
@@ -161,6 +164,9 @@ class pza_ref_model;
     end
     captured_bus = 0;
     port_down = 0;
+    power_limit_value = 0;
+    power_limit_scale = 0;
+    power_limit_captured = 0;
     intx = new();
   endfunction
 
@@ -229,13 +235,16 @@ class pza_ref_model;
 
   // Switch completion without data: Byte Count 4 and Lower Address 0, except for a memory read
   function pza_tlp make_answer(pza_tlp request, int bridge_port, bit [2:0] status);
+    pza_tlp answer;
     bit [11:0] count = 12'd4;
-    bit [ 6:0] lower = 7'd0;
+    bit [6:0] lower = 7'd0;
     if (request.is_mem()) begin
       count = 12'(request_bytes(request));
       lower = {request.address[6:2], first_byte_offset(request.first_be)};
     end
-    return pza_tlp::completion(request, bridge_id(bridge_port), status, count, lower, '{});
+    answer = pza_tlp::completion(request, bridge_id(bridge_port), status, count, lower, '{});
+    if (request.kind == 5'b00001) answer.kind = 5'b01011;
+    return answer;
   endfunction
 
   static function bit [1:0] first_byte_offset(bit [3:0] byte_enable);
@@ -300,7 +309,16 @@ class pza_ref_model;
       return "crosses a 4 KiB boundary";
     if ((tlp.is_io() || tlp.is_cfg()) && (tlp.length != 1 || tlp.tc != 0 || tlp.attr != 0))
       return "I/O or configuration request with Length, TC or Attr out of range";
+    if (tlp.is_msg() && tlp.tc != 0 && tc_zero_message(tlp.msg_code))
+      return "INTx, power management, error, Set_Slot_Power_Limit or Unlock message with TC other than 0";
     return "";
+  endfunction
+
+  // Messages that PCI Express Base Specification, Revision 5.0, Section 2.2.8 limits to TC 0
+  static function bit tc_zero_message(bit [7:0] code);
+    return code == 8'h00 || code == 8'h14 || code == 8'h18 || code == 8'h19 || code == 8'h1B ||
+        code == 8'h30 || code == 8'h31 || code == 8'h33 || code == 8'h50 ||
+        (code >= 8'h20 && code <= 8'h27);
   endfunction
 
   function pza_route route_cfg(int ingress, pza_tlp tlp);
@@ -383,8 +401,7 @@ class pza_ref_model;
           ingress, tlp, message ? "message by ID claimed by nobody" : "unexpected completion"
       );
     end
-    if (bridge[ingress].claims_bus(bus))
-      return unsupported(ingress, tlp, "by ID back to its own port");
+    if (target == ingress) return unsupported(ingress, tlp, "by ID back to its own port");
     if (target > 0) begin
       if (message && !p2p_mask[ingress][target])
         return unsupported(ingress, tlp, "peer-to-peer mask");
@@ -447,13 +464,7 @@ class pza_ref_model;
         return unsupported(ingress, tlp, "Command enable clear");
       return to_port(ingress, target, tlp, "address routed downstream");
     end
-    if (claims_address(ingress, tlp)) return unsupported(ingress, tlp, "claimed by its own bridge");
-    target = -1;
-    for (int p = 1; p < 9; p++)
-    if (active(p) && p != ingress && claims_address(p, tlp)) begin
-      target = p;
-      break;
-    end
+    if (target == ingress) return unsupported(ingress, tlp, "claimed by its own bridge");
     if (target > 0) begin
       if (!message && !(p2p_mask[ingress][target] && bridge[ingress].bus_master_enable() &&
                         downstream_enable(
@@ -503,6 +514,15 @@ class pza_ref_model;
           return route;
         end
         if (code == 8'h7E) return unsupported(ingress, tlp, "local Vendor_Defined Type 0");
+        if (code == 8'h50 && ingress == 0) begin
+          if (tlp.ep) return unsupported(ingress, tlp, "poisoned Set_Slot_Power_Limit");
+          if (tlp.payload.size() > 0) begin
+            power_limit_value = tlp.payload[0][31:24];
+            power_limit_scale = tlp.payload[0][17:16];
+            power_limit_captured = 1;
+          end
+          return consumed("Set_Slot_Power_Limit captured");
+        end
         return consumed("local message");
       end
       3'b101: begin

@@ -51,5 +51,7 @@ package pza_dv_pkg;
   `include "tb_corner_routing.svh"
   `include "tb_corner_ordering.svh"
   `include "tb_corner_bus_reset.svh"
+  `include "tb_route_claims.svh"
+  `include "tb_header_rules.svh"
 
 endpackage

@@ -464,6 +464,16 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_route_claims": begin
+        tb_route_claims test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_header_rules": begin
+        tb_header_rules test;
+        test = new(env, apb);
+        test.run();
+      end
       default: env.fail($sformatf("unknown test %s", test_name));
     endcase
     env.errors += apb.errors;

@@ -57,6 +57,7 @@ package pza_egress_pkg;
     info.tag = hdr_request_tag(hdr);
     info.tc = hdr_tc(hdr);
     info.attr = hdr_attr(hdr);
+    info.locked = (hdr_type(hdr) == TYPE_MEM_LOCKED);
     casez (first_be)
       4'b???1: first_offset = 2'd0;
       4'b??10: first_offset = 2'd1;

@@ -200,6 +200,9 @@ module pza_ingress
   logic [NUM_CLASSES-1:0][12:0] released_data;
   logic store_overflow;
   logic store_truncated;
+  logic credit_check;
+  class_headroom_t hdr_headroom;
+  class_headroom_t data_headroom;
 
   pza_ingress_store #(
       .QUADS(QUADS)
@@ -256,6 +259,9 @@ module pza_ingress
       .store_hdr_free_count        (hdr_free_count),
       .store_granule_free_count    (granule_free_count),
       .store_group_free_count      (group_free_count),
+      .credit_store_check          (credit_check),
+      .credit_store_hdr_headroom   (hdr_headroom),
+      .credit_store_data_headroom  (data_headroom),
       .store_consumed_hdr          (consumed_hdr),
       .store_consumed_data         (consumed_data),
       .store_released_hdr          (released_hdr),
@@ -416,25 +422,28 @@ module pza_ingress
   pza_ingress_credit #(
       .QUADS(QUADS)
   ) u_credit (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .active_quads             (active_quads),
-      .link_down                (link_dl_state != DL_ACTIVE),
-      .hotplug_port_down        (hotplug_port_down),
-      .link_ingress_fc_scaled   (link_ingress_fc_scaled),
-      .store_overflow           (store_overflow),
-      .store_consumed_hdr       (consumed_hdr),
-      .store_consumed_data      (consumed_data),
-      .store_released_hdr       (released_hdr),
-      .store_released_data      (released_data),
-      .reader_release_valid     (release_valid),
-      .reader_release_class     (release_class),
-      .reader_release_credits   (release_credits),
-      .store_hdr_free_count     (hdr_free_count),
-      .store_granule_free_count (granule_free_count),
-      .store_group_free_count   (group_free_count),
-      .ingress_link_fc_init     (ingress_link_fc_init),
-      .ingress_link_fc_allocated(ingress_link_fc_allocated)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .active_quads              (active_quads),
+      .link_down                 (link_dl_state != DL_ACTIVE),
+      .hotplug_port_down         (hotplug_port_down),
+      .link_ingress_fc_scaled    (link_ingress_fc_scaled),
+      .store_overflow            (store_overflow),
+      .store_consumed_hdr        (consumed_hdr),
+      .store_consumed_data       (consumed_data),
+      .store_released_hdr        (released_hdr),
+      .store_released_data       (released_data),
+      .reader_release_valid      (release_valid),
+      .reader_release_class      (release_class),
+      .reader_release_credits    (release_credits),
+      .store_hdr_free_count      (hdr_free_count),
+      .store_granule_free_count  (granule_free_count),
+      .store_group_free_count    (group_free_count),
+      .ingress_link_fc_init      (ingress_link_fc_init),
+      .ingress_link_fc_allocated (ingress_link_fc_allocated),
+      .credit_store_check        (credit_check),
+      .credit_store_hdr_headroom (hdr_headroom),
+      .credit_store_data_headroom(data_headroom)
   );
 
   // Drive the banks of each quad

@@ -388,6 +388,7 @@ module pza_ingress_check
     head_desc.cpl_info.attr = hdr_attr(hdr);
     head_desc.cpl_info.lower_address = memory_read ? {hdr_address(hdr) [6:2], byte_offset} : 7'd0;
     head_desc.cpl_info.byte_count = memory_read ? byte_count[11:0] : 12'd4;
+    head_desc.cpl_info.locked = (hdr_type(hdr) == TYPE_MEM_LOCKED);
   end
 
   // Output registers

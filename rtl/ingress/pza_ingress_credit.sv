@@ -33,7 +33,12 @@ module pza_ingress_credit
 
     // Advertisement
     output fc_credit_set_t ingress_link_fc_init,
-    output fc_credit_set_t ingress_link_fc_allocated
+    output fc_credit_set_t ingress_link_fc_allocated,
+
+    // Credits left to the partner in this session, for the overflow check
+    output logic credit_store_check,
+    output class_headroom_t credit_store_hdr_headroom,
+    output class_headroom_t credit_store_data_headroom
 );
 
   localparam int unsigned W = 16;
@@ -296,6 +301,36 @@ module pza_ingress_credit
       overrun_q <= 1'b0;
     end else if (store_overflow) begin
       overrun_q <= 1'b1;
+    end
+  end
+
+  // Headroom of each class ahead of the beat the store checks next. It takes the
+  // consumption of the beat checked this cycle, so it is exact at wire rate, and
+  // it trails the allocation by a cycle, which only makes the check lenient.
+  logic check_q;
+  amount_t [KINDS-1:0][NUM_CLASSES-1:0] headroom_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q <= 1'b0;
+      headroom_q <= '0;
+    end else begin
+      check_q <= started_q && !link_down;
+      for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        headroom_q[0][class_index] <= allocated_q[0][class_index] - consumed_q[0][class_index] -
+            amount_t'(store_consumed_hdr[class_index]);
+        headroom_q[1][class_index] <= allocated_q[1][class_index] - consumed_q[1][class_index] -
+            amount_t'(store_consumed_data[class_index]);
+      end
+    end
+  end
+
+  assign credit_store_check = check_q && started_q;
+
+  always_comb begin
+    for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      credit_store_hdr_headroom[class_index]  = headroom_t'(headroom_q[0][class_index]);
+      credit_store_data_headroom[class_index] = headroom_t'(headroom_q[1][class_index]);
     end
   end
 

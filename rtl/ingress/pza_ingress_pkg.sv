@@ -164,6 +164,12 @@ package pza_ingress_pkg;
     return first_be[0] ? 2'd0 : first_be[1] ? 2'd1 : first_be[2] ? 2'd2 : first_be[3] ? 2'd3 : 2'd0;
   endfunction
 
+  // Credits a class may still take in the session, negative once the partner overruns them
+  localparam int unsigned HEADROOM_W = 16;
+
+  typedef logic [HEADROOM_W-1:0] headroom_t;
+  typedef headroom_t [NUM_CLASSES-1:0] class_headroom_t;
+
   // One header leaving the parser
   typedef struct packed {
     tlp_hdr_t hdr;

@@ -33,7 +33,6 @@ module pza_ingress_route
   logic [ 7:0] target_bus;
   logic [ 4:0] target_device;
   logic [ 2:0] target_function;
-  logic [ 2:0] message_route;
   logic [ 3:0] first_be;
   logic [ 3:0] last_be;
 
@@ -41,7 +40,6 @@ module pza_ingress_route
   assign tlp_type = hdr_type(check_route_hdr);
   assign length_dw = hdr_length(check_route_hdr);
   assign address = hdr_address(check_route_hdr);
-  assign message_route = tlp_type[2:0];
   assign first_be = hdr_first_be(check_route_hdr);
   assign last_be = hdr_last_be(check_route_hdr);
 
@@ -85,6 +83,18 @@ module pza_ingress_route
   assign payload_limit = (max_payload_size >= 3'd2) ? 11'd128 :
       (max_payload_size == 3'd1) ? 11'd64 : 11'd32;
 
+  // Messages that must use traffic class 0
+  logic [7:0] message_code;
+  logic tc_zero_message;
+
+  assign message_code = hdr_message_code(check_route_hdr);
+  assign tc_zero_message = (message_code == MSG_UNLOCK) ||
+      (message_code == MSG_PM_ACTIVE_STATE_NAK) || (message_code == MSG_PM_PME) ||
+      (message_code == MSG_PME_TURN_OFF) || (message_code == MSG_PME_TO_ACK) ||
+      (message_code == MSG_ERR_COR) || (message_code == MSG_ERR_NONFATAL) ||
+      (message_code == MSG_ERR_FATAL) || (message_code == MSG_SET_SLOT_POWER_LIMIT) ||
+      ((message_code >= MSG_ASSERT_INTA) && (message_code <= MSG_DEASSERT_INTD));
+
   // Malformed header checks
   logic malformed;
 
@@ -104,7 +114,7 @@ module pza_ingress_route
     end else if (is_cpl) begin
       bad_format = is_4dw;
     end else if (is_message) begin
-      bad_format = !is_4dw || (message_route > MSG_ROUTE_GATHER);
+      bad_format = !is_4dw || (tc_zero_message && (hdr_tc(check_route_hdr) != '0));
     end else if (is_atomic) begin
       bad_format = !has_data;
     end else begin
@@ -141,8 +151,10 @@ module pza_ingress_route
       memory_hit[port] = in_memory || in_prefetch;
       io_hit[port] = (address[63:32] == '0) && (address[31:12] >= bridge.io_base) &&
           (address[31:12] <= bridge.io_limit);
+      // A downstream bridge still at Secondary Bus Number 0 claims no bus
       bus_hit[port] = (target_bus >= bridge.secondary_bus) &&
-          (target_bus <= bridge.subordinate_bus);
+          (target_bus <= bridge.subordinate_bus) &&
+          ((port == UPSTREAM_PORT) || (bridge.secondary_bus != '0));
       secondary_hit[port] = (target_bus == bridge.secondary_bus);
     end
     /* verilator lint_on UNUSEDSIGNAL */
@@ -350,7 +362,8 @@ module pza_ingress_route
             result.unsupported = 1'b1;
           end
         end
-        default: result.malformed = 1'b1;
+        // Reserved routing is consumed like any other unknown message
+        default: result.kind = ROUTE_DROP;
       endcase
     end else if (type_q == TYPE_MEM_LOCKED || type_q == 5'b01100 || type_q == 5'b01101 ||
                  type_q == 5'b01110) begin
@@ -359,19 +372,14 @@ module pza_ingress_route
       result.kind = ROUTE_DROP;
       result.unexpected_completion = 1'b1;
     end else begin
-      // Address and ID routing through the bridges
+      // Address and ID routing through the bridges, downstream claims first
       if (UPSTREAM) begin
         if (!upward && claim[PORT_W] && (down_enable || !gated) && (up_enable || !gated)) begin
           result.kind   = ROUTE_PORT;
           result.egress = claim[PORT_W-1:0];
         end
-      end else begin
-        if (upward) begin
-          if (!gated || (own.bus_master_enable && up_bridge.bus_master_enable)) begin
-            result.kind   = ROUTE_PORT;
-            result.egress = port_t'(UPSTREAM_PORT);
-          end
-        end else if (claim[PORT_W] && claim[PORT_W-1:0] != THIS_PORT) begin
+      end else if (claim[PORT_W]) begin
+        if (claim[PORT_W-1:0] != THIS_PORT) begin
           peer_allowed = port_bit(p2p_allow_q[SLOT], claim[PORT_W-1:0]) ||
               (message && message_route_q == MSG_ROUTE_ADDRESS);
           if (!request || (peer_allowed && (!gated || (own.bus_master_enable && down_enable)))) begin
@@ -379,6 +387,17 @@ module pza_ingress_route
             result.egress = claim[PORT_W-1:0];
           end
         end
+      end else if (upward) begin
+        if (!gated || (own.bus_master_enable && up_bridge.bus_master_enable)) begin
+          result.kind   = ROUTE_PORT;
+          result.egress = port_t'(UPSTREAM_PORT);
+        end
+      end
+
+      // Messages by ID to the internal bus are consumed
+      if (message && message_route_q == MSG_ROUTE_ID && result.kind != ROUTE_PORT &&
+          secondary_hit_q[UPSTREAM_PORT] && !(!UPSTREAM && claim[PORT_W])) begin
+        result.kind = ROUTE_DROP;
       end
       if (result.kind != ROUTE_PORT && !request) begin
         result.unexpected_completion = 1'b1;
@@ -391,15 +410,19 @@ module pza_ingress_route
       egress_down = 1'b1;
     end
 
-    // Failed posted requests and completions are dropped
+    // A poisoned Set_Slot_Power_Limit from the root is refused, not captured
+    if (UPSTREAM && result.poisoned && type_q[4:3] == 2'b10 &&
+        message_route_q == MSG_ROUTE_LOCAL && code == MSG_SET_SLOT_POWER_LIMIT) begin
+      result.kind = ROUTE_UNSUPPORTED;
+      result.poisoned = 1'b0;
+    end
+
+    // Log failed requests, then drop the posted ones and completions
+    if (result.kind == ROUTE_UNSUPPORTED && request && !egress_down) begin
+      result.unsupported = 1'b1;
+    end
     if (result.kind == ROUTE_UNSUPPORTED && (posted || !request)) begin
       result.kind = ROUTE_DROP;
-    end
-    if (result.kind == ROUTE_UNSUPPORTED && !egress_down) begin
-      result.unsupported = 1'b1;
-    end
-    if (result.kind == ROUTE_DROP && posted && !egress_down && type_q[4:3] != 2'b10) begin
-      result.unsupported = 1'b1;
     end
 
     // Malformed TLPs are dropped before anything else

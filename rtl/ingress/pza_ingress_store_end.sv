@@ -60,6 +60,11 @@ module pza_ingress_store_end
     output logic [RX_HDR_BANKS-1:0][$clog2(STATUS_ENTRIES)-4:0] store_status_row,
     output end_status_t [RX_HDR_BANKS-1:0] store_status_next,
 
+    // Credits left to the partner, checked against every TLP that ends good
+    input logic credit_store_check,
+    input class_headroom_t credit_store_hdr_headroom,
+    input class_headroom_t credit_store_data_headroom,
+
     // Credits consumed and returned at once, per class
     output logic [NUM_CLASSES-1:0][ 3:0] store_consumed_hdr,
     output logic [NUM_CLASSES-1:0][12:0] store_consumed_data,
@@ -166,6 +171,73 @@ module pza_ingress_store_end
     end
   end
 
+  // Credits each TLP of the beat takes, counting the earlier TLPs of its class
+  logic [MAX_BEAT_HEADERS-1:0] counted;
+  logic [MAX_BEAT_HEADERS-1:0][3:0] hdr_prefix;
+  logic [MAX_BEAT_HEADERS-1:0][12:0] data_prefix;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      counted[slot] = beat_end_valid_q4[slot] && beat_end_q4[slot].link_good &&
+          beat_end_q4[slot].has_header;
+    end
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      hdr_prefix[slot]  = '0;
+      data_prefix[slot] = '0;
+      for (int unsigned earlier = 0; earlier <= slot; earlier++) begin
+        if (counted[earlier] && beat_end_q4[earlier].tlp_class == beat_end_q4[slot].tlp_class) begin
+          hdr_prefix[slot]  = hdr_prefix[slot] + 1'b1;
+          data_prefix[slot] = data_prefix[slot] + 13'(beat_end_q4[earlier].credits);
+        end
+      end
+    end
+  end
+
+  // Stage the sums with the bank each known end writes
+  logic [MAX_BEAT_HEADERS-1:0] counted_q5;
+  logic [MAX_BEAT_HEADERS-1:0] known_q5;
+  logic [MAX_BEAT_HEADERS-1:0][HDR_BANK_W-1:0] end_bank_q5;
+  tlp_class_e [MAX_BEAT_HEADERS-1:0] end_class_q5;
+  logic [MAX_BEAT_HEADERS-1:0][3:0] hdr_prefix_q5;
+  logic [MAX_BEAT_HEADERS-1:0][12:0] data_prefix_q5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_q5 <= '0;
+      known_q5   <= '0;
+    end else begin
+      counted_q5 <= counted;
+      known_q5   <= end_known;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      end_bank_q5[slot] <= hdr_index_bank(end_index[slot]);
+      end_class_q5[slot] <= beat_end_q4[slot].tlp_class;
+      hdr_prefix_q5[slot] <= hdr_prefix[slot];
+      data_prefix_q5[slot] <= data_prefix[slot];
+    end
+  end
+
+  // Compare with the headroom left before this beat
+  logic [MAX_BEAT_HEADERS-1:0] beyond_credits;
+  logic [RX_HDR_BANKS-1:0] bank_beyond_credits;
+
+  function automatic logic exceeds(headroom_t headroom, logic [12:0] taken);
+    return headroom[HEADROOM_W-1] || (headroom_t'(taken) > headroom);
+  endfunction
+
+  always_comb begin
+    bank_beyond_credits = '0;
+    for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
+      beyond_credits[slot] = credit_store_check && counted_q5[slot] &&
+          (exceeds(credit_store_hdr_headroom[end_class_q5[slot]], 13'(hdr_prefix_q5[slot])) ||
+           exceeds(credit_store_data_headroom[end_class_q5[slot]], data_prefix_q5[slot]));
+      if (beyond_credits[slot] && known_q5[slot]) bank_beyond_credits[end_bank_q5[slot]] = 1'b1;
+    end
+  end
+
   // Delay end status two cycles so the granules are in their banks first
   logic [1:0][RX_HDR_BANKS-1:0] end_delay_write_q;
   logic [1:0][RX_HDR_BANKS-1:0][ROW_W-1:0] end_delay_row_q;
@@ -180,8 +252,12 @@ module pza_ingress_store_end
   end
 
   always_ff @(posedge clk) begin
-    end_delay_row_q   <= {end_delay_row_q[0], bank_end_row};
-    end_delay_state_q <= {end_delay_state_q[0], bank_end_state};
+    end_delay_row_q <= {end_delay_row_q[0], bank_end_row};
+    end_delay_state_q[0] <= bank_end_state;
+    end_delay_state_q[1] <= end_delay_state_q[0];
+    for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
+      if (bank_beyond_credits[bank]) end_delay_state_q[1][bank].overflow <= 1'b1;
+    end
   end
 
   // Decode the written rows from eight-row groups, so each entry takes one gate
@@ -482,8 +558,9 @@ module pza_ingress_store_end
         end
       end
       backlog = count_backlog_q + dws;
-      store_overflow <= beat && ((tag_refused != '0) || continuing_refused ||
-                                 ((beat_hdr_valid_q4 & ~hdr_stored) != '0));
+      store_overflow <= (beat && ((tag_refused != '0) || continuing_refused ||
+                                  ((beat_hdr_valid_q4 & ~hdr_stored) != '0))) ||
+          (beyond_credits != '0);
       store_truncated <= truncated;
       store_count.tlps <= tlps;
       store_count.dws <= (backlog > 13'd63) ? 6'd63 : backlog[5:0];

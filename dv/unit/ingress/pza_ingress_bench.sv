@@ -459,6 +459,12 @@ module pza_ingress_bench
     tlp.unsupported = 1'b1;
   endfunction
 
+  function automatic void expect_malformed(ref tlp_t tlp);
+    tlp.out = OUT_NONE;
+    tlp.kind = ROUTE_DROP;
+    tlp.malformed = 1'b1;
+  endfunction
+
   // A random active downstream port other than this one
   function automatic int other_port();
     port_mask_t active;
@@ -636,6 +642,7 @@ module pza_ingress_bench
   logic loose;
   tlp_t loose_sent[$];
   int overflow_reports;
+  int overflows_expected;
   longint driven_tlps;
   longint driven_dws;
   longint counted_tlps;
@@ -810,11 +817,12 @@ module pza_ingress_bench
   always @(posedge clk) begin
     if (rst_n) begin
       // Errors and error messages first, they belong to earlier TLPs
+      if (ingress_error.receiver_overflow && !loose) begin
+        if (overflows_expected > 0) overflows_expected--;
+        else fail("receiver overflow within advertised credits");
+      end
       if (ingress_error.unsupported || ingress_error.poisoned || ingress_error.malformed ||
-          ingress_error.receiver_overflow || ingress_error.unexpected_completion) begin
-        if (ingress_error.receiver_overflow && !loose) begin
-          fail("receiver overflow within advertised credits");
-        end
+          (ingress_error.receiver_overflow && loose) || ingress_error.unexpected_completion) begin
         if (loose) begin
           if (ingress_error.receiver_overflow) overflow_reports++;
           if (ingress_error.unsupported || ingress_error.malformed || ingress_error.poisoned) begin
@@ -980,6 +988,7 @@ module pza_ingress_bench
   // Unsupported Request answer fields
   task automatic check_ur_info(tlp_t tlp);
     logic [4:0] tlp_type;
+    tlp_hdr_t answer;
     int byte_count;
     int lower;
     tlp_type = tlp.dws[0][28:24];
@@ -998,6 +1007,16 @@ module pza_ingress_bench
       byte_count = 4;
       lower = 0;
     end
+    answer = switch_cpl_header(queue_desc.cpl_info, CPL_UR, 16'h0);
+    if (queue_desc.cpl_info.locked != (tlp_type == TYPE_MEM_LOCKED) ||
+        answer[0][28:24] != ((tlp_type == TYPE_MEM_LOCKED) ? TYPE_CPL_LOCKED : TYPE_CPL)) begin
+      fail($sformatf(
+           "TLP %0d answer of type %b is not a %s",
+           tlp.id,
+           tlp_type,
+           (tlp_type == TYPE_MEM_LOCKED) ? "CplLk" : "Cpl"
+           ));
+    end
     if (int'(queue_desc.cpl_info.byte_count) != byte_count % 4096 ||
         int'(queue_desc.cpl_info.lower_address) != lower) begin
       fail($sformatf(
@@ -1014,6 +1033,7 @@ module pza_ingress_bench
   // Ordering queue model: hand every routed TLP back as a transfer
   int transfers_done;
   logic transfer_busy;
+  logic transfer_mismatch;
   tlp_t transfer_tlp;
   int transfer_row;
   int transfer_rows;
@@ -1130,6 +1150,7 @@ module pza_ingress_bench
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       transfer_busy <= 1'b0;
+      transfer_mismatch <= 1'b0;
       transfers_done <= 0;
       take_accept <= 1'b0;
       take_q <= '0;
@@ -1142,6 +1163,8 @@ module pza_ingress_bench
       if (xbar_valid && xbar_ready) begin
         tlp_t tlp;
         int   row;
+        logic mismatch;
+        mismatch = 1'b0;
         if (xbar_first) begin
           if (transfer_busy) fail("first beat inside a packet");
           if (crossing_order.size() == 0) begin
@@ -1187,10 +1210,15 @@ module pza_ingress_bench
           tlp = transfer_tlp;
           row = transfer_row;
         end
+        // A write past the credits may leave cut-through and end bad, so its data is judged at the end
         for (int k = 0; k < 32; k++) begin
           int index;
           index = row * 32 + k;
           if (tlp.good && index < tlp.payload_dws && xbar_data[32*k+:32] != tlp.dws[tlp.header_dws+index]) begin
+            if (crossing_order.size() != 0 && crossing_order[0].id == -1) begin
+              mismatch = 1'b1;
+              break;
+            end
             fail($sformatf(
                  "TLP %0d payload DW %0d is %h, expected %h",
                  tlp.id,
@@ -1203,13 +1231,18 @@ module pza_ingress_bench
         end
         if (!tlp.good) begin
           if (xbar_last && !xbar_bad_end) fail("nullified TLP ended good");
+        end else if (crossing_order.size() != 0 && crossing_order[0].id == -1) begin
+          if (xbar_last && !xbar_bad_end && (mismatch || (!xbar_first && transfer_mismatch)))
+            fail($sformatf("write %h sent while overrunning ended good with wrong data", tlp.dws[1]
+                 ));
         end else if (xbar_bad_end) begin
           fail($sformatf("TLP %0d ended bad", tlp.id));
         end else if (xbar_last != (row + 1 == transfer_rows)) begin
           fail($sformatf("TLP %0d last on row %0d of %0d", tlp.id, row, transfer_rows));
         end
-        transfer_row  <= row + 1;
+        transfer_row <= row + 1;
         transfer_busy <= !xbar_last;
+        transfer_mismatch <= mismatch || (!xbar_first && transfer_mismatch);
         if (xbar_last) begin
           transfers_done <= transfers_done + 1;
           if (crossing_order.size() != 0) begin
@@ -1636,6 +1669,233 @@ module pza_ingress_bench
     end
     drain("locked", 20000);
     check_credits_returned("locked");
+  endtask
+
+  // Message with a traffic class, routed by ID (target bus) or by address
+  function automatic tlp_t routed_message(logic [2:0] route, logic [7:0] code, logic [2:0] tc,
+                                          logic [7:0] bus, logic [31:0] address);
+    tlp_t tlp;
+    tlp = message_tlp(route, code, 0);
+    tlp.dws[0][22:20] = tc;
+    if (route == MSG_ROUTE_ID) tlp.dws[2] = {bus, 24'h0};
+    if (route == MSG_ROUTE_ADDRESS) tlp.dws[3] = address;
+    tlp.tlp_class = CLASS_P;
+    return tlp;
+  endfunction
+
+  function automatic tlp_t io_read(logic [31:0] address);
+    tlp_t tlp;
+    tlp = memory_tlp(1'b0, {32'h0, address}, 1, 1'b0);
+    tlp.dws[0][28:24] = TYPE_IO;
+    tlp.dws[0][22:20] = 3'd0;
+    tlp.dws[0][18] = 1'b0;
+    tlp.dws[0][13:12] = 2'b00;
+    tlp.tlp_class = CLASS_NP;
+    return tlp;
+  endfunction
+
+  // Downstream claims ahead of the upstream window, messages that must use traffic
+  // class 0, reserved routing, failed messages, Set_Slot_Power_Limit and locked reads
+  task automatic phase_header_rules();
+    route_table_t saved;
+    tlp_t tlp;
+    $display("ingress slot %0d: claims outside the upstream windows and message header rules",
+             SLOT);
+    drain("before header rules", 20000);
+    saved = route_table;
+    if (!UPSTREAM) begin
+      int peer;
+      logic [15:0] requester;
+      peer = other_port();
+
+      // Move the peer's windows and buses outside the upstream bridge's
+      route_table[peer].memory_base = 12'hA00;
+      route_table[peer].memory_limit = 12'hA0F;
+      route_table[peer].io_base = 20'h00010;
+      route_table[peer].io_limit = 20'h0001F;
+      route_table[peer].secondary_bus = 8'd40;
+      route_table[peer].subordinate_bus = 8'd45;
+      repeat (4) @(posedge clk);
+      tlp = memory_tlp(1'b1, 64'hA000_0100, 4, 1'b0);
+      expect_port(tlp, port_t'(peer));
+      tlp.tlp_class = CLASS_P;
+      queue_tlp(tlp);
+      tlp = memory_tlp(1'b0, 64'hA000_0200, 4, 1'b0);
+      expect_port(tlp, port_t'(peer));
+      tlp.tlp_class = CLASS_NP;
+      queue_tlp(tlp);
+      tlp = io_read(32'h0001_0010);
+      expect_port(tlp, port_t'(peer));
+      queue_tlp(tlp);
+      tlp = routed_message(MSG_ROUTE_ADDRESS, MSG_VENDOR_TYPE1, 3'd0, 8'd0, 32'hA000_0300);
+      expect_port(tlp, port_t'(peer));
+      queue_tlp(tlp);
+      tlp = routed_message(MSG_ROUTE_ID, MSG_VENDOR_TYPE1, 3'd0, 8'd41, 32'h0);
+      expect_port(tlp, port_t'(peer));
+      queue_tlp(tlp);
+      requester = {8'd41, 8'($urandom)};
+      tlp = completion_tlp(requester, 10'($urandom), 0, 12'd4, 7'd0);
+      expect_port(tlp, port_t'(peer));
+      tlp.tlp_class = CLASS_CPL;
+      tlp.tracker = 1'b1;
+      tlp.tracker_last = 1'b1;
+      queue_tlp(tlp);
+      drain("claims outside the upstream windows", 20000);
+
+      // A bridge still at Secondary Bus Number 0 claims no bus
+      route_table[peer].secondary_bus   = 8'd0;
+      route_table[peer].subordinate_bus = 8'd0;
+      repeat (4) @(posedge clk);
+      tlp = completion_tlp(16'h0005, 10'($urandom), 0, 12'd4, 7'd0);
+      expect_port(tlp, 0);
+      tlp.tlp_class = CLASS_CPL;
+      tlp.tracker = 1'b1;
+      tlp.tracker_last = 1'b1;
+      queue_tlp(tlp);
+      tlp = routed_message(MSG_ROUTE_ID, MSG_VENDOR_TYPE1, 3'd0, 8'd0, 32'h0);
+      expect_port(tlp, 0);
+      queue_tlp(tlp);
+      drain("bus 0 of a bridge at reset values", 20000);
+      route_table = saved;
+      repeat (4) @(posedge clk);
+
+      // Messages that fail routing log an Unsupported Request
+      tlp = routed_message(MSG_ROUTE_ID, MSG_VENDOR_TYPE0, 3'd0, 8'(3 * SLOT), 32'h0);
+      expect_ur(tlp);
+      queue_tlp(tlp);
+      tlp = routed_message(MSG_ROUTE_ADDRESS, MSG_VENDOR_TYPE1, 3'd0, 8'd0,
+                           window_address(SLOT) [31:0]);
+      expect_ur(tlp);
+      queue_tlp(tlp);
+
+      // Error, power management and INTx messages need traffic class 0
+      tlp = routed_message(MSG_ROUTE_ROOT, MSG_ERR_NONFATAL, 3'd2, 8'd0, 32'h0);
+      expect_malformed(tlp);
+      queue_tlp(tlp);
+      tlp = routed_message(MSG_ROUTE_ROOT, MSG_PM_PME, 3'd1, 8'd0, 32'h0);
+      expect_malformed(tlp);
+      queue_tlp(tlp);
+      tlp = routed_message(MSG_ROUTE_LOCAL, MSG_ASSERT_INTA, 3'd3, 8'd0, 32'h0);
+      expect_malformed(tlp);
+      queue_tlp(tlp);
+    end else begin
+      // Set_Slot_Power_Limit is captured, unless poisoned or of traffic class 1
+      tlp = message_tlp(MSG_ROUTE_LOCAL, MSG_SET_SLOT_POWER_LIMIT, 1);
+      tlp.out = OUT_MSG;
+      tlp.kind = ROUTE_MESSAGE;
+      tlp.tlp_class = CLASS_P;
+      queue_tlp(tlp);
+      tlp = message_tlp(MSG_ROUTE_LOCAL, MSG_SET_SLOT_POWER_LIMIT, 1);
+      tlp.dws[0][14] = 1'b1;
+      tlp.tlp_class = CLASS_P;
+      expect_ur(tlp);
+      queue_tlp(tlp);
+      tlp = message_tlp(MSG_ROUTE_LOCAL, MSG_SET_SLOT_POWER_LIMIT, 1);
+      tlp.dws[0][22:20] = 3'd1;
+      tlp.tlp_class = CLASS_P;
+      expect_malformed(tlp);
+      queue_tlp(tlp);
+      tlp = routed_message(MSG_ROUTE_BROADCAST, MSG_UNLOCK, 3'd5, 8'd0, 32'h0);
+      expect_malformed(tlp);
+      queue_tlp(tlp);
+
+      // A message by ID that no bridge claims logs an Unsupported Request
+      tlp = routed_message(MSG_ROUTE_ID, MSG_VENDOR_TYPE1, 3'd0, 8'd200, 32'h0);
+      expect_ur(tlp);
+      queue_tlp(tlp);
+      tlp = routed_message(MSG_ROUTE_ID, MSG_VENDOR_TYPE1, 3'd0, 8'd1, 32'h0);
+      queue_tlp(tlp);
+
+      // The answer to a Memory Read Lock is a CplLk
+      tlp = memory_tlp(1'b0, window_address(other_port()), 2, 1'b0);
+      tlp.dws[0][28:24] = TYPE_MEM_LOCKED;
+      tlp.tlp_class = CLASS_NP;
+      expect_ur(tlp);
+      queue_tlp(tlp);
+    end
+
+    // Reserved message routing is consumed without an error
+    tlp = routed_message(3'b110, MSG_VENDOR_TYPE1, 3'd0, 8'd0, 32'h0);
+    queue_tlp(tlp);
+    tlp = routed_message(3'b111, MSG_VENDOR_TYPE1, 3'd0, 8'd0, 32'h0);
+    queue_tlp(tlp);
+    drain("header rules", 20000);
+    check_credits_returned("header rules");
+  endtask
+
+  // Send posted writes up to the advertised header or data credits, then one
+  // more. Only that one is dropped, as a Receiver Overflow, and the session
+  // advertises nothing further.
+  task automatic phase_credit_limit();
+    int target;
+    target = UPSTREAM ? 1 : 0;
+    $display("ingress slot %0d: posted writes up to the advertised credits and one past them",
+             SLOT);
+    for (int round = 0; round < 2; round++) begin
+      int hdr_room;
+      int data_room;
+      int writes;
+      string limit;
+      tlp_t tlp;
+      fc_credit_set_t frozen;
+      restart_link(1'b1);
+      ignore_credits = 1'b0;
+      limit = (round == 0) ? "header" : "data";
+      repeat (100) @(posedge clk);
+      check_credits_returned("before the credit limit");
+
+      // Store and forward to a held egress, so nothing is freed and nothing starts early
+      route_state.bandwidth[target] = 11'd2047;
+      hold_mask = '0;
+      hold_mask[target] = 1'b1;
+      hdr_room = credit_room(int'(fc_allocated[CLASS_P].hdr), consumed_hdr[CLASS_P], 12);
+      data_room = credit_room(int'(fc_allocated[CLASS_P].data), consumed_data[CLASS_P], 16);
+      writes = 0;
+      while (round == 0 ? (hdr_room > 0) : (data_room > 0)) begin
+        int length;
+        length = (round == 0) ? 1 : (data_room >= 8) ? 32 : 4 * data_room;
+        tlp = memory_tlp(
+            1'b1,
+            UPSTREAM ? {window_address(
+                1
+            ) [63:10], 10'h0} : 64'h1000_0000 + 64'(writes * 128),
+            length,
+            1'b0
+        );
+        expect_port(tlp, port_t'(target));
+        tlp.tlp_class = CLASS_P;
+        queue_tlp(tlp);
+        hdr_room--;
+        data_room -= tlp.data_credits;
+        writes++;
+      end
+      wait (wire_queue.size() == 0);
+      repeat (100) @(posedge clk);
+      if (overflows_expected != 0) fail("receiver overflow before the credits were used");
+
+      // One write past the credits. The partner's count runs past the advertisement
+      // from here on, so the advertisement check stays off until the link restarts.
+      tlp = memory_tlp(1'b1, UPSTREAM ? window_address(1) : 64'h1000_0000, 1, 1'b0);
+      overflows_expected = 1;
+      ignore_credits = 1'b1;
+      send(tlp, 1'b1);
+      wait (wire_queue.size() == 0);
+      repeat (100) @(posedge clk);
+      if (overflows_expected != 0)
+        fail($sformatf("no receiver overflow for a write past %0d %s credits", writes, limit));
+      frozen = fc_allocated;
+      hold_mask = '0;
+      drain("credit limit", 20000);
+      repeat (200) @(posedge clk);
+      if (fc_allocated != frozen) fail("credits advertised after a receiver overflow");
+      $display(
+          "ingress slot %0d: %0d writes within the %s credits forwarded, one past them dropped",
+          SLOT, writes, limit);
+      route_state.bandwidth[target] = 11'd1024;
+    end
+    restart_link(1'b1);
+    ignore_credits = 1'b0;
+    check_credits_returned("after the credit limit");
   endtask
 
   task automatic phase_xbar_stall(int count);
@@ -2528,6 +2788,7 @@ module pza_ingress_bench
     credits_live = 1'b0;
     ignore_credits = 1'b0;
     loose = 1'b0;
+    overflows_expected = 0;
     driven_tlps = 0;
     driven_dws = 0;
     counted_tlps = 0;
@@ -2574,6 +2835,8 @@ module pza_ingress_bench
       phase_busy_output(4);
       phase_take_refused(TLPS);
       phase_discard(40);
+      phase_header_rules();
+      phase_credit_limit();
     end
     if (counted_tlps != driven_tlps || counted_dws != driven_dws) begin
       fail($sformatf(
