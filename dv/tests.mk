@@ -216,3 +216,9 @@ tb_intx_short_credits_ARGS := +test=tb_intx_short_credits +lane_mode=2 +root_pos
 
 TESTS += tb_intx_one_header:pza_tb:dv/pza_tb.f
 tb_intx_one_header_ARGS := +test=tb_intx_short_credits +lane_mode=2 +root_posted_headers=1
+
+TESTS += tb_route_claims:pza_tb:dv/pza_tb.f
+tb_route_claims_ARGS := +test=tb_route_claims +lane_mode=0
+
+TESTS += tb_header_rules:pza_tb:dv/pza_tb.f
+tb_header_rules_ARGS := +test=tb_header_rules +lane_mode=0

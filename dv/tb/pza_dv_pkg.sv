@@ -56,5 +56,7 @@ package pza_dv_pkg;
   `include "tb_transmit_packing.svh"
   `include "tb_digest_credits.svh"
   `include "tb_intx_short_credits.svh"
+  `include "tb_route_claims.svh"
+  `include "tb_header_rules.svh"
 
 endpackage
