@@ -165,7 +165,7 @@ module pza_cfg_bridge
   always_comb begin
     status_set = '0;
     secondary_status_set = '0;
-    status_set[14] = aer_signal.fatal | aer_signal.nonfatal;
+    status_set[14] = (aer_signal.fatal | aer_signal.nonfatal) & header_route.serr_enable;
     status_set[11] = !Upstream && signaled_abort;
     if (Upstream) begin
       status_set[15] = parity_error;

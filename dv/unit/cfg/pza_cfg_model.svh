@@ -313,7 +313,7 @@ class pza_cfg_model;
     send_nonfatal = (reportable & ~severity) != 0 && (control[1] || serr);
     send_correctable = (correctable & ~stored(port, 'h114)) != 0 && control[0];
     if (send_fatal || send_nonfatal) begin
-      set_bits(port, 'h004, 32'h4000_0000);
+      if (serr) set_bits(port, 'h004, 32'h4000_0000);
       if (port != 0) set_bits(0, 'h01C, 32'h4000_0000);
     end
     if (port == 0 || stored(0, 'h03C) [17]) begin

@@ -409,6 +409,31 @@ task automatic test_errors();
   bridge_read(0, 'h01C);
   drain();
 
+  // Check that Signaled System Error follows Command SERR# Enable alone
+  begin
+    bit [31:0] command = model.stored(1, 'h004) & 32'h0000_FFFF;
+    bit [31:0] device_control = model.stored(1, 'h050) & 32'h0000_FFFF;
+    bridge_write(1, 'h004, (command & ~32'h0000_0100) | 32'h4000_0000);
+    bridge_write(1, 'h050, 32'h0000_0004);
+    drain();
+    bits = '0;
+    bits.dl_protocol = 1'b1;
+    error_event(1, bits, '0, '0, 0);
+    model.error(1, 32'h10, 0, '0, 0, 0);
+    check_messages("ERR_FATAL of port 1 without SERR# Enable");
+    bridge_read(1, 'h004);
+    bridge_write(1, 'h004, command | 32'h0000_0100);
+    drain();
+    error_event(1, bits, '0, '0, 0);
+    model.error(1, 32'h10, 0, '0, 0, 0);
+    check_messages("ERR_FATAL of port 1 with SERR# Enable");
+    bridge_read(1, 'h004);
+    bridge_write(1, 'h004, command | 32'h4000_0000);
+    bridge_write(1, 'h050, device_control);
+    bridge_write(1, 'h104, 32'h0000_0010);
+    drain();
+  end
+
   // Clearing the pointed error lets the next one log
   bridge_write(1, 'h104, 32'h0000_1000);
   bridge_write(1, 'h108, 32'h0000_0020);
