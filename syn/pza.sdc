@@ -140,11 +140,18 @@ if {$apb_present} {
 set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
 set_load $port_load [all_outputs]
 
-# The APB bridge crosses into clk only through a request and acknowledge
-# handshake with two-flop synchronizers, and the request and response fields
-# are held stable while it runs, so no path between pclk and clk is timed.
+# Bound every path between pclk and clk to one period of the receiving clock.
+# The APB bridge crosses only through a request and acknowledge handshake with
+# two-flop synchronizers, and the receiving side takes the request or response
+# fields at least two of its own cycles after they were launched, so this
+# bound leaves a cycle of margin. The fields have no reset on the launching
+# side, so neither reset alone can change them while they are taken. Hold is
+# not checked between the clocks, because their phase is unknown.
 if {$apb_present} {
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+  set_max_delay -ignore_clock_latency $clk_period -from [get_clocks pclk] -to [get_clocks clk]
+  set_max_delay -ignore_clock_latency $pclk_period -from [get_clocks clk] -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
 }
 
 # The lane strap is static after reset, because it is sampled once when the

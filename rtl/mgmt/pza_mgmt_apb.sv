@@ -99,10 +99,10 @@ module pza_mgmt_apb
   end
 
   // Hold the request fields while the handshake runs
-  always_ff @(posedge pclk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
-      request_data_q <= '0;
-    end else if (!busy_q && access && core_ready && !response_seen) begin
+  // The fields have no reset, because clk may be decoding them when presetn falls. They load
+  // only while the acknowledge is low, so after an APB reset they wait for the clk side too.
+  always_ff @(posedge pclk) begin
+    if (!busy_q && access && core_ready && !response_seen) begin
       request_data_q <= '{
           write: apb_pwrite,
           addr: apb_paddr,

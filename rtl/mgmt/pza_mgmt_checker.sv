@@ -17,6 +17,7 @@ module pza_mgmt_checker
     input logic response_valid,
     input mgmt_response_t response,
     input logic response_seen,
+    input logic busy,
     input logic request_seen,
     input logic access_start
 );
@@ -63,6 +64,16 @@ module pza_mgmt_checker
       response_seen
   ) || !$past(
       core_ready
+  ));
+
+  // Crossing fields hold while the other clock can take them, whatever the reset of their own
+  // side does, so neither reset can hand the other clock a field that is still changing
+  a_request_stable_on_clk :
+  assert property (@(posedge clk) disable iff (!rst_n) request_seen |-> $stable(request));
+
+  a_response_stable_on_pclk :
+  assert property (@(posedge pclk) disable iff (!apb_rst_n) busy && response_seen |-> $stable(
+      response
   ));
 
   // Core side: one access per request, answered until the request falls
@@ -116,6 +127,7 @@ bind pza_mgmt pza_mgmt_checker u_checker (
     .response_valid(response_valid),
     .response(response),
     .response_seen(u_apb.response_seen),
+    .busy(u_apb.busy_q),
     .request_seen(u_regs.request_seen),
     .access_start(u_regs.access_start)
 );

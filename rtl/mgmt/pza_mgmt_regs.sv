@@ -341,12 +341,17 @@ module pza_mgmt_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       response_valid_q <= 1'b0;
-      response_q <= '0;
     end else if (access_q1) begin
       response_valid_q <= 1'b1;
-      response_q <= '{slverr: read_slverr_q1, rdata: read_high_q1 ? snapshot_q : read_value_q1};
     end else if (!request_seen) begin
       response_valid_q <= 1'b0;
+    end
+  end
+
+  // Keep the response fields out of reset, because pclk may be taking them when rst_n falls
+  always_ff @(posedge clk) begin
+    if (access_q1) begin
+      response_q <= '{slverr: read_slverr_q1, rdata: read_high_q1 ? snapshot_q : read_value_q1};
     end
   end
 

@@ -479,6 +479,130 @@ module pza_mgmt_tb;
     expect_reg(TrackerTimeout, 32'h0000_0777);
   endtask
 
+  // Drive one access and end it early if presetn falls; return whether PREADY came
+  task automatic apb_access_until_reset(bit write, logic [11:0] addr, logic [31:0] wdata,
+                                        output logic [31:0] rdata, output bit slverr,
+                                        output bit done);
+    int waits = 0;
+    done   = 0;
+    rdata  = '0;
+    slverr = 0;
+    @(posedge pclk);
+    #1;
+    apb_psel = presetn;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = addr;
+    apb_pwdata = wdata;
+    apb_pstrb = write ? 4'hF : 4'h0;
+    @(posedge pclk);
+    #1;
+    apb_penable = presetn;
+    while (presetn && apb_psel && waits < 200) begin
+      @(posedge pclk);
+      #1;
+      waits++;
+      if (apb_pready) begin
+        done   = 1;
+        rdata  = apb_prdata;
+        slverr = apb_pslverr;
+        break;
+      end
+    end
+    @(posedge pclk);
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    if (waits >= 200) fail($sformatf("access to %03x never completed", addr));
+  endtask
+
+  // Sweep each reset alone over an access, in steps shorter than either clock period
+  task automatic test_reset_sweep();
+    localparam logic [11:0] Target = P2pMask + 12'(4 * 2);
+    localparam logic [31:0] Before = 32'h0000_00A5;
+    localparam logic [31:0] After = 32'h0000_01FF;
+    time start;
+    time span;
+    logic [31:0] value;
+    bit slverr;
+    bit done;
+    int waits;
+    int performed = 0;
+    int dropped = 0;
+    int read_errors = 0;
+    int read_values = 0;
+    logic [31:0] neighbor_mask;
+    logic [31:0] timeout;
+
+    // Time one write from its setup phase to the end of its access
+    write_reg(ContainMask + 12'(4 * 2), 32'h0000_0000);
+    write_reg(Target, Before);
+    read_reg(P2pMask + 12'(4 * 3), neighbor_mask);
+    read_reg(TrackerTimeout, timeout);
+    start = $time;
+    apb_access(1, Target, After, 4'hF, value, slverr, waits);
+    span = $time - start + 20;
+    progress($sformatf("APB reset at every point of a %0t-long write to P2P_MASK[2]", span));
+
+    for (time offset = 0; offset < span; offset += 3) begin
+      int pulses = trigger_pulses;
+      port_mask_t released = release_seen;
+      write_reg(Target, Before);
+      fork
+        apb_access_until_reset(1, Target, After, value, slverr, done);
+        begin
+          #(offset);
+          presetn = 1'b0;
+          repeat (3) @(posedge pclk);
+          #1;
+          presetn = 1'b1;
+        end
+      join
+      repeat (4) @(posedge pclk);
+
+      // Check that the write is whole or absent and that no other register moved
+      read_reg(Target, value);
+      if (value == After) performed++;
+      else if (value == Before && !done) dropped++;
+      else fail($sformatf("APB reset %0t into a write: P2P_MASK[2] reads %08x", offset, value));
+      expect_reg(ContainMask + 12'(4 * 2), 32'h0000_0000);
+      expect_reg(P2pMask + 12'(4 * 3), neighbor_mask);
+      expect_reg(TrackerTimeout, timeout);
+      if (trigger_pulses != pulses || release_seen != released)
+        fail($sformatf("APB reset %0t into a write pulsed a containment control", offset));
+    end
+    progress($sformatf("APB reset: %0d writes performed whole, %0d dropped", performed, dropped));
+
+    // Sweep a core reset over a read of ID
+    progress($sformatf("core reset at every point of a read of ID"));
+    for (time offset = 0; offset < span; offset += 3) begin
+      fork
+        apb_access_until_reset(0, Id, 32'h0, value, slverr, done);
+        begin
+          #(offset);
+          rst_n = 1'b0;
+          repeat (2) @(posedge clk);
+          #1;
+          rst_n = 1'b1;
+        end
+      join
+      if (slverr && value == '0) read_errors++;
+      else if (!slverr && value == 32'h505A_0100) read_values++;
+      else
+        fail($sformatf(
+             "core reset %0t into a read: PSLVERR %b with data %08x", offset, slverr, value));
+      repeat (8) @(posedge pclk);
+      expect_reg(Id, 32'h505A_0100);
+    end
+    foreach (model_traffic[port, counter]) model_traffic[port][counter] = 0;
+    foreach (model_error[port, kind]) model_error[port][kind] = 0;
+    progress(
+        $sformatf(
+        "core reset: %0d reads ended with PSLVERR, %0d completed first", read_errors, read_values));
+    if (performed == 0 || dropped == 0 || read_errors == 0 || read_values == 0)
+      fail("the sweep did not reach both outcomes of each reset");
+  endtask
+
   initial begin
     int mode;
     if (!$value$plusargs("lane_mode=%d", mode)) mode = 0;
@@ -511,6 +635,7 @@ module pza_mgmt_tb;
     test_unmapped();
     test_counters();
     test_apb_reset();
+    test_reset_sweep();
     progress($sformatf("longest access took %0d pclk cycles in its access phase", max_waits));
     if (errors == 0) $display("PASS pza_mgmt_tb: register map, crossing, resets and counters");
     else $display("FAIL pza_mgmt_tb: %0d errors", errors);
