@@ -185,3 +185,9 @@ tb_corner_ordering_ARGS := +test=tb_corner_ordering +lane_mode=0
 
 TESTS += tb_corner_bus_reset:pza_tb:dv/pza_tb.f
 tb_corner_bus_reset_ARGS := +test=tb_corner_bus_reset +lane_mode=0
+
+TESTS += tb_release_early:pza_tb:dv/pza_tb.f
+tb_release_early_ARGS := +test=tb_release_early +lane_mode=0
+
+TESTS += tb_lost_read_byte_count:pza_tb:dv/pza_tb.f
+tb_lost_read_byte_count_ARGS := +test=tb_lost_read_byte_count +lane_mode=0

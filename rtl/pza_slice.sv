@@ -114,6 +114,8 @@ module pza_slice
     output logic [15:0] ingress_tracker_cpl_requester_id,
     output logic [9:0] ingress_tracker_cpl_tag,
     output logic ingress_tracker_cpl_last,
+    output logic [11:0] ingress_tracker_cpl_owed_bytes,
+    output logic [6:0] ingress_tracker_cpl_owed_address,
 
     // Status, errors and counters
     output dl_state_e link_dl_state,
@@ -364,6 +366,8 @@ module pza_slice
       .ingress_tracker_cpl_requester_id(ingress_tracker_cpl_requester_id),
       .ingress_tracker_cpl_tag(ingress_tracker_cpl_tag),
       .ingress_tracker_cpl_last(ingress_tracker_cpl_last),
+      .ingress_tracker_cpl_owed_bytes(ingress_tracker_cpl_owed_bytes),
+      .ingress_tracker_cpl_owed_address(ingress_tracker_cpl_owed_address),
       .ingress_error(ingress_error),
       .ingress_header_log(ingress_header_log),
       .ingress_cfg_err_message(ingress_cfg_err_message),

@@ -186,6 +186,8 @@ module pza_top
   logic [NUM_PORTS-1:0][15:0] ingress_tracker_cpl_requester_id;
   logic [NUM_PORTS-1:0][9:0] ingress_tracker_cpl_tag;
   port_mask_t ingress_tracker_cpl_last;
+  logic [NUM_PORTS-1:0][11:0] ingress_tracker_cpl_owed_bytes;
+  logic [NUM_PORTS-1:0][6:0] ingress_tracker_cpl_owed_address;
   port_mask_t tracker_queue_valid;
   cpl_gen_t [NUM_PORTS-1:0] tracker_queue_cpl;
   port_mask_t queue_tracker_ready;
@@ -430,6 +432,8 @@ module pza_top
         .ingress_tracker_cpl_requester_id(ingress_tracker_cpl_requester_id[slot]),
         .ingress_tracker_cpl_tag(ingress_tracker_cpl_tag[slot]),
         .ingress_tracker_cpl_last(ingress_tracker_cpl_last[slot]),
+        .ingress_tracker_cpl_owed_bytes(ingress_tracker_cpl_owed_bytes[slot]),
+        .ingress_tracker_cpl_owed_address(ingress_tracker_cpl_owed_address[slot]),
         .link_dl_state(link_dl_state[slot]),
         .link_l1_active(link_l1_active[slot]),
         .link_error(link_error[slot]),
@@ -606,6 +610,8 @@ module pza_top
       .ingress_tracker_cpl_requester_id(ingress_tracker_cpl_requester_id),
       .ingress_tracker_cpl_tag(ingress_tracker_cpl_tag),
       .ingress_tracker_cpl_last(ingress_tracker_cpl_last),
+      .ingress_tracker_cpl_owed_bytes(ingress_tracker_cpl_owed_bytes),
+      .ingress_tracker_cpl_owed_address(ingress_tracker_cpl_owed_address),
       .tracker_queue_valid(tracker_queue_valid),
       .tracker_queue_cpl(tracker_queue_cpl),
       .queue_tracker_ready(queue_tracker_ready),

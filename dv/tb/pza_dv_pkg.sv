@@ -51,5 +51,7 @@ package pza_dv_pkg;
   `include "tb_corner_routing.svh"
   `include "tb_corner_ordering.svh"
   `include "tb_corner_bus_reset.svh"
+  `include "tb_release_early.svh"
+  `include "tb_lost_read_byte_count.svh"
 
 endpackage

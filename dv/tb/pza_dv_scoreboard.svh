@@ -17,6 +17,8 @@ class pza_expect;
   pza_expect alternative;  // the other acceptable outcome of a request to a port going down
   bit [15:0] alternative_ids[$];  // completer IDs allowed for the alternative answer
   int tracker_port = -1;  // downstream port whose tracker may answer the request
+  bit [18:0] owed[$];  // Byte Count and Lower Address still owed after each partial completion
+  bit [18:0] owed_allowed[$];  // Byte Count and Lower Address a tracker answer may carry
 endclass
 
 class pza_scoreboard;
@@ -130,13 +132,16 @@ class pza_scoreboard;
     if (ingress != 0 && tlp.is_cpl()) begin
       string key = answer_key(ingress, tlp.requester_id, tlp.tag);
       int bytes = 4 * tlp.payload.size() - int'(tlp.lower_address[1:0]);
-      if ((tlp.status != 0 || !tlp.has_data() || int'(tlp.byte_count) <= bytes) &&
-          delivered_np.exists(
-              key
-          )) begin
+      int count = tlp.byte_count == 0 ? 4096 : int'(tlp.byte_count);
+      bit last = tlp.status != 0 || !tlp.has_data() || count <= bytes;
+      if (last && delivered_np.exists(key)) begin
         completed_np[key] = delivered_np[key];
         delivered_np.delete(key);
       end
+
+      // Note what a read still owes after a completion that is not its last
+      if (!last && delivered_np.exists(key))
+        delivered_np[key].owed.push_back({12'(count - bytes), 7'(int'(tlp.lower_address) + bytes)});
     end
     case (route.outcome)
       OUT_PORT: begin
@@ -242,6 +247,7 @@ class pza_scoreboard;
   // Called when port p goes down: its pending TLPs, and unacknowledged TLPs from it, may be lost
   function void port_down(int p, pza_tlp unacknowledged[$]);
     pza_expect pending[$];
+    int unsure[string];
     port_uncertain[p] = 1;
     last_port_down_cycle = cycle;
     if (p == 0) model.intx.upstream_reset();
@@ -258,10 +264,18 @@ class pza_scoreboard;
       else make_optional(pending[i]);
     end
 
+    // Count the completions of each request that the switch may not have taken
+    foreach (unacknowledged[i])
+    if (unacknowledged[i].is_cpl()) begin
+      string key = answer_key(p, unacknowledged[i].requester_id, unacknowledged[i].tag);
+      if (unsure.exists(key)) unsure[key]++;
+      else unsure[key] = 1;
+    end
+
     // Requests the port took and has not completed may get a completer-abort answer
     foreach (delivered_np[key])
     if (delivered_np[key].egress == p) begin
-      expect_tracker_answer(delivered_np[key], p);
+      expect_tracker_answer(delivered_np[key], p, unsure.exists(key) ? unsure[key] : 0);
       delivered_np.delete(key);
     end
 
@@ -269,13 +283,13 @@ class pza_scoreboard;
     foreach (unacknowledged[i])
     if (unacknowledged[i].is_cpl()) begin
       string key = answer_key(p, unacknowledged[i].requester_id, unacknowledged[i].tag);
-      if (completed_np.exists(key)) expect_tracker_answer(completed_np[key], p);
+      if (completed_np.exists(key)) expect_tracker_answer(completed_np[key], p, unsure[key] - 1);
     end
     foreach (completed_np[key]) if (completed_np[key].egress == p) completed_np.delete(key);
   endfunction
 
   // Accept an optional completer-abort answer from the tracker of port p, or UR, to a request
-  function void expect_tracker_answer(pza_expect item, int p);
+  function void expect_tracker_answer(pza_expect item, int p, int unsure_partials);
     string answer_at = answer_key(item.ingress, item.source.requester_id, item.source.tag);
     pza_expect answer;
     if (answers.exists(answer_at) || stale_root_request(item)) return;
@@ -284,6 +298,13 @@ class pza_scoreboard;
     answer.egress = item.ingress;
     answer.source = item.source;
     answer.expected = model.make_answer(item.source, p, 3'b100);
+
+    // The abort owes what the last partial completion that the switch took left. A partial
+    // completion still unacknowledged at the drop may or may not have been taken.
+    for (int i = item.owed.size() - unsure_partials; i <= item.owed.size(); i++)
+    if (i <= 0)
+      answer.owed_allowed.push_back({answer.expected.byte_count, answer.expected.lower_address});
+    else answer.owed_allowed.push_back(item.owed[i-1]);
     answer.is_answer = 1;
     answer.optional = !require_tracker_answers;
     answer.reason = $sformatf("tracker of port %0d", p);
@@ -366,7 +387,21 @@ class pza_scoreboard;
              item.alternative_ids[1]
              ));
       if (tlp.has_data()) fail($sformatf("%s carries data", what));
-      if (tlp.byte_count != expected.byte_count || tlp.lower_address != expected.lower_address)
+      if (item.owed_allowed.size() > 0 && tlp.status == 3'b100) begin
+        bit found = 0;
+        foreach (item.owed_allowed[i])
+        if (item.owed_allowed[i] == {tlp.byte_count, tlp.lower_address}) found = 1;
+        if (!found)
+          fail($sformatf(
+               "%s byte count %0d lower address %0d, expected %0d and %0d",
+               what,
+               tlp.byte_count,
+               tlp.lower_address,
+               item.owed_allowed[item.owed_allowed.size()-1][18:7],
+               item.owed_allowed[item.owed_allowed.size()-1][6:0]
+               ));
+      end else if (tlp.byte_count != expected.byte_count ||
+                   tlp.lower_address != expected.lower_address)
         fail($sformatf(
              "%s byte count %0d lower address %0d, expected %0d and %0d",
              what,

@@ -464,6 +464,16 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_release_early": begin
+        tb_release_early test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_lost_read_byte_count": begin
+        tb_lost_read_byte_count test;
+        test = new(env, apb);
+        test.run();
+      end
       default: env.fail($sformatf("unknown test %s", test_name));
     endcase
     env.errors += apb.errors;

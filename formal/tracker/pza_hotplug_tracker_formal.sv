@@ -86,6 +86,8 @@ module pza_hotplug_tracker_formal
       .cpl_requester_id(16'(cpl_requester)),
       .cpl_tag(10'(cpl_tag)),
       .cpl_last(cpl_last),
+      .cpl_owed_bytes('0),
+      .cpl_owed_address('0),
       .sweep(sweep),
       .upstream_discard(upstream_discard),
       .timeout(16'(timeout)),

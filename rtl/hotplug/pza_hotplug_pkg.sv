@@ -23,6 +23,12 @@ package pza_hotplug_pkg;
     cpl_info_t info;
   } tracker_payload_t;
 
+  // Byte Count and Lower Address a read still owes after a completion that is not its last
+  typedef struct packed {
+    logic [11:0] byte_count;
+    logic [6:0]  lower_address;
+  } owed_t;
+
   // Down handling of one downstream port
   typedef enum logic [1:0] {
     DOWN_IDLE  = 2'd0,  // port up

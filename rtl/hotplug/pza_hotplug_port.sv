@@ -84,6 +84,8 @@ module pza_hotplug_port
   logic closed_cause;
   logic closed_q;
   logic intx_clear_q;
+  logic disable_held_q;
+  logic hot_reset_held_q;
 
   // Slot inputs after synchronization
   logic [2:0] slot_sync;
@@ -132,7 +134,8 @@ module pza_hotplug_port
       surprise_down_q <= 1'b0;
     end else begin
       surprise_down_q <= dl_active_q2 && !dl_active_q1 && !link_disable_q1 && !secondary_reset_q1
-          && !contained_q && !upstream_reset_q1 && power_enable_q1;
+          && !contained_q && !upstream_reset_q1 && !disable_held_q && !hot_reset_held_q
+          && power_enable_q1;
     end
   end
 
@@ -239,14 +242,37 @@ module pza_hotplug_port
     end
   end
 
+  // Hold each request to the PHY until the link has been DL_Inactive
+  // A cause cleared before the PHY acts must not drop the request, because the port stays closed
+  // until the link has been down and would otherwise never reopen.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disable_held_q <= 1'b0;
+    end else if (contained_q || link_disable_q1) begin
+      disable_held_q <= 1'b1;
+    end else if (dl_inactive_q1) begin
+      disable_held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hot_reset_held_q <= 1'b0;
+    end else if (secondary_reset_q1) begin
+      hot_reset_held_q <= 1'b1;
+    end else if (dl_inactive_q1) begin
+      hot_reset_held_q <= 1'b0;
+    end
+  end
+
   assign port_down = state_q != DOWN_IDLE;
   assign closed = closed_cause || closed_q;
   assign intx_clear = intx_clear_q;
   assign sweep = state_q == DOWN_SWEEP || state_q == DOWN_DONE;
   assign finished = state_q == DOWN_DONE;
   assign recovered = state_q == DOWN_DONE && seen_inactive_q;
-  assign link_disable_req = contained_q || link_disable_q1;
-  assign hot_reset_req = secondary_reset_q1 || upstream_reset_q1;
+  assign link_disable_req = contained_q || link_disable_q1 || disable_held_q;
+  assign hot_reset_req = secondary_reset_q1 || upstream_reset_q1 || hot_reset_held_q;
 
   assign status = '{
           triggered: contained_q,

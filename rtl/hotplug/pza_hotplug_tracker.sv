@@ -24,6 +24,8 @@ module pza_hotplug_tracker
     input logic [15:0] cpl_requester_id,
     input logic [9:0] cpl_tag,
     input logic cpl_last,
+    input logic [11:0] cpl_owed_bytes,
+    input logic [6:0] cpl_owed_address,
 
     // Down handling and age-out controls
     input logic sweep,
@@ -58,6 +60,14 @@ module pza_hotplug_tracker
   logic release_valid_q1;
   logic lookup_valid_q1;
   logic [TRACKER_KEY_W-1:0] lookup_key_q1;
+  logic lookup_last_q1;
+  logic lookup_last_q2;
+  logic lookup_last_q3;
+  logic lookup_last_q4;
+  owed_t lookup_owed_q1;
+  owed_t lookup_owed_q2;
+  owed_t lookup_owed_q3;
+  owed_t lookup_owed_q4;
 
   // Entry table
   logic [ENTRIES-1:0] entry_valid_q;
@@ -82,6 +92,13 @@ module pza_hotplug_tracker
   logic found_valid;
   logic [IndexWidth-1:0] found_index;
   logic match_busy;
+
+  // Bytes still owed after completions that are not the last
+  logic owed_update;
+  logic [ENTRIES-1:0] entry_owed_set;
+  logic [ENTRIES-1:0] entry_owed_q;
+  logic scan_owed_q1;
+  owed_t read_owed;
 
   // Scanner for age-out, upstream discard and the sweep
   logic scan_advance;
@@ -147,7 +164,7 @@ module pza_hotplug_tracker
       alloc_valid_q1   <= alloc_valid;
       alloc_valid_q2   <= alloc_valid_q1;
       release_valid_q1 <= release_valid;
-      lookup_valid_q1  <= cpl_valid && cpl_last;
+      lookup_valid_q1  <= cpl_valid;
     end
   end
 
@@ -163,9 +180,32 @@ module pza_hotplug_tracker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookup_key_q1 <= '0;
-    end else if (cpl_valid && cpl_last) begin
-      lookup_key_q1 <= {cpl_requester_id, cpl_tag};
+      lookup_key_q1  <= '0;
+      lookup_last_q1 <= 1'b0;
+      lookup_owed_q1 <= '0;
+    end else if (cpl_valid) begin
+      lookup_key_q1  <= {cpl_requester_id, cpl_tag};
+      lookup_last_q1 <= cpl_last;
+      lookup_owed_q1 <= '{byte_count: cpl_owed_bytes, lower_address: cpl_owed_address};
+    end
+  end
+
+  // Carry each completion's fields along the match
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_last_q2 <= 1'b0;
+      lookup_last_q3 <= 1'b0;
+      lookup_last_q4 <= 1'b0;
+      lookup_owed_q2 <= '0;
+      lookup_owed_q3 <= '0;
+      lookup_owed_q4 <= '0;
+    end else begin
+      lookup_last_q2 <= lookup_last_q1;
+      lookup_last_q3 <= lookup_last_q2;
+      lookup_last_q4 <= lookup_last_q3;
+      lookup_owed_q2 <= lookup_owed_q1;
+      lookup_owed_q3 <= lookup_owed_q2;
+      lookup_owed_q4 <= lookup_owed_q3;
     end
   end
 
@@ -219,7 +259,7 @@ module pza_hotplug_tracker
 
   // Order the frees of one cycle: release, completion, then the scanner
   assign free_release = release_valid_q1 && last_alloc_live_q && entry_valid_q[last_alloc_index_q];
-  assign free_complete = found_valid && entry_valid_q[found_index]
+  assign free_complete = found_valid && lookup_last_q4 && entry_valid_q[found_index]
       && !(free_release && found_index == last_alloc_index_q);
   assign scan_live = scan_advance && scan_valid_q3 && !scan_stale_q3
       && entry_valid_q[scan_index_q3]
@@ -299,6 +339,36 @@ module pza_hotplug_tracker
       .write_data(write_payload)
   );
 
+  // Note what a read still owes after each completion that is not its last
+  assign owed_update = found_valid && !lookup_last_q4 && entry_valid_q[found_index]
+      && !entry_freeing[found_index];
+
+  always_comb begin
+    entry_owed_set = '0;
+    if (owed_update) entry_owed_set[found_index] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_owed_q <= '0;
+    end else begin
+      entry_owed_q <= (entry_owed_q & ~entry_alloc) | entry_owed_set;
+    end
+  end
+
+  pza_ram_2p #(
+      .WIDTH($bits(owed_t)),
+      .DEPTH(ENTRIES)
+  ) u_owed (
+      .clk(clk),
+      .read_enable(scan_advance),
+      .read_address(scan_index_q),
+      .read_data(read_owed),
+      .write_enable(owed_update),
+      .write_address(found_index),
+      .write_data(lookup_owed_q4)
+  );
+
   // Walk the entries one a cycle, and hold while the answers back up
   assign scan_advance = !sweep || answer_push_ready;
 
@@ -339,6 +409,15 @@ module pza_hotplug_tracker
     end
   end
 
+  // Sample the owed flag with the RAM read, so both see the same updates
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_owed_q1 <= 1'b0;
+    end else if (scan_advance) begin
+      scan_owed_q1 <= entry_owed_q[scan_index_q];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_age_q2 <= '0;
@@ -348,6 +427,10 @@ module pza_hotplug_tracker
       scan_age_q2 <= epoch_q - read_payload.stamp;
       scan_source_q2 <= read_payload.source;
       scan_info_q2 <= read_payload.info;
+      if (scan_owed_q1) begin
+        scan_info_q2.byte_count <= read_owed.byte_count;
+        scan_info_q2.lower_address <= read_owed.lower_address;
+      end
     end
   end
 

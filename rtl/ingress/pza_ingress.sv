@@ -95,6 +95,8 @@ module pza_ingress
     output logic [15:0] ingress_tracker_cpl_requester_id,
     output logic [9:0] ingress_tracker_cpl_tag,
     output logic ingress_tracker_cpl_last,
+    output logic [11:0] ingress_tracker_cpl_owed_bytes,
+    output logic [6:0] ingress_tracker_cpl_owed_address,
 
     // Errors, error messages received and counters
     output error_event_t ingress_error,
@@ -319,6 +321,8 @@ module pza_ingress
       .ingress_tracker_cpl_requester_id(ingress_tracker_cpl_requester_id),
       .ingress_tracker_cpl_tag         (ingress_tracker_cpl_tag),
       .ingress_tracker_cpl_last        (ingress_tracker_cpl_last),
+      .ingress_tracker_cpl_owed_bytes  (ingress_tracker_cpl_owed_bytes),
+      .ingress_tracker_cpl_owed_address(ingress_tracker_cpl_owed_address),
       .check_malformed                 (check_malformed),
       .check_poisoned                  (check_poisoned),
       .check_unsupported               (check_unsupported),

@@ -64,6 +64,8 @@ module pza_ingress_check
     output logic [15:0] ingress_tracker_cpl_requester_id,
     output logic [9:0] ingress_tracker_cpl_tag,
     output logic ingress_tracker_cpl_last,
+    output logic [11:0] ingress_tracker_cpl_owed_bytes,
+    output logic [6:0] ingress_tracker_cpl_owed_address,
 
     // Errors found in headers
     output logic check_malformed,
@@ -651,6 +653,8 @@ module pza_ingress_check
       ingress_tracker_cpl_requester_id <= hdr_cpl_requester_id(hdr);
       ingress_tracker_cpl_tag <= hdr_cpl_tag(hdr);
       ingress_tracker_cpl_last <= !hdr_has_data(hdr) || (count <= carried);
+      ingress_tracker_cpl_owed_bytes <= 12'(count - carried);
+      ingress_tracker_cpl_owed_address <= hdr_cpl_lower_address(hdr) + carried[6:0];
     end
   end
 

@@ -57,6 +57,8 @@ module pza_hotplug_tb;
   logic [NUM_PORTS-1:0][15:0] ingress_tracker_cpl_requester_id;
   logic [NUM_PORTS-1:0][9:0] ingress_tracker_cpl_tag;
   port_mask_t ingress_tracker_cpl_last;
+  logic [NUM_PORTS-1:0][11:0] ingress_tracker_cpl_owed_bytes;
+  logic [NUM_PORTS-1:0][6:0] ingress_tracker_cpl_owed_address;
   port_mask_t tracker_queue_valid;
   cpl_gen_t [NUM_PORTS-1:0] tracker_queue_cpl;
   port_mask_t queue_tracker_ready;
@@ -254,17 +256,24 @@ module pza_hotplug_tb;
     end
   endfunction
 
-  // Drive a completion; the last one frees the request of its key
+  // Drive a completion. The last one frees the request of its key, and any other one sets what
+  // the request still owes.
   function automatic void drive_completion(int port, logic [15:0] requester_id, logic [9:0] tag,
                                            bit last);
     ingress_tracker_cpl_valid[port] = 1'b1;
     ingress_tracker_cpl_requester_id[port] = requester_id;
     ingress_tracker_cpl_tag[port] = tag;
     ingress_tracker_cpl_last[port] = last;
-    if (!last) return;
+    ingress_tracker_cpl_owed_bytes[port] = 12'($urandom);
+    ingress_tracker_cpl_owed_address[port] = 7'($urandom);
     foreach (outstanding[port][slot]) begin
       if (outstanding[port][slot].requester_id == requester_id && outstanding[port][slot].tag == tag)
       begin
+        if (!last) begin
+          outstanding[port][slot].byte_count = ingress_tracker_cpl_owed_bytes[port];
+          outstanding[port][slot].lower_address = ingress_tracker_cpl_owed_address[port];
+          return;
+        end
         outstanding[port].delete(slot);
         if (slot < last_alloc_slot[port]) last_alloc_slot[port]--;
         else if (slot == last_alloc_slot[port]) last_alloc_slot[port] = -1;
@@ -474,6 +483,10 @@ module pza_hotplug_tb;
     for (int index = 0; index < 5; index++) begin
       alloc(port, make_request(index % 2 ? 0 : 3 - port % 2, 16'h0400, 10'(index)));
     end
+
+    // Give two reads a completion that is not their last, so their answers carry what they owe
+    complete(port, 16'h0400, 10'd1, 0);
+    complete(port, 16'h0400, 10'd2, 0);
     wait_cycles(4);
     case (cause)
       "link down": force_link_down[port] = 1'b1;
@@ -705,26 +718,48 @@ module pza_hotplug_tb;
     check_free_counts("after age-out");
   endtask
 
-  // Port-down outlasts its cause until the link has been DL_Inactive
-  task automatic test_cause_without_drop(int port);
+  // Port-down and the request to the PHY outlast their cause until the link has been DL_Inactive
+  task automatic test_cause_without_drop(int port, string cause);
+    int before_surprise = surprise_pulses[port];
     int waited;
-    progress($sformatf(
-             "Link Disable of port %0d set and cleared while the PHY keeps the link up", port));
+    bit requested;
+    progress($sformatf("%s of port %0d set and cleared while the PHY keeps the link up", cause, port
+             ));
     phy_ignore_requests[port] = 1'b1;
     alloc(port, make_request(0, 16'h0B00, 10'd1));
     wait_cycles(4);
-    cfg_hotplug_link_disable[port] = 1'b1;
+    case (cause)
+      "link disable": cfg_hotplug_link_disable[port] = 1'b1;
+      "secondary bus reset": cfg_hotplug_secondary_reset[port] = 1'b1;
+      default: mgmt_hotplug_contain_trigger[port] = 1'b1;
+    endcase
+    next_cycle();
+    if (cause == "software containment") idle_inputs();
     wait_until_quiet(port, 1000, waited);
-    cfg_hotplug_link_disable[port] = 1'b0;
+
+    // Clear the cause before the PHY acts
+    case (cause)
+      "link disable": cfg_hotplug_link_disable[port] = 1'b0;
+      "secondary bus reset": cfg_hotplug_secondary_reset[port] = 1'b0;
+      default: mgmt_hotplug_contain_release[port] = 1'b1;
+    endcase
+    next_cycle();
+    idle_inputs();
     wait_cycles(100);
+    requested = cause == "secondary bus reset" ? hotplug_phy_hot_reset_req[port] :
+        hotplug_phy_link_disable_req[port];
     if (!hotplug_port_down[port]) fail("port-down fell although the link never left DL_Active");
     if (!hotplug_mgmt_status[port].quiet) fail("quiet cleared while port-down lasts");
+    if (!requested) fail("the request to the PHY fell with its cause while the link is DL_Active");
+
+    // Let the PHY act on the request that is still held
     phy_ignore_requests[port] = 1'b0;
-    force_link_down[port] = 1'b1;
-    wait_cycles(3);
-    force_link_down[port] = 1'b0;
     wait_until_up(port, 4 * RelinkCycles);
-    check_free_counts("after a cause without a link drop");
+    if (hotplug_phy_link_disable_req[port] || hotplug_phy_hot_reset_req[port])
+      fail("the request to the PHY is still up after the port returned");
+    if (surprise_pulses[port] != before_surprise)
+      fail("the requested link drop was reported as a surprise down");
+    check_free_counts({cause, " cleared before the link dropped"});
   endtask
 
   // Containment whose link stays up: QUIET needs the finished handling and an
@@ -773,10 +808,9 @@ module pza_hotplug_tb;
       fail("TRIGGERED or CAUSE still set after the release");
     if (!hotplug_port_down[port]) fail("port-down fell although the link never left DL_Active");
     if (!hotplug_mgmt_status[port].quiet) fail("quiet cleared while port-down lasts");
+    if (!hotplug_phy_link_disable_req[port])
+      fail("link disable fell at the release although the link never left DL_Active");
     phy_ignore_requests[port] = 1'b0;
-    force_link_down[port] = 1'b1;
-    wait_cycles(3);
-    force_link_down[port] = 1'b0;
     wait_until_up(port, 4 * RelinkCycles);
     if (hotplug_mgmt_status[port].quiet) fail("quiet still set after port-down fell");
     check_free_counts("after containment with the link up");
@@ -893,7 +927,9 @@ module pza_hotplug_tb;
     test_drain_handshake(1, 2);
     test_free_against_sweep(2);
     test_slot_events(2);
-    test_cause_without_drop(1);
+    test_cause_without_drop(1, "link disable");
+    test_cause_without_drop(1, "secondary bus reset");
+    test_cause_without_drop(2, "software containment");
     test_containment_link_up(2);
     if (active_mask() [4]) begin
       test_drain_handshake(3, 0);
