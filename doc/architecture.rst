@@ -820,8 +820,8 @@ each quad owns one bank of each per-quad kind.
      - 1,024-bit rows
    * - Tracker
      - 256 entries per downstream slot
-     - flops and one two-port RAM
-     - key match in flops, completion fields in RAM
+     - flops and two two-port RAMs
+     - key match in flops, completion fields and bytes still owed in RAM
 
 Clocks and resets
 =================

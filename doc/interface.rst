@@ -417,11 +417,13 @@ Requests to the PHY
      - For one cycle when REPLAY_NUM rolls over, and when software writes 1 to
        Retrain Link of a downstream bridge.
    * - ``phy_link_disable_req``
-     - While Link Disable of the downstream bridge is set, and while the port
-       is contained.
+     - While Link Disable of the downstream bridge is set or the port is
+       contained, and from then until the link has been DL_Inactive, even
+       when both are cleared first.
    * - ``phy_hot_reset_req``
      - While Secondary Bus Reset of the downstream bridge or of the upstream
-       bridge is set. Also from the cycle the upstream port's
+       bridge is set, and from then until the link has been DL_Inactive, even
+       when it is cleared first. Also from the cycle the upstream port's
        ``phy_hot_reset`` rises or its link leaves DL_Active until the
        downstream port's ``phy_link_up`` has been low for a cycle (at least
        one cycle).
@@ -2810,7 +2812,9 @@ transmitting side. The bits below are set whatever the error masks.
    * - Status: Signaled Target Abort
      - A downstream bridge sends a completer-abort completion from its tracker.
    * - Status: Signaled System Error
-     - The bridge sends ERR_NONFATAL or ERR_FATAL for an error it detected.
+     - The bridge sends ERR_NONFATAL or ERR_FATAL for an error it detected,
+       with Command SERR# Enable set (PCI Express Base Specification,
+       Revision 5.0, Section 7.5.1.1.4).
    * - Secondary Status: Received System Error
      - The bridge receives ERR_NONFATAL or ERR_FATAL on its secondary side.
    * - Status: Interrupt Status
@@ -3085,8 +3089,11 @@ A port is quiet once steps 3 to 5 have finished and no tracker entry of the
 port is valid, whatever the state of its link, and it stays quiet until
 port-down falls. ``CONTAIN_STATUS.QUIET`` shows this state. The PHY acts on the
 Link Disable request of a contained port in its own time, so the port can be
-quiet while its link is still DL_Active. A port contained under full load is
-quiet, with every tracked request answered, within 4,000 cycles of the trigger.
+quiet while its link is still DL_Active. A port released before the PHY acts
+returns to service once its link has been DL_Inactive, because the request to
+the PHY stays asserted until then (Requests to the PHY). A port contained under
+full load is quiet, with every tracked request answered, within 4,000 cycles of
+the trigger.
 
 Upstream port
 -------------
@@ -3241,9 +3248,11 @@ with bytes 8 to 15 zero.
      - As under MSI capability.
 
 A completion without data carries Byte Count 4 and Lower Address 0, except for
-a memory read, where Byte Count is the number of bytes the read asks for
-(PCI Express Base Specification, Revision 5.0, Section 2.2.9) and Lower Address
-is bits 6:0 of the address of its first enabled byte.
+a memory read, where Byte Count is the number of bytes still owed and Lower
+Address is bits 6:0 of the address of the first byte still owed (PCI Express
+Base Specification, Revision 5.0, Sections 2.2.9 and 2.3.1.1). These are the
+bytes the read asks for, less those of the completions for it that its port
+received with a good end before the completer abort.
 
 Management registers
 ====================
@@ -3656,15 +3665,15 @@ PSLVERR.
        reset values except sticky fields, hot reset requested on every
        downstream link.
    * - Secondary Bus Reset of bridge p
-     - While set, port p is down and hot reset is requested on its link. The
-       bridge keeps its registers.
+     - While set, port p is down and hot reset is requested on its link until
+       the link has been DL_Inactive. The bridge keeps its registers.
    * - Secondary Bus Reset of the upstream bridge
      - While set, every downstream bridge is held at its reset values (sticky
        fields kept), every downstream port is down and hot reset is requested
-       on every downstream link.
+       on every downstream link until that link has been DL_Inactive.
    * - Link Disable of bridge p
-     - While set, port p is down and link disable is requested. No Surprise
-       Down is reported.
+     - While set, port p is down and link disable is requested until the link
+       has been DL_Inactive. No Surprise Down is reported.
 
 A configuration write that sets Secondary Bus Reset or Link Disable takes effect
 at its commit. The TLPs of other ports that were routed to the port before
