@@ -3,7 +3,7 @@
 class tb_lost_read_byte_count extends pza_test_base;
   localparam int VICTIM = 1;
   localparam int READ_BYTES = 4096;
-  localparam int OFFSET_BYTES = 64;
+  localparam int OFFSET_BYTES = 32;
   localparam int CHUNK_BYTES = 256;
   localparam int MAX_SENT = 5;
   localparam int ANSWER_LIMIT = 4000;
@@ -26,7 +26,8 @@ class tb_lost_read_byte_count extends pza_test_base;
     bit [63:0] address = port_memory_base(
         VICTIM
     ) + 64'h0060_0000 + 64'(sent) * 64'h1000 + 64'(offset);
-    int owed = READ_BYTES - offset - CHUNK_BYTES * sent;
+    int owed = READ_BYTES - offset;
+    bit [6:0] owed_address = 7'(address);
     int waited = 0;
 
     begin_case($sformatf(
@@ -54,7 +55,14 @@ class tb_lost_read_byte_count extends pza_test_base;
     end
 
     // Send the first completions and wait until the root has them and the switch acknowledged them
-    for (int i = 0; i < sent; i++) env.partners[VICTIM].send(env.agents[VICTIM].held_answers[i]);
+    // Work out what the read still owes from the fields of the completions sent
+    for (int i = 0; i < sent; i++) begin
+      pza_tlp completion = env.agents[VICTIM].held_answers[i];
+      int bytes = 4 * completion.payload.size() - int'(completion.lower_address[1:0]);
+      owed -= bytes;
+      owed_address = 7'(int'(completion.lower_address) + bytes);
+      env.partners[VICTIM].send(completion);
+    end
     env.agents[VICTIM].held_answers.delete();
     waited = 0;
     while ((completions_for(
@@ -96,13 +104,13 @@ class tb_lost_read_byte_count extends pza_test_base;
                      VICTIM
                  )
                  ));
-      if (answer.byte_count != 12'(owed) || answer.lower_address != 7'(address + 64'(CHUNK_BYTES * sent)))
+      if (answer.byte_count != 12'(owed) || answer.lower_address != owed_address)
         env.fail($sformatf(
                  "completer abort carries Byte Count %0d and Lower Address %02x, expected %0d and %02x",
                  answer.byte_count,
                  answer.lower_address,
                  owed,
-                 7'(address + 64'(CHUNK_BYTES * sent))
+                 owed_address
                  ));
     end
 
@@ -130,7 +138,7 @@ class tb_lost_read_byte_count extends pza_test_base;
 
     for (int sent = 1; sent <= MAX_SENT; sent++) lost_read(sent, 0);
 
-    // Leave a Lower Address other than zero owed
-    lost_read(2, OFFSET_BYTES);
+    // Start off the completion boundary, so the Lower Address owed differs from the read's own
+    lost_read(1, OFFSET_BYTES);
   endtask
 endclass
