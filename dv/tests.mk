@@ -222,3 +222,9 @@ tb_route_claims_ARGS := +test=tb_route_claims +lane_mode=0
 
 TESTS += tb_header_rules:pza_tb:dv/pza_tb.f
 tb_header_rules_ARGS := +test=tb_header_rules +lane_mode=0
+
+TESTS += tb_release_early:pza_tb:dv/pza_tb.f
+tb_release_early_ARGS := +test=tb_release_early +lane_mode=0
+
+TESTS += tb_lost_read_byte_count:pza_tb:dv/pza_tb.f
+tb_lost_read_byte_count_ARGS := +test=tb_lost_read_byte_count +lane_mode=0

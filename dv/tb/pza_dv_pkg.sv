@@ -58,5 +58,7 @@ package pza_dv_pkg;
   `include "tb_intx_short_credits.svh"
   `include "tb_route_claims.svh"
   `include "tb_header_rules.svh"
+  `include "tb_release_early.svh"
+  `include "tb_lost_read_byte_count.svh"
 
 endpackage
