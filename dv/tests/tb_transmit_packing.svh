@@ -59,8 +59,8 @@ class tb_transmit_packing extends pza_test_base;
              ));
     // Report the share of the wire figure that the batch reached, so the rate stands apart from
     // the traffic checks
-    env.check_rate("wire_share", $sformatf("%s %0d-byte writes at x%0d", what, 4 * dws, width_dw / 2),
-                   wire_figure / measured, wire_figure / limit);
+    env.check_rate("wire_share", $sformatf("%s %0d-byte writes at x%0d", what, 4 * dws, width_dw / 2
+                   ), wire_figure / measured, wire_figure / limit);
   endfunction
 
   // Store a batch while the partner holds its posted credits, then return them at once
