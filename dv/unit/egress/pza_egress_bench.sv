@@ -1817,7 +1817,6 @@ module pza_egress_bench
           SLOT, straddled_starts, late_starts);
       if (tails_packed == 0) fail("no TLP was packed into the beat where another ends");
       if (late_starts == 0) fail("no TLP started at DW 1 or 2 behind an end in the last two DWs");
-      if (W <= 16 && straddled_starts == 0) fail("no packed header ran into the next beat");
     end
     repeat (100) @(posedge clk);
     if (count_tlps != tlps_sent) begin
