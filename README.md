@@ -29,15 +29,15 @@ What is built, and what the tests show of it:
 |---|---|---|
 | Lane map and memory bank pool, per strap | `rtl/pza_lane_map.sv`, `rtl/pza_bank_pool.sv` | top-level tests at x16, x8 and x4 |
 | Receive marker alignment on the strapped lanes | `rtl/pza_rx_align.sv` | top-level tests at every strap, bound checker |
-| Data link layer: sequence numbers, LCRC lanes, Ack/Nak with coalescing within the AckNak latency limit, replay buffer, replay timer and REPLAY_NUM rollover, InitFC/UpdateFC, Scaled Flow Control, PM_Enter_L1, transmit packing with a TLP starting in the beat where the previous one ends | `rtl/link/` | 72 tests of its own (`dv/link`), Ack/Nak models (`model/`) |
-| Ingress: wire-rate header and payload store in 16-byte granules (20 KiB and 224 headers per quad), header placement in the bank with the most free entries, header checks, routing, configuration write commit, dedicated credits per class with the link's Scaled Flow Control state, a release queue for every TLP that leaves without a transfer, a reader that reads a group row shared by two TLPs once, takes its bookings toward the crossbar outputs that free within its lead (oldest first, each egress in accept order) and passes non-posted requests discarded at a down output to its ordering queue for UR | `rtl/ingress/` | `ingress_unit`, `ingress_reader_rate`, top-level tests at every strap, `tb_credit_rate_unscaled` |
+| Data link layer: sequence numbers, LCRC lanes, Ack/Nak with coalescing within the AckNak latency limit, replay buffer, replay timer and REPLAY_NUM rollover, InitFC/UpdateFC with the Flow Control Protocol Error checks, Scaled Flow Control, PM_Enter_L1 with the D3hot drain and the L1 exit rule, an error count per event, transmit packing with a TLP starting in the beat where the previous one ends | `rtl/link/` | 76 tests of its own (`dv/link`), Ack/Nak models (`model/`) |
+| Ingress: wire-rate header and payload store in 16-byte granules (20 KiB and 224 headers per quad), header placement in the bank with the most free entries, header checks, routing by downstream claims first, configuration write commit, a Receiver Overflow check of every TLP against its class's advertised credits, dedicated credits per class with the link's Scaled Flow Control state, a release queue for every TLP that leaves without a transfer, a reader that reads a group row shared by two TLPs once, takes its bookings toward the crossbar outputs that free within its lead (oldest first, each egress in accept order) and passes non-posted requests discarded at a down output to its ordering queue for UR | `rtl/ingress/` | `ingress_unit`, `ingress_reader_rate`, top-level tests at every strap, `tb_credit_rate_unscaled` |
 | Ordering queues: linked queues per egress and class, posted stamps, RO, IDO, broadcast ring with a place per egress, UR answers, drain | `rtl/queue/` | `pza_queue_tb` |
 | Fabric scheduler: RTS/CTS trees of two-input round-robin cells, accept trees with one accept per ingress every cycle, pipelined credit eligibility, class hold | `rtl/sched/` | `pza_sched_tb`, proofs in `formal/sched` |
 | Crossbar: crossing order set by the readers' takes, one accepted per output and cycle by a round-robin tree, an exact pending count per output, one held nine-to-one select per output, discard at a down output with staging rows and partner credits returned, up to twelve bookings per ingress at slots 0 to 2 and ten at slots 3 to 8, staging in a two-port RAM, width conversion | `rtl/xbar/`, `rtl/ingress/pza_ingress_reader*.sv` | `xbar_unit`, top-level tests |
-| Egress: partner credits with the credits of discarded takes returned, local TLP queue, INTx aggregation decided in transmit order, tracker allocation, port-down stop, packed stream to the link layer | `rtl/egress/` | `egress_unit`, `tb_intx`, `tb_intx_order`, `tb_intx_short_credits` |
+| Egress: partner credits with the credits of discarded takes returned, local TLP queue, INTx aggregation decided in transmit order, tracker allocation, port-down stop, packed stream to the link layer with stored TLPs packed behind an end, DW_OUT counted at a good end | `rtl/egress/` | `egress_unit`, `tb_intx`, `tb_intx_order`, `tb_intx_short_credits` |
 | Configuration: nine Type 1 bridges with PM, MSI, PCI Express with Slot registers and AER, routing table; VGA and ISA decode hardwired off | `rtl/cfg/` | `pza_cfg_tb`, `tb_config` |
-| Hot-plug and containment: port-down causes, drain, 256-entry trackers with completer-abort sweep and age-out | `rtl/hotplug/` | `hotplug_unit_x16`, `hotplug_unit_x4`, `tb_surprise_down`, `tb_hotplug`, proofs in `formal/tracker` |
-| Management: APB with crossing into `clk`, containment controls, counters | `rtl/mgmt/` | `mgmt_unit_x16`, `mgmt_unit_x4`, `mgmt_unit_fast_pclk`, `tb_config` |
+| Hot-plug and containment: port-down causes, the request that closed a port held until its link is DL_Inactive, drain, 256-entry trackers with completer-abort sweep with the bytes still owed, and age-out | `rtl/hotplug/` | `hotplug_unit_x16`, `hotplug_unit_x4`, `tb_surprise_down`, `tb_hotplug`, proofs in `formal/tracker` |
+| Management: APB with crossing into `clk` whose held fields have no reset, containment controls, counters | `rtl/mgmt/` | `mgmt_unit_x16`, `mgmt_unit_x4`, `mgmt_unit_fast_pclk`, `tb_config` |
 
 The whole switch runs end to end at every strap. In `tb_main_x16`,
 `tb_main_x8` and `tb_main_x4` the root enumerates it through Type 0 and Type 1
@@ -49,7 +49,10 @@ Ack delays, all checked by the scoreboard against the reference model.
 `tb_ordering`, `tb_window_move`, `tb_surprise_down`, `tb_hotplug`,
 `tb_containment`, `tb_contain_cut_through`, `tb_contain_link_up`, `tb_lost_request_x16`,
 `tb_lost_request_x4`, `tb_intx`, `tb_intx_order`, `tb_intx_order_two_headers`,
-`tb_intx_short_credits`, `tb_intx_one_header`, `tb_digest_credits`, `tb_replay_rollover_x16`,
+`tb_intx_short_credits`, `tb_intx_one_header`, `tb_digest_credits`, `tb_broadcast_release`,
+`tb_route_claims`, `tb_header_rules`, `tb_d3hot_entry`, `tb_release_early`,
+`tb_lost_read_byte_count`, the `tb_transmit_packing` runs of 64- and 256-byte writes,
+`tb_replay_rollover_x16`,
 `tb_replay_rollover_x4`,
 `tb_broadcast`, `tb_pme_gather`, `tb_config`, `tb_credit_rate_unscaled`, the
 three `tb_fabric` straps, the two `tb_fabric_trained` runs, which train ports
@@ -728,7 +731,20 @@ In an earlier tree, with these tables in flops, the ingress had 969,843 cells.
 Tests that miss a rate target are listed in `dv/known_issues.txt` with the
 rate checks that they miss and the reason. They run in CI, and a run that
 misses only those checks is reported without failing it (see Using it).
-Beyond those:
+The same file lists, under names of their own, the weaknesses that no failing
+test shows yet. Beyond those:
+
+- Back-to-back 132-byte writes take 2.000, 3.000 and 5.000 transmit beats per
+  TLP at x16, x8 and x4 against 1.219, 2.438 and 4.875 on the wire
+  (`tb_transmit_packing_132_x16`, `_x8`, `_x4`), because the last payload DW
+  of each write needs a crossbar beat of its own.
+- After PM_Enter_L1 a downstream port can still start TLPs that its link
+  layer had already framed, up to 11 cycles after the request.
+- On a link trained narrower or slower than its strap, the Ack lead can turn
+  transmit packing off (x2 links on the x8 strap), and the throughput of such
+  links has not been measured.
+- With random initial state, seeds 2 to 6 stop `tb_port_down_writes` at cycle
+  938 on assertions of slots that the x16 strap leaves unused. CI runs seed 1.
 
 - The throughput target is missed at every strap. With the crossing order set
   by takes, the CI forms of the throughput tests give these shares of egress
