@@ -10,7 +10,8 @@ the fix. R1 to R14 come from the first review, R15 to R19 from the second, and
 R20 to R23 from a review of the changed receive buffer credits, crossbar
 staging and transmit packing. R27 comes from the review of the change that
 takes the first TLP of a session in FC_INIT2, and R29 to R31 from the review
-of the change that sets the crossing order when a reader takes a booking. Each was fixed in the
+of the change that sets the crossing order when a reader takes a booking. R32 to R34 were found
+later by tests of the built switch, in rules that the plan itself had stated. Each was fixed in the
 architecture as the table says, and the interface specification describes the
 RTL as built. The tests
 of R19, R20 and R22 still fail on their rates and are listed as known issues.
@@ -379,3 +380,34 @@ of R19, R20 and R22 still fail on their rates and are listed as known issues.
      - ``xbar_unit``, ``ingress_unit``, ``ingress_reader_rate``,
        ``tb_throughput``, ``tb_throughput_x16``, ``tb_throughput_x8``
        (the throughput tests are listed as known issues)
+   * - R32
+     - The root sends a broadcast message with data and then eight messages
+       that the switch consumes. The queue retires the broadcast once the
+       reader has taken every copy's booking, but the reader serves takes out
+       of order among releases, so the last copy reads a granule that the
+       retire has already freed and given to a later message.
+     - serious, data corruption
+     - The reader counts the broadcast copies handed to it and not yet read,
+       and holds a broadcast's release until the count is zero. Transfers and
+       drops keep flowing past the held release.
+     - ``tb_broadcast_release``
+   * - R33
+     - A TLP with a digest was booked against the partner with the digest DW
+       counted as payload. The partner returns credits for the payload alone,
+       so every such TLP leaks a data credit, and a class stops for good once
+       the leaks reach its advertisement.
+     - serious, hang
+     - Every partner credit (booking, eligibility, discard and return) is
+       counted from the payload alone. The digest is still stored and
+       forwarded, and takes one receive-buffer granule beyond its credits.
+     - ``tb_digest_credits``
+   * - R34
+     - A downstream port sends a peer write to a downstream window that lies
+       outside the upstream bridge's memory window. The route tested the
+       upstream window first and sent the write to the root, where it landed
+       in host memory.
+     - serious, misrouted write
+     - The downstream claims are checked first, the lowest-numbered claiming
+       port deciding, and only a TLP that no downstream bridge claims goes
+       to port 0.
+     - ``tb_route_claims``, ``ingress_unit``
