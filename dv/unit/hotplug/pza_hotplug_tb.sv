@@ -240,7 +240,8 @@ module pza_hotplug_tb;
         tc: request.tc,
         attr: request.attr,
         lower_address: request.lower_address,
-        byte_count: request.byte_count
+        byte_count: request.byte_count,
+        locked: 1'b0
     };
     egress_tracker_source[port] = port_t'(request.source);
     outstanding[port].push_back(request);
