@@ -228,12 +228,24 @@ module pza_ingress_store_end
     return headroom[HEADROOM_W-1] || (headroom_t'(taken) > headroom);
   endfunction
 
+  // Select by comparing indexes, so that no class code past the last class
+  // reads outside the table
+  function automatic headroom_t class_headroom(class_headroom_t table_in, tlp_class_e tlp_class);
+    headroom_t value;
+    value = table_in[0];
+    for (int unsigned index = 1; index < NUM_CLASSES; index++) begin
+      if (tlp_class == tlp_class_e'(index)) value = table_in[index];
+    end
+    return value;
+  endfunction
+
   always_comb begin
     bank_beyond_credits = '0;
     for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
       beyond_credits[slot] = credit_store_check && counted_q5[slot] &&
-          (exceeds(credit_store_hdr_headroom[end_class_q5[slot]], 13'(hdr_prefix_q5[slot])) ||
-           exceeds(credit_store_data_headroom[end_class_q5[slot]], data_prefix_q5[slot]));
+          (exceeds(class_headroom(credit_store_hdr_headroom, end_class_q5[slot]),
+                   13'(hdr_prefix_q5[slot])) || exceeds(
+           class_headroom(credit_store_data_headroom, end_class_q5[slot]), data_prefix_q5[slot]));
       if (beyond_credits[slot] && known_q5[slot]) bank_beyond_credits[end_bank_q5[slot]] = 1'b1;
     end
   end
