@@ -14,7 +14,7 @@ of the change that sets the crossing order when a reader takes a booking. R32 to
 later by tests of the built switch, in rules that the plan itself had stated. Each was fixed in the
 architecture as the table says, and the interface specification describes the
 RTL as built. The tests
-of R19, R20 and R22 still fail on their rates and are listed as known issues.
+of R19 and R20 still fail on their rates and are listed as known issues.
 
 .. list-table::
    :header-rows: 1

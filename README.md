@@ -237,7 +237,7 @@ failing tests.
 | 128-byte writes from port 1 to port 2 at the x16 strap, offered at 95% of the link | 0.7585 a cycle, 100.0% of the offered rate | 97% of offered | `make test.tb_rate_128` |
 | 256-byte writes from port 1 into a down port, offered at 95% of the link | 100.0% of the offered rate in every phase | 97% of offered | `make test.tb_port_down_drain` |
 | Credit rate at x16 with a 600 ns partner, Scaled Flow Control, per round trip | completions after posted writes 71.6% to 88.5%, posted writes after completions 99.5% to 100.0% | 95% | `make test.tb_credit_rate_scaled` |
-| Posted writes while reads are held at x4 | 87.5% of the link | 90% | `make test.tb_header_banks` |
+| Posted writes while reads are held at x4 | 100.0% of the link in each of the three windows | 90% | `make test.tb_header_banks` |
 | Containment under 95% load: contained port quiet after the software trigger | 1,676 cycles, every tracked read answered after 1,962 | 4,000 cycles | `make test.tb_containment` |
 | Containment under 95% load: traffic between the other ports, 4,000 cycles before and after | 20.78 and 19.87 DW per cycle, dip 4.4% | dip at most 10% | `make test.tb_containment` |
 | Reads booked for a port that goes down by surprise or by containment, 16 rounds at x16 and at x4 | every read answered exactly once (Unsupported Request, or completer abort for a read the egress had sent), the last 338 cycles after containment at x16 | every read answered | `make test.tb_lost_request_x16`, `test.tb_lost_request_x4` |
@@ -768,11 +768,10 @@ test shows yet. Beyond those:
   the eight and five of the original plan, because a one-row transfer keeps
   its reader booking for seven cycles.
 - Against a root with a 600 ns credit round trip, completions after posted
-  writes reach 71.6% to 88.5% of the x16 link (`tb_credit_rate_scaled`), and
-  held reads slow posted writes to 87.5% (`tb_header_banks`). In the
-  250-cycle round of `tb_port_down_writes`, port 1 waits for credits in only
-  83.6% of the cycles while port 2 is down, against the 90% the test
-  requires. None of the three causes has been traced.
+  writes reach 71.6% to 88.5% of the x16 link (`tb_credit_rate_scaled`). In
+  the 250-cycle round of `tb_port_down_writes`, port 1 waits for credits in
+  only 83.6% of the cycles while port 2 is down, against the 90% the test
+  requires. Neither cause has been traced.
 - After a Secondary Bus Reset of the upstream bridge commits, the bridge has
   Bus Master Enable clear and drops the posted writes that its downstream
   ports send to the root, while the reference model resets its bridges only
