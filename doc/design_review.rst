@@ -255,8 +255,7 @@ of R19 and R20 still fail on their rates and are listed as known issues.
      - serious, throughput
      - Each header goes to a bank with the most free entries among those not
        written in its beat, and each bank has four spare entries per quad.
-     - ``ingress_unit`` (held read); ``tb_header_banks`` (known issue: writes
-       fall to about 50% of the link while reads are held)
+     - ``ingress_unit`` (held read), ``tb_header_banks``
    * - R23
      - Software contains port 5 while its 512-byte write crosses cut-through to
        port 6. Port 5 takes nothing more from its link, the write never ends,
