@@ -238,14 +238,16 @@ failing tests.
 | 256-byte writes from port 1 into a down port, offered at 95% of the link | 100.0% of the offered rate in every phase | 97% of offered | `make test.tb_port_down_drain` |
 | Credit rate at x16 with a 600 ns partner, Scaled Flow Control, per round trip | completions after posted writes 71.6% to 88.5%, posted writes after completions 99.5% to 100.0% | 95% | `make test.tb_credit_rate_scaled` |
 | Posted writes while reads are held at x4 | 100.0% of the link in each of the three windows | 90% | `make test.tb_header_banks` |
-| Containment under 95% load: contained port quiet after the software trigger | 1,676 cycles, every tracked read answered after 1,962 | 4,000 cycles | `make test.tb_containment` |
-| Containment under 95% load: traffic between the other ports, 4,000 cycles before and after | 20.78 and 19.87 DW per cycle, dip 4.4% | dip at most 10% | `make test.tb_containment` |
+| Containment under 95% load: contained port quiet after the software trigger | 1,564 cycles, every tracked read answered after 1,951 | 4,000 cycles | `make test.tb_containment` |
+| Containment under 95% load: traffic between the other ports, 4,000 cycles before and after | 20.72 and 20.02 DW per cycle, dip 3.4% | dip at most 10% | `make test.tb_containment` |
 | Reads booked for a port that goes down by surprise or by containment, 16 rounds at x16 and at x4 | every read answered exactly once (Unsupported Request, or completer abort for a read the egress had sent), the last 338 cycles after containment at x16 | every read answered | `make test.tb_lost_request_x16`, `test.tb_lost_request_x4` |
 | REPLAY_NUM rollover with Acks withheld for nine replays, port 1 at x16 and port 5 at x4 | a retrain request at the fourth and eighth replays only, REPLAY_NUM Rollover set in AER and cleared by writing 1 | as specified | `make test.tb_replay_rollover_x16`, `test.tb_replay_rollover_x4` |
 | Ack latency at 32 GT/s, 128-byte writes back to back, x16, x8 and x4 | 15, 16 and 13 cycles | 19, 21 and 22 cycles (AckNak limit, 128 bytes) | `make test.link_x16_ack_latency`, `test.link_slot3_x8_ack_latency`, `test.link_slot5_x4_ack_latency` |
 | Ack latency at 32 GT/s while the switch sends back to back, Max_Payload_Size 256 and 512 bytes, x16, x8 and x4 | 17 and 19, 22 and 22, 21 and 28 cycles | 22 and 24, 27 and 24, 28 and 33 cycles (AckNak limit) | `make test.link_x16_ack_latency_loaded`, `test.link_slot3_x8_ack_latency_loaded`, `test.link_slot5_x4_ack_latency_loaded` |
 | Ack latency while the switch sends back to back on links trained below their strap, Max_Payload_Size 256 and 512 bytes, x2 at 8 GT/s and x2 at 32 GT/s on the x8 strap, x16 at 8 GT/s | 160 and 176, 32 and 44, 80 and 88 cycles | 166 and 205, 41 and 51, 89 and 97 cycles (AckNak limit) | `make test.link_slot3_x8_ack_latency_x2_8gts`, `test.link_slot3_x8_ack_latency_x2_32gts`, `test.link_x16_ack_latency_8gts` |
 | Transmit beats per back-to-back TLP at x16, 64, 132 and 256 bytes | 1.000, 1.225, 2.192 | 1.000, 1.219, 2.188 (wire) | `make test.link_x16_packing` |
+| Transmit beats per TLP through the switch, 48 stored or streamed writes with 64-bit addresses, 64 and 256 bytes | the wire figure at x16, x8 and x4 (100.0% of it) | wire figure, 2% and a beat per batch of tolerance | `make test.tb_transmit_packing_x16`, `_x8`, `_x4` |
+| The same, 132-byte writes | 2.000, 3.000 and 5.000 beats at x16, x8 and x4 | 1.219, 2.438, 4.875 (wire) | `make test.tb_transmit_packing_132_x16`, `_x8`, `_x4` |
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
 | SymbiYosys harnesses of the scheduler and the trackers | 9 tasks proved (bounded tasks to depth 12, 22 and 30, covers to depth 16 and 22) | | `make formal` |
