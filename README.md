@@ -121,14 +121,16 @@ test, for example, delivers 481 packets at the x8 strap without the counters
 and 483 with them, on seed 1). Because every run now uses the counting model,
 the test result and the coverage always come from the same stimulus.
 
-The last full run, `bash .ci/run` on a clean clone of this tree (before its
-last documentation commits) with an empty HOME on the eight-core build
-machine, passed in 1,577 s with 167.1 CPU minutes: models 33.2, test 39.1
-(142 tests, every run ended 648 s after the start), mutants with their proofs
-85.2, elab 5.6, lint 3.2 and formal 0.7. The mutant of row 52 alone took 8.6
-CPU minutes, because its test runs to its cycle watchdog. At that CPU time a
-two-core machine of its own would need at least 84 minutes, and no run was
-made on one.
+The last full run, `bash .ci/run` on a clean clone of this tree with an empty
+HOME on the eight-core build machine, ended in 1,655 s with 179.9 CPU minutes:
+models 35.1, test 46.0 (166 tests, 158 passed and 8 listed rate misses, every
+run ended 703 s after the start), mutants with their proofs 88.9, elab 5.8,
+lint 3.4 and formal 0.6. That tree did not yet list mutant row 60 as a known
+issue, so its mutant stage failed on that survivor alone. The mutant summary
+run again over the same verdicts with the list of this tree passes. The
+mutant of row 52 alone took 9.6 CPU minutes, because its test runs to its
+cycle watchdog. At that CPU time a two-core machine of its own would need at
+least 90 minutes, and no run was made on one.
 
 An earlier run, `taskset -c 0,1 bash .ci/run` on a clean tree with an
 empty HOME, before the tests of takes, lost requests, INTx order and
@@ -251,9 +253,9 @@ failing tests.
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
 | SymbiYosys harnesses of the scheduler and the trackers | 9 tasks proved (bounded tasks to depth 12, 22 and 30, covers to depth 16 and 22) | | `make formal` |
-| Mutant rows of `dv/mutants.tsv` against their tests, and the proofs of `formal/mutants.txt`, in the eight-core `.ci/run` above | 56 rows: 44 killed, 7 proved equivalent (4, 8, 17, 19, 26, 27 and 46), 0 waived, 0 survived, 5 gone | every row killed or proved, at most two waived | `make mutants` |
-| Proofs of `formal/mutants.txt` in the same run | every listed row proved, rows 4 (three widths) and 8 (two slots) in 347 s and 314 s, the others in 7 s to 201 s | 600 s each | `make mutants`, `make equiv` |
-| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the eight-core `.ci/run` above | 98.2% of lines and 98.7% of branches, every unit at 94.9% of lines and 96.0% of branches or more | 90% | `make coverage` |
+| Mutant rows of `dv/mutants.tsv` against their tests, and the proofs of `formal/mutants.txt`, in the eight-core `.ci/run` above | 56 rows: 42 killed, 7 proved equivalent (4, 8, 17, 19, 26, 27 and 46), 0 waived, 1 survived and listed as a known issue (60), 6 gone | every row killed or proved, at most two waived | `make mutants` |
+| Proofs of `formal/mutants.txt` in the same run | every listed row proved, rows 4 (three widths) and 8 (two slots) in 312 s and 325 s, the others in 8 s to 206 s | 600 s each | `make mutants`, `make equiv` |
+| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the eight-core `.ci/run` above | 98.6% of lines and 98.9% of branches, every unit at 95.3% of lines and 95.8% of branches or more | 90% | `make coverage` |
 | Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the eight-core `.ci/run` above | 261 of 261 | every one | `make coverage` |
 
 The throughput figures come from the CI forms of the tests and from the
