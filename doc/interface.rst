@@ -351,8 +351,8 @@ Transmit
 A transmit beat moves in every cycle in which ``phy_tx_valid`` and
 ``phy_tx_ready`` are both high. Once the beat with a TLP's start has moved,
 every cycle with ``phy_tx_ready`` high carries the next beat of that TLP
-(``phy_tx_valid`` high) until its end. A beat carries at most one TLP start
-and at most two DLLP starts. ``phy_tx_valid`` is low from the cycle after
+(``phy_tx_valid`` high) until its end. A beat carries at most one TLP start,
+at most two TLP ends and at most two DLLP starts. ``phy_tx_valid`` is low from the cycle after
 ``phy_link_up`` falls until the cycle after it rises. When the link leaves DL_Active in the middle of a TLP, the rest of the TLP
 is not sent. On a link trained narrower or slower than its strap, the PHY
 takes transmit beats in the share of cycles that its trained lanes times rate
@@ -367,19 +367,27 @@ The egress hands the link layer a packed stream of TLP DWs, with a start
 marker and the DW of header DW 0, and an end marker with the DW of the last TLP
 DW. A TLP starts at DW 0 of a beat, or packed three DWs after the end of the
 TLP before it, which leaves two free DWs for that TLP's LCRC and the next
-sequence number. A packed TLP runs past the beat where it starts, and a beat
-has at most one start and one end. The link layer offers packing with
-``link_egress_pack`` while it can take a new TLP. The egress packs a waiting
-TLP into the beat where the one before it ends, and the new header can run on
-into the next beat. That beat is either the tail beat (the beat that holds only
-the DWs carried past the last crossbar beat) or the beat built from the last
-crossbar beat. At x8 and x4 the crossbar output offers the first beat of the
-next packet beside a packet's last beat, so that the egress can take both in
-one cycle. Behind an end in the last two DWs of a beat, the waiting TLP starts
-at DW 1 or 2 of the next beat, which is offered right after the ending beat
-and only when packing was offered as that beat was taken. The link layer
-writes each beat as one replay row, keeps the start and end row and
-DW of every TLP by sequence number, and replays each TLP turned back to DW 0.
+sequence number. Behind an end in the last two DWs of a beat, the packed TLP
+starts at DW 1 or 2 of the next beat. A beat has at most one start. It can hold
+the end of the TLP open when the beat began, the start of the next TLP and the
+end of that TLP as well. The end marker then gives the second end, and the
+close marker (``link_close``, with ``link_close_bad`` for a bad end) gives the
+first, which lies three DWs before the start. The close marker is low in every
+other beat.
+
+The link layer offers packing with ``link_egress_pack`` while it can take a new
+TLP. A start three DWs behind an end in the same beat is offered only while
+``link_egress_pack`` is high, and a start at DW 1 or 2 only when it was high as
+the ending beat was taken. The egress packs every waiting TLP, crossed or
+local, into the beat where the one before it ends, whether it ends in that beat
+or runs on into the next. The ending beat is the tail beat (the beat that holds
+only the DWs carried past the last crossbar beat), the beat after an end in the
+last two DWs, or the beat built from the last crossbar beat. At x8 and x4 the
+crossbar output offers the first beat of the next packet beside a packet's last
+beat, so that the egress can take both in one cycle. The link layer writes each
+beat as one replay row, keeps the start and end row and DW of every TLP by
+sequence number, and replays each TLP turned back to DW 0. On the wire a beat
+therefore carries up to two TLP ends, each with its LCRC.
 
 On a link trained narrower or slower than its strap, the beats already queued
 take longer to reach the PHY, and an Ack owed meanwhile would wait behind the

@@ -59,6 +59,8 @@ module pza_egress_gate_tb;
   logic egress_link_end;
   logic [DW_INDEX_W-1:0] egress_link_end_dw;
   logic egress_link_bad_end;
+  logic egress_link_close;
+  logic egress_link_close_bad;
   fc_credit_set_t egress_sched_credit;
   logic [NUM_CLASSES-1:0] egress_sched_class_open;
   sched_req_t egress_sched_local_req;
@@ -91,6 +93,8 @@ module pza_egress_gate_tb;
       .egress_link_end             (egress_link_end),
       .egress_link_end_dw          (egress_link_end_dw),
       .egress_link_bad_end         (egress_link_bad_end),
+      .egress_link_close           (egress_link_close),
+      .egress_link_close_bad       (egress_link_close_bad),
       .link_egress_ready           (link_egress_ready),
       .link_egress_pack            (link_egress_pack),
       .link_egress_fc_limit        (link_egress_fc_limit),
@@ -139,6 +143,8 @@ module pza_egress_gate_tb;
     check_known("egress_link_start", 128'(egress_link_start), 1, when);
     check_known("egress_link_end", 128'(egress_link_end), 1, when);
     check_known("egress_link_bad_end", 128'(egress_link_bad_end), 1, when);
+    check_known("egress_link_close", 128'(egress_link_close), 1, when);
+    check_known("egress_link_close_bad", 128'(egress_link_close_bad), 1, when);
     check_known("egress_sched_credit", 128'(egress_sched_credit), $bits(egress_sched_credit), when);
     check_known("egress_sched_class_open", 128'(egress_sched_class_open), NUM_CLASSES, when);
     check_known("egress_sched_local_req.valid", 128'(egress_sched_local_req.valid), 1, when);

@@ -65,6 +65,8 @@ module pza_link_tb
   logic egress_link_end;
   logic [DW_INDEX_W-1:0] egress_link_end_dw;
   logic egress_link_bad_end;
+  logic egress_link_close;
+  logic egress_link_close_bad;
   logic link_egress_ready;
   logic link_egress_pack;
   logic cfg_link_d3hot;
@@ -118,6 +120,8 @@ module pza_link_tb
       .egress_link_end(egress_link_end),
       .egress_link_end_dw(egress_link_end_dw),
       .egress_link_bad_end(egress_link_bad_end),
+      .egress_link_close(egress_link_close),
+      .egress_link_close_bad(egress_link_close_bad),
       .link_egress_ready(link_egress_ready),
       .link_egress_pack(link_egress_pack),
       .egress_link_pending(egress_link_pending),
@@ -396,6 +400,8 @@ module pza_link_tb
     egress_link_start_dw <= DW_INDEX_W'(start_dw);
     egress_link_end <= stop;
     egress_link_end_dw <= DW_INDEX_W'(end_dw);
+    egress_link_close <= 1'b0;
+    egress_link_close_bad <= 1'b0;
     if (!stop) egress_link_bad_end <= 1'b0;
     for (int i = 0; i < DW; i++) egress_link_data[32*i+:32] <= data[i];
   endfunction

@@ -39,6 +39,8 @@ module pza_egress
     output logic egress_link_end,
     output logic [DW_INDEX_W-1:0] egress_link_end_dw,
     output logic egress_link_bad_end,
+    output logic egress_link_close,
+    output logic egress_link_close_bad,
     input logic link_egress_ready,
     input logic link_egress_pack,
 
@@ -284,6 +286,8 @@ module pza_egress
       .link_end             (egress_link_end),
       .link_end_dw          (egress_link_end_dw),
       .link_bad_end         (egress_link_bad_end),
+      .link_close           (egress_link_close),
+      .link_close_bad       (egress_link_close_bad),
       .link_ready           (link_egress_ready),
       .link_pack            (link_egress_pack),
       .return_valid         (return_valid),

@@ -61,6 +61,8 @@ module pza_egress_tx
     output logic link_end,
     output logic [DW_INDEX_W-1:0] link_end_dw,
     output logic link_bad_end,
+    output logic link_close,
+    output logic link_close_bad,
     input logic link_ready,
     input logic link_pack,
 
@@ -746,6 +748,8 @@ module pza_egress_tx
   assign link_end = out_end_q;
   assign link_end_dw = out_end_dw_q;
   assign link_bad_end = out_bad_q;
+  assign link_close = 1'b0;
+  assign link_close_bad = 1'b0;
   assign idle = state_q == TX_IDLE && !out_valid_q;
 
   // Report tracker allocation at the header and release at a bad end

@@ -24,6 +24,8 @@ module pza_link_tx
     input logic egress_link_end,
     input logic [DW_INDEX_W-1:0] egress_link_end_dw,
     input logic egress_link_bad_end,
+    input logic egress_link_close,
+    input logic egress_link_close_bad,
     output logic link_egress_ready,
     output logic link_egress_pack,
 

@@ -106,6 +106,8 @@ module pza_egress_bench
   logic egress_link_end;
   logic [DW_INDEX_W-1:0] egress_link_end_dw;
   logic egress_link_bad_end;
+  logic egress_link_close;
+  logic egress_link_close_bad;
   logic link_egress_ready;
   logic link_egress_pack;
   fc_credit_set_t link_egress_fc_limit;
@@ -161,6 +163,8 @@ module pza_egress_bench
       .egress_link_end             (egress_link_end),
       .egress_link_end_dw          (egress_link_end_dw),
       .egress_link_bad_end         (egress_link_bad_end),
+      .egress_link_close           (egress_link_close),
+      .egress_link_close_bad       (egress_link_close_bad),
       .link_egress_ready           (link_egress_ready),
       .link_egress_pack            (link_egress_pack),
       .link_egress_fc_limit        (link_egress_fc_limit),
