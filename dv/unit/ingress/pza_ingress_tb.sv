@@ -4,7 +4,7 @@ module pza_ingress_tb;
   import pza_pkg::*;
 
   localparam int Benches = 4;
-  localparam int WatchdogCycles = 400000;
+  localparam int WatchdogCycles = 150000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
