@@ -271,6 +271,9 @@ module pza_link
   logic tx_beat_last;
   logic [DW_INDEX_W-1:0] tx_beat_last_dw;
   logic tx_beat_bad;
+  logic tx_beat_close;
+  logic [DW_INDEX_W-1:0] tx_beat_close_dw;
+  logic tx_beat_close_bad;
   logic dllp_starved;
   logic pack_ready;
   logic pack_empty;
@@ -323,6 +326,9 @@ module pza_link
       .tx_beat_last(tx_beat_last),
       .tx_beat_last_dw(tx_beat_last_dw),
       .tx_beat_bad(tx_beat_bad),
+      .tx_beat_close(tx_beat_close),
+      .tx_beat_close_dw(tx_beat_close_dw),
+      .tx_beat_close_bad(tx_beat_close_bad),
       .pack_ready(pack_ready),
       .pack_empty(pack_empty),
       .dllp_waiting(dllp_valid[0]),
@@ -352,6 +358,9 @@ module pza_link
       .tx_beat_last(tx_beat_last),
       .tx_beat_last_dw(tx_beat_last_dw),
       .tx_beat_bad(tx_beat_bad),
+      .tx_beat_close(tx_beat_close),
+      .tx_beat_close_dw(tx_beat_close_dw),
+      .tx_beat_close_bad(tx_beat_close_bad),
       .pack_ready(pack_ready),
       .pack_empty(pack_empty),
       .dllp_valid(dllp_valid),

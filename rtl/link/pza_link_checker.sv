@@ -28,7 +28,20 @@ module pza_link_checker
     input logic [DW_INDEX_W-1:0] egress_link_start_dw,
     input logic egress_link_end,
     input logic [DW_INDEX_W-1:0] egress_link_end_dw,
+    input logic egress_link_close,
+    input logic egress_link_close_bad,
     input logic link_egress_ready,
+
+    // Framing state and beats toward the packer
+    input logic spill,
+    input logic [DW_INDEX_W-1:0] spill_dw,
+    input logic tx_beat_valid,
+    input logic tx_beat_first,
+    input logic [DW_INDEX_W-1:0] tx_beat_first_dw,
+    input logic tx_beat_last,
+    input logic [DW_INDEX_W-1:0] tx_beat_last_dw,
+    input logic tx_beat_close,
+    input logic [DW_INDEX_W-1:0] tx_beat_close_dw,
 
     // Replay buffer and tables
     input logic write_new,
@@ -84,6 +97,15 @@ module pza_link_checker
     end
   end
 
+  // Split the wire ends at the TLP start
+  logic [DW-1:0] tx_before_start;
+  logic [DW-1:0] tx_ends_before;
+  logic [DW-1:0] tx_ends_after;
+
+  assign tx_before_start = link_phy_tx_tlp_start - 1'b1;
+  assign tx_ends_before  = link_phy_tx_end & tx_before_start;
+  assign tx_ends_after   = link_phy_tx_end & ~tx_before_start;
+
   // Transmit beat rules
   a_one_tlp_start :
   assert property (@(posedge clk) disable iff (!rst_n) link_phy_tx_valid |-> $countones(
@@ -94,6 +116,17 @@ module pza_link_checker
   assert property (@(posedge clk) disable iff (!rst_n) link_phy_tx_valid |-> $countones(
       link_phy_tx_dllp_start
   ) <= 2);
+
+  // Two ends only around a start, one on each side
+  a_tlp_end_before_start :
+  assert property (@(posedge clk) disable iff (!rst_n) link_phy_tx_valid |-> $countones(
+      tx_ends_before
+  ) <= 1);
+
+  a_tlp_end_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) link_phy_tx_valid |-> $countones(
+      tx_ends_after
+  ) <= 1);
 
   a_bad_end_with_end :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -122,17 +155,44 @@ module pza_link_checker
   a_egress_ready_active :
   assert property (@(posedge clk) disable iff (!rst_n) link_egress_ready |-> dl_active);
 
-  // A TLP packed behind another starts two free DWs after its end and runs past the beat
+  // A TLP packed behind another starts two free DWs after its end
+  logic egress_accept;
+  logic egress_packed_behind;
+
+  assign egress_accept = egress_link_valid & link_egress_ready;
+  assign egress_packed_behind = egress_link_start
+                              & (egress_link_close
+                                 | egress_link_end & (egress_link_start_dw > egress_link_end_dw));
+
   a_egress_packed_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
       egress_link_valid && egress_link_start && egress_link_end
       && egress_link_start_dw > egress_link_end_dw
       |-> 7'(egress_link_start_dw) == 7'(egress_link_end_dw) + 7'd3);
 
-  a_egress_packed_runs_on :
+  // The close comes with a start three DWs behind it and the end of the new TLP
+  a_egress_close_start_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      egress_link_valid && egress_link_start && egress_link_start_dw != '0
-      |-> !egress_link_end || egress_link_end_dw < egress_link_start_dw);
+      egress_link_valid && egress_link_close
+      |-> egress_link_start && egress_link_end && egress_link_end_dw > egress_link_start_dw
+          && egress_link_start_dw >= DW_INDEX_W'(3));
+
+  a_egress_close_bad_with_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_link_valid && egress_link_close_bad |-> egress_link_close);
+
+  // Any other start past DW 0 joins the LCRC slot spilled from the beat before
+  a_egress_start_behind_spill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_accept && egress_link_start && egress_link_start_dw != '0 && !egress_packed_behind
+      |-> spill && egress_link_start_dw == spill_dw + 1'b1);
+
+  // A close in the framed beat lies just before the start and ahead of the last end
+  a_beat_close_before_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_beat_valid && tx_beat_close
+      |-> tx_beat_first && tx_beat_last && tx_beat_close_dw + 1'b1 == tx_beat_first_dw
+          && tx_beat_last_dw > tx_beat_first_dw);
 
   a_active_needs_link :
   assert property (@(posedge clk) disable iff (!rst_n) dl_active |-> link_up_q);
@@ -211,6 +271,10 @@ module pza_link_checker
   cover property (@(posedge clk) disable iff (!rst_n) dllp_sent == 2'b11);
   c_egress_accept :
   cover property (@(posedge clk) disable iff (!rst_n) egress_link_valid && link_egress_ready);
+  c_egress_close :
+  cover property (@(posedge clk) disable iff (!rst_n) egress_accept && egress_link_close);
+  c_beat_two_ends :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_beat_valid && tx_beat_close);
 
 endmodule
 
@@ -235,7 +299,18 @@ bind pza_link pza_link_checker #(
     .egress_link_start_dw(egress_link_start_dw),
     .egress_link_end(egress_link_end),
     .egress_link_end_dw(egress_link_end_dw),
+    .egress_link_close(egress_link_close),
+    .egress_link_close_bad(egress_link_close_bad),
     .link_egress_ready(link_egress_ready),
+    .spill(u_tx.spill_q),
+    .spill_dw(u_tx.spill_dw),
+    .tx_beat_valid(tx_beat_valid),
+    .tx_beat_first(tx_beat_first),
+    .tx_beat_first_dw(tx_beat_first_dw),
+    .tx_beat_last(tx_beat_last),
+    .tx_beat_last_dw(tx_beat_last_dw),
+    .tx_beat_close(tx_beat_close),
+    .tx_beat_close_dw(tx_beat_close_dw),
     .write_new(u_tx.write_new),
     .write_valid(u_tx.write_valid_q),
     .read_now(u_tx.read_now),

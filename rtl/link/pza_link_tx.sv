@@ -46,6 +46,9 @@ module pza_link_tx
     output logic tx_beat_last,
     output logic [DW_INDEX_W-1:0] tx_beat_last_dw,
     output logic tx_beat_bad,
+    output logic tx_beat_close,
+    output logic [DW_INDEX_W-1:0] tx_beat_close_dw,
+    output logic tx_beat_close_bad,
     input logic pack_ready,
     input logic pack_empty,
     input logic dllp_waiting,
@@ -70,8 +73,10 @@ module pza_link_tx
   typedef logic [REPLAY_ADDR_W-1:0] addr_t;
   typedef logic [DW_INDEX_W-1:0] dw_index_t;
 
-  // A beat holds the tail of one TLP and the head of the next at most. A whole TLP in
-  // one beat starts before it ends.
+  // A beat holds one TLP start and up to two ends. With a single end, last is that end and
+  // whole tells whether it belongs to the TLP started in the beat. With two ends, close is the
+  // end of the TLP open when the beat began, one DW before the start, and last is the end of
+  // the TLP started in the beat.
   typedef struct packed {
     logic valid;
     logic [DW-1:0][31:0] data;
@@ -81,8 +86,12 @@ module pza_link_tx
     dw_index_t last_dw;
     logic whole;
     logic bad;
+    logic close;
+    dw_index_t close_dw;
+    logic close_bad;
     seq_t first_seq;
     seq_t last_seq;
+    seq_t close_seq;
   } beat_t;
 
   // CRC tables
@@ -170,6 +179,8 @@ module pza_link_tx
     logic stop;
     dw_index_t end_dw;
     logic bad;
+    logic close;
+    logic close_bad;
   } input_beat_t;
 
   logic in_tlp_q;
@@ -214,7 +225,9 @@ module pza_link_tx
           start_dw: egress_link_start_dw,
           stop: egress_link_end,
           end_dw: egress_link_end_dw,
-          bad: egress_link_bad_end
+          bad: egress_link_bad_end,
+          close: egress_link_close,
+          close_bad: egress_link_close_bad
       };
   assign framed = skid_valid_q ? skid_q : offered;
   assign spill_merge = spill_q & accept & egress_link_start
@@ -229,10 +242,53 @@ module pza_link_tx
     end
   end
 
+  // Ends and start of the framed beat. The early end belongs to the TLP open when the beat
+  // began, the late end to the TLP started in it.
+  logic [6:0] lcrc_at;
+  logic lcrc_spills;
+  logic early_end;
+  dw_index_t early_dw;
+  logic early_bad;
+  seq_t early_seq;
+  logic start_stops;
+  logic late_end;
+  seq_t start_seq;
+  seq_t stop_seq;
+  seq_t seq_next;
+
+  assign lcrc_at = 7'(framed.end_dw) + 7'd2;
+  assign lcrc_spills = framed.stop & (lcrc_at >= 7'(lane_dw));
+  assign start_stops = framed.start & framed.stop & (framed.close | !in_tlp_q);
+  assign late_end = start_stops & !lcrc_spills;
+
   always_comb begin
-    logic [6:0] lcrc_at;
+    early_end = 1'b0;
+    early_dw  = '0;
+    early_bad = 1'b0;
+    early_seq = seq_q;
+    start_seq = seq_q;
+    if (spill_merge) begin
+      early_end = 1'b1;
+      early_dw  = spill_dw;
+      early_bad = spill_bad_q;
+      early_seq = spill_seq_q;
+    end else if (framed.close) begin
+      early_end = 1'b1;
+      early_dw  = framed.start_dw - 1'b1;
+      early_bad = framed.close_bad;
+      start_seq = seq_q + seq_t'(!framed.close_bad);
+    end else if (in_tlp_q && framed.stop) begin
+      early_end = !lcrc_spills;
+      early_dw  = dw_index_t'(lcrc_at);
+      early_bad = framed.bad;
+      start_seq = seq_q + seq_t'(!framed.bad);
+    end
+    stop_seq = start_stops ? start_seq : seq_q;
+    seq_next = framed.stop ? stop_seq + seq_t'(!framed.bad) : start_seq;
+  end
+
+  always_comb begin
     frame_d = '0;
-    lcrc_at = 7'(framed.end_dw) + 7'd2;
     if (extra) begin
       frame_d.valid = 1'b1;
       frame_d.data[0] = spill_carry_q ? carry_dw_q : 32'd0;
@@ -240,29 +296,31 @@ module pza_link_tx
       frame_d.last_dw = spill_dw;
       frame_d.bad = spill_bad_q;
       frame_d.last_seq = spill_seq_q;
-    end else if (spill_merge) begin
-      frame_d.valid = 1'b1;
-      frame_d.data = shifted;
-      frame_d.first = 1'b1;
-      frame_d.first_dw = framed.start_dw;
-      frame_d.last = 1'b1;
-      frame_d.last_dw = spill_dw;
-      frame_d.bad = spill_bad_q;
-      frame_d.last_seq = spill_seq_q;
-      frame_d.first_seq = seq_q;
-      frame_d.data[framed.start_dw] = {20'd0, seq_q};
-    end else if (take) begin
+    end else if (spill_merge || take) begin
       frame_d.valid = 1'b1;
       frame_d.data = shifted;
       frame_d.first = framed.start;
       frame_d.first_dw = framed.start_dw;
-      frame_d.last = framed.stop && lcrc_at < 7'(lane_dw);
-      frame_d.last_dw = dw_index_t'(lcrc_at);
-      frame_d.bad = framed.bad;
-      frame_d.whole = framed.start & !in_tlp_q & frame_d.last;
-      frame_d.last_seq = seq_q;
-      frame_d.first_seq = (framed.stop & in_tlp_q & !framed.bad) ? seq_q + 1'b1 : seq_q;
-      if (frame_d.first) frame_d.data[framed.start_dw] = {20'd0, frame_d.first_seq};
+      frame_d.first_seq = start_seq;
+      if (framed.start) frame_d.data[framed.start_dw] = {20'd0, start_seq};
+      if (early_end && late_end) begin
+        frame_d.close = 1'b1;
+        frame_d.close_dw = early_dw;
+        frame_d.close_bad = early_bad;
+        frame_d.close_seq = early_seq;
+      end
+      if (late_end) begin
+        frame_d.last = 1'b1;
+        frame_d.last_dw = dw_index_t'(lcrc_at);
+        frame_d.bad = framed.bad;
+        frame_d.whole = 1'b1;
+        frame_d.last_seq = start_seq;
+      end else if (early_end) begin
+        frame_d.last = 1'b1;
+        frame_d.last_dw = early_dw;
+        frame_d.bad = early_bad;
+        frame_d.last_seq = early_seq;
+      end
     end
   end
 
@@ -290,27 +348,27 @@ module pza_link_tx
       frame_q <= frame_d;
       skid_valid_q <= 1'b0;
 
-      // The LCRC slot went out, alone or with the TLP packed behind it
-      if (spill_q) begin
+      // Clear the LCRC slot sent alone, and hold a TLP offered at DW 0 behind it
+      if (extra) begin
         spill_q <= 1'b0;
-        if (spill_merge) in_tlp_q <= 1'b1;
-        if (accept && !spill_merge) skid_valid_q <= 1'b1;
-      end else if (take) begin
-        // A TLP ends, its LCRC slot here or in the next beat
-        if (framed.stop) begin
-          if (!framed.bad) seq_q <= seq_q + 1'b1;
-          if (7'(framed.end_dw) + 7'd2 >= 7'(lane_dw)) begin
-            spill_q <= 1'b1;
-            spill_carry_q <= (7'(framed.end_dw) + 7'd1 == 7'(lane_dw));
-            spill_bad_q <= framed.bad;
-            spill_pack_q <= link_egress_pack;
-            spill_seq_q <= seq_q;
-          end
+        if (accept) skid_valid_q <= 1'b1;
+      end
+
+      if (spill_merge || take) begin
+        seq_q   <= seq_next;
+        spill_q <= lcrc_spills;
+
+        // Push the LCRC slot of the last end into the next beat
+        if (lcrc_spills) begin
+          spill_carry_q <= (7'(framed.end_dw) + 7'd1 == 7'(lane_dw));
+          spill_bad_q   <= framed.bad;
+          spill_pack_q  <= link_egress_pack;
+          spill_seq_q   <= stop_seq;
         end
 
-        // The TLP started last in the beat stays open unless it ended
+        // Keep the TLP started last open unless it stopped
         if (framed.start) begin
-          in_tlp_q <= !(framed.stop && !in_tlp_q);
+          in_tlp_q <= !start_stops;
         end else if (framed.stop) begin
           in_tlp_q <= 1'b0;
         end
@@ -319,7 +377,7 @@ module pza_link_tx
   end
 
   always_ff @(posedge clk) begin
-    if (advance & spill_q & accept & !spill_merge) skid_q <= offered;
+    if (extra & accept) skid_q <= offered;
     if (spill_merge | take) begin
       for (int i = 0; i < DW; i++) begin
         if (i == int'(lane_dw) - 1) carry_dw_q <= framed.data[i];
@@ -336,11 +394,15 @@ module pza_link_tx
     end
   end
 
-  // CRC stage: fold the TLP that ends and the one that runs on
+  // CRC stage: fold the TLPs that end and the one that runs on. Entry 0 of the results
+  // carries the LCRC of the last end, entry 1 that of the close.
+  localparam int unsigned LAST = 0;
+  localparam int unsigned CLOSE = 1;
+
   logic [31:0] crc_state_q;
   beat_t crc_q;
-  logic [31:0] crc_result_q;
-  logic [4:0] back_q;
+  logic [1:0][31:0] crc_result_q;
+  logic [1:0][4:0] back_q;
   logic [DW-1:0][31:0] contribution;
 
   always_comb begin
@@ -358,6 +420,7 @@ module pza_link_tx
     end else if (advance) begin
       logic [31:0] carried;
       logic [31:0] end_sum;
+      logic [31:0] close_sum;
       logic [31:0] run_sum;
       crc_matrix_t carry_matrix;
       case (lane_dw)
@@ -365,24 +428,36 @@ module pza_link_tx
         6'd16: carry_matrix = CARRY_X8;
         default: carry_matrix = CARRY_X16;
       endcase
-      carried = matrix_apply(carry_matrix, crc_state_q);
-      end_sum = '0;
-      run_sum = '0;
+      carried   = matrix_apply(carry_matrix, crc_state_q);
+      end_sum   = '0;
+      close_sum = '0;
+      run_sum   = '0;
       for (int i = 0; i < DW; i++) begin
         if ((!frame_q.whole || i >= int'(frame_q.first_dw)) && i < int'(frame_q.last_dw))
           end_sum = end_sum ^ contribution[i];
+        if (i < int'(frame_q.close_dw)) close_sum = close_sum ^ contribution[i];
         if (!frame_q.first || i >= int'(frame_q.first_dw)) run_sum = run_sum ^ contribution[i];
       end
       crc_q <= frame_q;
       if (frame_q.valid) begin
         // An LCRC slot at DW 0 has nothing before it in this beat
         if (frame_q.last && frame_q.last_dw == '0) begin
-          crc_result_q <= crc_state_q;
-          back_q <= 5'(7'(DW) - 7'(lane_dw));
+          crc_result_q[LAST] <= crc_state_q;
+          back_q[LAST] <= 5'(7'(DW) - 7'(lane_dw));
         end else begin
-          crc_result_q <= (frame_q.whole ? SEED[frame_q.first_dw] : carried) ^ end_sum;
-          back_q <= 5'(7'(DW) - 7'(frame_q.last_dw));
+          crc_result_q[LAST] <= (frame_q.whole ? SEED[frame_q.first_dw] : carried) ^ end_sum;
+          back_q[LAST] <= 5'(7'(DW) - 7'(frame_q.last_dw));
         end
+
+        // The close ends the TLP that ran in from the beat before
+        if (frame_q.close_dw == '0) begin
+          crc_result_q[CLOSE] <= crc_state_q;
+          back_q[CLOSE] <= 5'(7'(DW) - 7'(lane_dw));
+        end else begin
+          crc_result_q[CLOSE] <= carried ^ close_sum;
+          back_q[CLOSE] <= 5'(7'(DW) - 7'(frame_q.close_dw));
+        end
+
         if (frame_q.first && !frame_q.whole) begin
           crc_state_q <= SEED[frame_q.first_dw] ^ run_sum;
         end else if (!frame_q.last) begin
@@ -392,10 +467,10 @@ module pza_link_tx
     end
   end
 
-  // Step back over the DWs after the LCRC slot, in two stages
+  // Step back over the DWs after each LCRC slot, in two stages
   beat_t back_stage_q;
-  logic [31:0] back_result_q;
-  logic [1:0] back_rest_q;
+  logic [1:0][31:0] back_result_q;
+  logic [1:0][1:0] back_rest_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,30 +480,37 @@ module pza_link_tx
     end else if (!dl_active) begin
       back_stage_q <= '0;
     end else if (advance) begin
-      logic [31:0] state;
-      state = crc_result_q;
-      if (back_q[0]) state = matrix_apply(BACK_1, state);
-      if (back_q[1]) state = matrix_apply(BACK_2, state);
-      if (back_q[2]) state = matrix_apply(BACK_4, state);
-      back_stage_q  <= crc_q;
-      back_result_q <= state;
-      back_rest_q   <= back_q[4:3];
+      back_stage_q <= crc_q;
+      for (int e = 0; e < 2; e++) begin
+        logic [31:0] state;
+        state = crc_result_q[e];
+        if (back_q[e][0]) state = matrix_apply(BACK_1, state);
+        if (back_q[e][1]) state = matrix_apply(BACK_2, state);
+        if (back_q[e][2]) state = matrix_apply(BACK_4, state);
+        back_result_q[e] <= state;
+        back_rest_q[e]   <= back_q[e][4:3];
+      end
     end
   end
 
-  // Write stage: insert the LCRC, write the replay row, hand the beat on
+  // Write stage: insert the LCRCs, write the replay row, hand the beat on
   beat_t write_d;
   always_comb begin
-    logic [31:0] state;
-    logic [31:0] lcrc;
-    state = back_result_q;
-    if (back_rest_q[0]) state = matrix_apply(BACK_8, state);
-    if (back_rest_q[1]) state = matrix_apply(BACK_16, state);
-    lcrc = lcrc_value(state);
+    logic [1:0][31:0] lcrc;
+    for (int e = 0; e < 2; e++) begin
+      logic [31:0] state;
+      state = back_result_q[e];
+      if (back_rest_q[e][0]) state = matrix_apply(BACK_8, state);
+      if (back_rest_q[e][1]) state = matrix_apply(BACK_16, state);
+      lcrc[e] = lcrc_value(state);
+    end
     write_d = back_stage_q;
-    if (back_stage_q.last) begin
-      for (int i = 0; i < DW; i++) begin
-        if (i == int'(back_stage_q.last_dw)) write_d.data[i] = back_stage_q.bad ? ~lcrc : lcrc;
+    for (int i = 0; i < DW; i++) begin
+      if (back_stage_q.last && i == int'(back_stage_q.last_dw)) begin
+        write_d.data[i] = back_stage_q.bad ? ~lcrc[LAST] : lcrc[LAST];
+      end
+      if (back_stage_q.close && i == int'(back_stage_q.close_dw)) begin
+        write_d.data[i] = back_stage_q.close_bad ? ~lcrc[CLOSE] : lcrc[CLOSE];
       end
     end
   end
@@ -572,6 +654,9 @@ module pza_link_tx
   assign tx_beat_last = beat.last;
   assign tx_beat_last_dw = beat.last_dw;
   assign tx_beat_bad = beat.bad;
+  assign tx_beat_close = beat.close;
+  assign tx_beat_close_dw = beat.close_dw;
+  assign tx_beat_close_bad = beat.close_bad;
 
   // Ack and Nak: window check and purge through the end-row table
   seq_t ack_seq;
@@ -663,6 +748,12 @@ module pza_link_tx
         if (back_stage_q.first) begin
           start_row_q[back_stage_q.first_seq[TABLE_W-1:0]] <= tail_q[REPLAY_ADDR_W-1:0];
           start_dw_q[back_stage_q.first_seq[TABLE_W-1:0]]  <= back_stage_q.first_dw;
+        end
+        if (back_stage_q.close && !back_stage_q.close_bad) begin
+          end_row_q[back_stage_q.close_seq[TABLE_W-1:0]] <= tail_q;
+          end_dw_q[back_stage_q.close_seq[TABLE_W-1:0]] <= back_stage_q.close_dw;
+          end_shared_q[back_stage_q.close_seq[TABLE_W-1:0]] <= 1'b1;
+          next_transmit_seq_q <= back_stage_q.close_seq + 1'b1;
         end
         if (back_stage_q.last && !back_stage_q.bad) begin
           end_row_q[back_stage_q.last_seq[TABLE_W-1:0]] <= tail_q;

@@ -25,6 +25,9 @@ module pza_link_tx_pack
     input logic tx_beat_last,
     input logic [DW_INDEX_W-1:0] tx_beat_last_dw,
     input logic tx_beat_bad,
+    input logic tx_beat_close,
+    input logic [DW_INDEX_W-1:0] tx_beat_close_dw,
+    input logic tx_beat_close_bad,
     output logic pack_ready,
     output logic pack_empty,
 
@@ -53,6 +56,9 @@ module pza_link_tx_pack
     logic last;
     logic [DW_INDEX_W-1:0] last_dw;
     logic bad;
+    logic close;
+    logic [DW_INDEX_W-1:0] close_dw;
+    logic close_bad;
   } queue_entry_t;
 
   typedef logic [1:0] queue_count_t;
@@ -140,11 +146,15 @@ module pza_link_tx_pack
     if (dl_active && head_valid && !hold_start) begin
       take = 1'b1;
       if (head.first) wire_tlp_start[head.first_dw] = 1'b1;
+      if (head.close) begin
+        wire_end[head.close_dw] = 1'b1;
+        wire_bad_end[head.close_dw] = head.close_bad;
+      end
       if (head.last) begin
         wire_end[head.last_dw] = 1'b1;
         wire_bad_end[head.last_dw] = head.bad;
       end
-      boundary = head.first & head.last & (head.last_dw < head.first_dw);
+      boundary = head.first & (head.close | head.last & (head.last_dw < head.first_dw));
       if (head.first && !(head.last && head.last_dw > head.first_dw)) begin
         tlp_active_d = 1'b1;
         free = lanes;
@@ -214,7 +224,10 @@ module pza_link_tx_pack
           first_dw: tx_beat_first_dw,
           last: tx_beat_last,
           last_dw: tx_beat_last_dw,
-          bad: tx_beat_bad
+          bad: tx_beat_bad,
+          close: tx_beat_close,
+          close_dw: tx_beat_close_dw,
+          close_bad: tx_beat_close_bad
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
