@@ -210,9 +210,9 @@ module pza_link_tx
 
   // A TLP that ends in the last two DWs pushes its LCRC slot into the next beat. The beat
   // offered then is taken without looking at it, so ready never depends on the egress: a TLP
-  // packed behind at DW 1 or 2 joins the LCRC slot, and a TLP at DW 0 waits one cycle in the
-  // skid register while the LCRC slot goes out alone. Packing offered when the ending beat was
-  // taken covers the rows of either.
+  // packed behind at DW 1 or 2 joins the LCRC slot and may end in the same beat, and a TLP at
+  // DW 0 waits one cycle in the skid register while the LCRC slot goes out alone. Packing
+  // offered when the ending beat was taken covers the rows of either.
   assign link_egress_ready = advance & dl_active & !skid_valid_q
                            & (spill_q ? (start_allowed | spill_pack_q) : (in_tlp_q | start_allowed));
   assign accept = egress_link_valid & link_egress_ready;
