@@ -102,21 +102,7 @@ fewer than two DWs of its last beat free and the next TLP would start at DW 0,
 the packer holds the next TLP for a beat and sends the Ack alone.
 
 The transmit side assigns sequence numbers, computes the LCRC with an end on
-any DW, packs TLPs and DLLPs into the stream, and writes the replay buffer.
-A framed beat holds one TLP start and up to two TLP ends, one on each side of
-the start. The first end belongs to the TLP that ran in from the beat before.
-It is either the LCRC slot that spilled from an end in the last two DWs, with
-the next TLP at DW 1 or 2, or the end that the egress marks with the close
-marker three DWs before the start. The second end belongs to the TLP that
-starts in the beat, and its LCRC slot can spill into the next beat in turn.
-The LCRC stage therefore computes two LCRCs a beat from the same DW terms, and
-each has its own step back over the DWs after its slot in the same two
-pipeline stages, so the second LCRC adds width but no logic depth. The packer
-queue carries both ends to the PHY markers. The replay bookkeeping writes the
-end row and DW of both TLPs in the same cycle, and a purge up to the first TLP
-keeps the shared row because the second TLP starts in it. Every row still holds
-at most one TLP start, so the number of stored TLPs never exceeds the rows and
-the sequence-indexed tables keep their size. The
+any DW, packs TLPs and DLLPs into the stream, and writes the replay buffer. The
 replay buffer has one port because a port sends either new TLPs or a replay,
 never both. Purging on an Ack reads the end position of the acknowledged TLP
 from a table indexed by sequence number, so it never walks the buffer. The
@@ -130,6 +116,26 @@ REPLAY_NUM rollover raises a retrain request. A replay bypasses the credit
 checks because the replayed TLPs already hold their credits. The link layer
 also runs InitFC, UpdateFC and the Data Link Feature exchange for Scaled Flow
 Control.
+
+A framed beat holds one TLP start and up to two TLP ends, one on each side of
+the start. The first end belongs to the TLP that ran in from the beat before.
+It is either the LCRC slot that spilled from an end in the last two DWs, with
+the next TLP at DW 1 or 2, or the end that the egress marks with the close
+marker three DWs before the start. The second end belongs to the TLP that
+starts in the beat, and its LCRC slot can spill into the next beat in turn. The
+LCRC stage therefore computes two LCRCs a beat from the same DW terms, and each
+has its own step back over the DWs after its slot in the same two pipeline
+stages, so the second LCRC adds width but no logic depth. The packer queue
+carries both ends to the PHY markers. The replay bookkeeping writes the end row
+and DW of both TLPs in the same cycle, and a purge up to the first TLP keeps
+the shared row because the second TLP starts in it. Every row still holds at
+most one TLP start, so the number of stored TLPs never exceeds the rows and the
+sequence-indexed tables keep their size. A packed beat that waits for
+``link_egress_ready`` is taken even when ``link_egress_pack`` has fallen since
+it was offered, because new starts need replay room for two of the largest TLPs
+and the TLP open in that beat is already counted. For a start at DW 1 or 2 the
+offer is the one sampled when the ending beat was accepted, also when that beat
+first waited a cycle in the skid register behind an LCRC slot.
 
 The PHY status inputs are registered where they enter the link layer.
 ``phy_link_up`` clears every pipeline stage, so it is registered four times,

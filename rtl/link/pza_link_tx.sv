@@ -192,6 +192,7 @@ module pza_link_tx
   seq_t seq_q;
   logic [31:0] carry_dw_q;
   logic skid_valid_q;
+  logic skid_pack_q;
   input_beat_t skid_q;
   input_beat_t offered;
   input_beat_t framed;
@@ -334,6 +335,7 @@ module pza_link_tx
       spill_seq_q <= '0;
       seq_q <= '0;
       skid_valid_q <= 1'b0;
+      skid_pack_q <= 1'b0;
       frame_q <= '0;
     end else if (!dl_active) begin
       in_tlp_q <= 1'b0;
@@ -348,10 +350,15 @@ module pza_link_tx
       frame_q <= frame_d;
       skid_valid_q <= 1'b0;
 
-      // Clear the LCRC slot sent alone, and hold a TLP offered at DW 0 behind it
+      // Clear the LCRC slot sent alone, and hold a TLP offered at DW 0 behind it. The skidded
+      // beat keeps the packing offer of the cycle it was accepted, because the egress chooses
+      // the TLP behind it from that offer.
       if (extra) begin
         spill_q <= 1'b0;
-        if (accept) skid_valid_q <= 1'b1;
+        if (accept) begin
+          skid_valid_q <= 1'b1;
+          skid_pack_q  <= link_egress_pack;
+        end
       end
 
       if (spill_merge || take) begin
@@ -362,7 +369,7 @@ module pza_link_tx
         if (lcrc_spills) begin
           spill_carry_q <= (7'(framed.end_dw) + 7'd1 == 7'(lane_dw));
           spill_bad_q   <= framed.bad;
-          spill_pack_q  <= link_egress_pack;
+          spill_pack_q  <= skid_valid_q ? skid_pack_q : link_egress_pack;
           spill_seq_q   <= stop_seq;
         end
 
