@@ -95,7 +95,7 @@ module pza_egress
   logic link_lost;
   logic book_local;
   logic [2:0] book_hdr_credits;
-  logic finish;
+  logic [1:0] finish_count;
   logic [BOOKED_W-1:0] booked_q;
   logic stale_q;
   logic return_epoch;
@@ -127,6 +127,7 @@ module pza_egress
   logic [3:0] start_type;
   logic start_poisoned_request;
   logic start_ends_here;
+  logic close_poisoned_request;
   logic poisoned_pending_q;
   logic poisoned_request_q;
 
@@ -165,8 +166,8 @@ module pza_egress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       booked_q <= '0;
-    end else if (sched_book.valid || finish || xbar_egress_discard_valid) begin
-      booked_q <= booked_q + BOOKED_W'(sched_book.valid) - BOOKED_W'(finish)
+    end else if (sched_book.valid || finish_count != '0 || xbar_egress_discard_valid) begin
+      booked_q <= booked_q + BOOKED_W'(sched_book.valid) - BOOKED_W'(finish_count)
           - BOOKED_W'(xbar_egress_discard_valid);
     end
   end
@@ -257,7 +258,7 @@ module pza_egress
       .discard              (discard),
       .link_lost            (link_lost),
       .idle                 (tx_idle),
-      .finish               (finish),
+      .finish_count         (finish_count),
       .xbar_valid           (xbar_egress_valid),
       .xbar_data            (xbar_egress_data),
       .xbar_first           (xbar_egress_first),
@@ -333,12 +334,16 @@ module pza_egress
     end
   end
 
+  // A closed TLP started in an earlier beat. One status report covers both ends of a beat.
+  assign close_poisoned_request = link_take && egress_link_close && !egress_link_close_bad &&
+      poisoned_pending_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       poisoned_request_q <= 1'b0;
     end else begin
-      poisoned_request_q <= link_take && egress_link_end && !egress_link_bad_end
-          && (start_ends_here ? start_poisoned_request : poisoned_pending_q);
+      poisoned_request_q <= close_poisoned_request || link_take && egress_link_end &&
+          !egress_link_bad_end && (start_ends_here ? start_poisoned_request : poisoned_pending_q);
     end
   end
 

@@ -17,6 +17,8 @@ module pza_egress_checker
     input logic egress_link_end,
     input logic [DW_INDEX_W-1:0] egress_link_end_dw,
     input logic egress_link_bad_end,
+    input logic egress_link_close,
+    input logic egress_link_close_bad,
     input logic link_egress_ready,
     input fc_credit_set_t link_egress_fc_limit,
     input logic link_egress_fc_valid,
@@ -26,7 +28,7 @@ module pza_egress_checker
     input logic book_valid,
     input tlp_class_e book_class,
     input logic [BOOKED_W-1:0] booked_q,
-    input logic finish,
+    input logic [1:0] finish_count,
     input logic xbar_egress_discard_valid,
     input logic egress_xbar_ready,
     input logic xbar_egress_valid,
@@ -47,6 +49,7 @@ module pza_egress_checker
   logic in_tlp_q;
   logic accepted;
   logic packed_start;
+  logic behind_end;
   tlp_hdr_t start_hdr;
   tlp_class_e start_class;
   logic [DATA_CREDIT_W-1:0] start_data;
@@ -58,6 +61,7 @@ module pza_egress_checker
   assign accepted = egress_link_valid && link_egress_ready;
   assign packed_start = egress_link_start && egress_link_end &&
       egress_link_start_dw > egress_link_end_dw;
+  assign behind_end = packed_start || egress_link_close;
   always_comb begin
     for (int index = 0; index < 4; index++) begin
       start_hdr[index] = '0;
@@ -88,6 +92,10 @@ module pza_egress_checker
       egress_link_end_dw
   ) && $stable(
       egress_link_bad_end
+  ) && $stable(
+      egress_link_close
+  ) && $stable(
+      egress_link_close_bad
   ));
 
   // Frame TLPs with no gap between start and end
@@ -103,7 +111,32 @@ module pza_egress_checker
 
   a_start_framed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      egress_link_valid |-> egress_link_start == (!in_tlp_q || packed_start));
+      egress_link_valid |-> egress_link_start == (!in_tlp_q || behind_end));
+
+  // Close the open TLP three DWs before a start whose TLP ends in the same beat
+  a_close_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_link_valid && egress_link_close |->
+      in_tlp_q && egress_link_start && egress_link_end &&
+      egress_link_end_dw >= egress_link_start_dw && egress_link_start_dw >= DW_INDEX_W'(3));
+
+  a_close_bad_with_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_link_valid && egress_link_close_bad |-> egress_link_close);
+
+  c_close :
+  cover property (@(posedge clk) disable iff (!rst_n) accepted && egress_link_close);
+
+  c_close_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) accepted && egress_link_close_bad);
+
+  c_late_start_ends :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      accepted && egress_link_start && egress_link_start_dw != '0 &&
+      egress_link_start_dw < DW_INDEX_W'(3) && egress_link_end && !egress_link_close);
+
+  c_two_resolved :
+  cover property (@(posedge clk) disable iff (!rst_n) finish_count == 2'd2);
 
   a_packed_after_two :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,12 +173,15 @@ module pza_egress_checker
   for (genvar index = 0; index < NUM_CLASSES; index++) begin : g_class
     logic start_here;
     logic nullified_here;
+    logic closed_bad_here;
     logic [HDR_CREDIT_W-1:0] hdr_left;
     logic [DATA_CREDIT_W-1:0] data_left;
 
     assign start_here = accepted && egress_link_start && start_class == tlp_class_e'(index);
     assign nullified_here = accepted && egress_link_end && egress_link_bad_end &&
         (egress_link_start && !packed_start ? start_class : tlp_class_q) == tlp_class_e'(index);
+    assign closed_bad_here = accepted && egress_link_close && egress_link_close_bad &&
+        tlp_class_q == tlp_class_e'(index);
     assign hdr_left = link_egress_fc_limit[index].hdr - sent_hdr_q[index] - 1'b1;
     assign data_left = link_egress_fc_limit[index].data - sent_data_q[index] - start_data;
 
@@ -158,9 +194,10 @@ module pza_egress_checker
         sent_data_q[index] <= '0;
       end else begin
         sent_hdr_q[index] <= sent_hdr_q[index] + HDR_CREDIT_W'(start_here) -
-            HDR_CREDIT_W'(nullified_here);
+            HDR_CREDIT_W'(nullified_here) - HDR_CREDIT_W'(closed_bad_here);
         sent_data_q[index] <= sent_data_q[index] + (start_here ? start_data : '0) -
-            (nullified_here ? (egress_link_start && !packed_start ? start_data : tlp_data_q) : '0);
+            (nullified_here ? (egress_link_start && !packed_start ? start_data : tlp_data_q) : '0) -
+            (closed_bad_here ? tlp_data_q : '0);
       end
     end
 
@@ -195,8 +232,8 @@ module pza_egress_checker
 
   a_resolved_booked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      finish || xbar_egress_discard_valid |->
-      BOOKED_W'(finish) + BOOKED_W'(xbar_egress_discard_valid) <= booked_q);
+      finish_count != '0 || xbar_egress_discard_valid |->
+      BOOKED_W'(finish_count) + BOOKED_W'(xbar_egress_discard_valid) <= booked_q);
 
   a_xbar_take_booked :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -239,6 +276,8 @@ bind pza_egress pza_egress_checker #(
     .egress_link_end             (egress_link_end),
     .egress_link_end_dw          (egress_link_end_dw),
     .egress_link_bad_end         (egress_link_bad_end),
+    .egress_link_close           (egress_link_close),
+    .egress_link_close_bad       (egress_link_close_bad),
     .link_egress_ready           (link_egress_ready),
     .link_egress_fc_limit        (link_egress_fc_limit),
     .link_egress_fc_valid        (link_egress_fc_valid),
@@ -248,7 +287,7 @@ bind pza_egress pza_egress_checker #(
     .book_valid                  (sched_book.valid),
     .book_class                  (sched_book.tlp_class),
     .booked_q                    (booked_q),
-    .finish                      (finish),
+    .finish_count                (finish_count),
     .xbar_egress_discard_valid   (xbar_egress_discard_valid),
     .egress_xbar_ready           (egress_xbar_ready),
     .xbar_egress_valid           (xbar_egress_valid),

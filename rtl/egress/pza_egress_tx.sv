@@ -23,8 +23,8 @@ module pza_egress_tx
     input  logic link_lost,
     output logic idle,
 
-    // One booked TLP resolved, sent or not
-    output logic finish,
+    // Booked TLPs resolved, sent or not
+    output logic [1:0] finish_count,
 
     // Staged packets from the crossbar
     input logic xbar_valid,
@@ -109,6 +109,8 @@ module pza_egress_tx
   logic out_end_q;
   logic [DW_INDEX_W-1:0] out_end_dw_q;
   logic out_bad_q;
+  logic out_close_q;
+  logic out_close_bad_q;
   logic out_pme_q;
   logic out_free;
   logic load;
@@ -118,6 +120,8 @@ module pza_egress_tx
   logic load_end;
   logic [DW_INDEX_W-1:0] load_end_dw;
   logic load_bad;
+  logic load_close;
+  logic load_close_bad;
   logic load_pme;
 
   // Merge state
@@ -160,7 +164,6 @@ module pza_egress_tx
   logic after_end_window;
   logic late_end_taken_q;
   shift_t after_end_offset;
-  logic after_end_pack;
   logic [DW_INDEX_W-1:0] end_dw_here;
   logic [DW_INDEX_W-1:0] end_dw_tail;
   logic [JOIN_DW-1:0][DW_BITS-1:0] next_dw;
@@ -170,6 +173,9 @@ module pza_egress_tx
   logic join_straddle;
   logic join_next;
   logic join_take;
+  logic next_one_beat;
+  logic [6:0] next_end;
+  logic next_close;
   beat_t join_rotated;
   beat_t join_merged;
   logic tracked_np;
@@ -193,6 +199,16 @@ module pza_egress_tx
   intx_op_e local_intx_op;
   logic local_intx;
   logic local_turn;
+  shift_t local_offset;
+  logic [6:0] local_end;
+  logic local_close;
+  logic local_pack;
+  beat_t local_placed;
+  beat_t local_carry;
+  beat_t local_merged;
+  logic local_spill;
+  logic ending;
+  logic [DW_INDEX_W-1:0] ending_dw;
   logic [1:0] intx_wire;
   beat_t intx_beat;
   logic [2:0] intx_count;
@@ -233,23 +249,22 @@ module pza_egress_tx
   assign hdr4 = starting ? hdr_is_4dw(xbar_hdr) : hdr4_q;
   assign payload = starting ? xbar_side.payload_dw : payload_q;
 
-  // Open a start at DW 1 or 2 behind an end in the last two DWs of the beat being taken. The
-  // window comes from registers only, because the offset steers the payload rotation. It stays
-  // shut for a beat starting at DW 0 right after such an end, because the link layer holds that
-  // beat a cycle and samples its packing offer then.
+  // Open a start at DW 1 or 2 behind an end in the last two DWs of the beat being taken, for a
+  // TLP that ends in that beat as well as one that runs on. The window comes from registers
+  // only, because the offset steers the payload rotation. It stays shut for a beat starting at
+  // DW 0 right after such an end, because the link layer holds that beat a cycle in its skid
+  // register and samples its packing offer only then.
   assign header_dws = hdr4 ? shift_t'(4) : shift_t'(3);
   assign after_end_window = state_q == TX_IDLE && link_pack && out_valid_q && out_end_q &&
       7'(out_end_dw_q) + 7'd2 >= 7'(beat_dw) && !(late_end_taken_q && out_start_dw_q == '0);
   assign after_end_offset = shift_t'(out_end_dw_q) + shift_t'(3) - shift_t'(beat_dw);
-  assign after_end_pack = after_end_window &&
-      (!xbar_last || 7'(last_dw) + 7'(after_end_offset) + 7'(header_dws) > 7'(beat_dw));
 
   // Place the header. In TX_HEAD the offset is still that of header DW 0 in the beat before.
   always_comb begin
     case (state_q)
       TX_TAIL: offset = shift_t'(tail_end_dw_q) + shift_t'(3);
       TX_HEAD: offset = shift_t'(head_offset_q);
-      default: offset = after_end_pack ? after_end_offset : '0;
+      default: offset = after_end_window ? after_end_offset : '0;
     endcase
   end
 
@@ -301,9 +316,9 @@ module pza_egress_tx
   assign end_dw_tail = DW_INDEX_W'(tlp_end - 7'(beat_dw) - 1'b1);
 
   // Join the next packet's first beat, offered beside the last beat of this one, when this
-  // packet ends in the beat. The crossbar offers only a next packet that runs past its first
-  // beat, so the beat resolves one TLP. A tracked request is not joined behind a bad end that
-  // frees a tracker entry, because both would report in the same cycle.
+  // packet ends in the beat. A next packet that ends in that first beat is closed there or in
+  // the tail beat, so two TLPs resolve in the cycle. A tracked request is not joined behind a
+  // bad end that frees a tracker entry, because both would report in the same cycle.
   assign next_dw = xbar_next_data;
   assign next_hdr4 = hdr_is_4dw(xbar_hdr);
   assign join_offset = shift_t'(end_dw_here) + shift_t'(3);
@@ -314,6 +329,9 @@ module pza_egress_tx
       xbar_next_valid && link_pack && !(local_valid && !last_local_q) && !discard && !xbar_intx &&
       join_offset < shift_t'(beat_dw);
   assign join_take = join_next && !join_straddle;
+  assign next_one_beat = xbar_side.payload_dw <= 11'(beat_dw);
+  assign next_end = 7'(join_shift) + 7'(xbar_side.payload_dw);
+  assign next_close = next_end <= 7'(beat_dw);
 
   always_comb begin
     for (int index = 0; index < DW; index++) begin
@@ -353,6 +371,42 @@ module pza_egress_tx
     end
   end
 
+  // Place a local TLP at DW 0, behind a late end, or three DWs behind an end in this beat
+  assign ending = state_q == TX_TAIL || state_q == TX_BODY && xbar_valid && xbar_last && !spill;
+  assign ending_dw = (state_q == TX_TAIL) ? tail_end_dw_q : end_dw_here;
+
+  always_comb begin
+    if (state_q == TX_IDLE) begin
+      local_offset = after_end_window ? after_end_offset : '0;
+    end else begin
+      local_offset = shift_t'(ending_dw) + shift_t'(3);
+    end
+  end
+  assign local_end   = 7'(local_offset) + 7'(local_end_dw);
+  assign local_close = local_end < 7'(beat_dw);
+
+  always_comb begin
+    for (int index = 0; index < DW; index++) begin
+      logic [DW_INDEX_W-1:0] source;
+      source = DW_INDEX_W'((index - int'(local_offset)) & (int'(beat_dw) - 1));
+      local_placed[index] = (int'(source) < 5) ? local_beat[source] : '0;
+      local_carry[index] = (index < int'(local_offset)) ? local_placed[index] : '0;
+      if (index >= int'(local_offset)) begin
+        local_merged[index] = local_placed[index];
+      end else if (state_q != TX_IDLE && index <= int'(ending_dw)) begin
+        local_merged[index] = (state_q == TX_TAIL) ? carry_q[index] : merged[index];
+      end else begin
+        local_merged[index] = '0;
+      end
+    end
+  end
+
+  // Pack a waiting local TLP behind the end, unless a crossed TLP has its turn
+  assign local_pack = ending && link_pack && !link_lost && out_free && !discard &&
+      local_valid && !local_intx && (state_q == TX_BODY || !xbar_start || !last_local_q) &&
+      local_offset < shift_t'(beat_dw);
+  assign local_spill = local_pack && !local_close;
+
   // Build the next INTx message
   always_comb begin
     intx_wire = 2'd0;
@@ -382,14 +436,14 @@ module pza_egress_tx
 
   // Pack the next TLP into a tail, unless a local TLP has its turn
   assign pack_next = link_pack && xbar_start && !(local_valid && !last_local_q) && !discard
-                   && !xbar_intx && offset < shift_t'(beat_dw) && (straddle || !xbar_last || spill);
+                   && !xbar_intx && offset < shift_t'(beat_dw);
 
   // Step through each booked TLP
   always_comb begin
     state_next = state_q;
     xbar_ready = 1'b0;
     xbar_next_ready = 1'b0;
-    finish = 1'b0;
+    finish_count = 2'd0;
     local_pop = 1'b0;
     take = 1'b0;
     load = 1'b0;
@@ -399,6 +453,8 @@ module pza_egress_tx
     load_end = 1'b0;
     load_end_dw = end_dw_here;
     load_bad = 1'b0;
+    load_close = 1'b0;
+    load_close_bad = 1'b0;
     load_pme = 1'b0;
     return_valid = 1'b0;
     return_class = tlp_class_q;
@@ -418,12 +474,12 @@ module pza_egress_tx
           return_data  = local_data_credits;
           if (discard) begin
             local_pop = 1'b1;
-            finish = 1'b1;
+            finish_count = 2'd1;
             return_valid = 1'b1;
           end else if (local_intx) begin
             local_pop = 1'b1;
             if (intx_send_wires == '0) begin
-              finish = 1'b1;
+              finish_count = 2'd1;
               return_valid = 1'b1;
             end else begin
               intx_left_next = intx_send_wires;
@@ -431,12 +487,13 @@ module pza_egress_tx
             end
           end else if (out_free) begin
             local_pop = 1'b1;
-            finish = 1'b1;
+            finish_count = 2'd1;
             load = 1'b1;
-            load_data = local_beat;
+            load_data = local_merged;
             load_start = 1'b1;
+            load_start_dw = DW_INDEX_W'(local_offset);
             load_end = 1'b1;
-            load_end_dw = local_end_dw;
+            load_end_dw = DW_INDEX_W'(local_end);
             posted_start = local_class == CLASS_P;
           end
         end else if (xbar_start) begin
@@ -448,7 +505,7 @@ module pza_egress_tx
             alloc = tracked_np && !(xbar_last && xbar_bad_end);
             return_hdr = xbar_hdr_credits;
             if (xbar_last) begin
-              finish = 1'b1;
+              finish_count = 2'd1;
               return_valid = 1'b1;
             end else begin
               state_next = TX_DROP;
@@ -459,7 +516,7 @@ module pza_egress_tx
             return_hdr   = intx_unused;
             return_valid = intx_unused != '0;
             if (intx_send_wires == '0) begin
-              finish = 1'b1;
+              finish_count = 2'd1;
             end else begin
               intx_left_next = intx_send_wires;
               state_next = TX_INTX;
@@ -477,14 +534,14 @@ module pza_egress_tx
             if (!xbar_last) begin
               state_next = TX_BODY;
             end else if (spill) begin
-              finish = 1'b1;
+              finish_count = 2'd1;
               return_valid = xbar_bad_end;
               posted_nullified = xbar_bad_end && xbar_posted;
               state_next = TX_TAIL;
             end else begin
               load_end = 1'b1;
               load_bad = xbar_bad_end;
-              finish = 1'b1;
+              finish_count = 2'd1;
               return_valid = xbar_bad_end;
               posted_nullified = xbar_bad_end && xbar_posted;
             end
@@ -502,7 +559,7 @@ module pza_egress_tx
 
           // Finish the TLP on its last beat
           if (xbar_last) begin
-            finish = 1'b1;
+            finish_count = 2'd1;
             return_valid = xbar_bad_end;
             release_entry = xbar_bad_end && alloc_q;
             posted_nullified = xbar_bad_end && tlp_posted_q;
@@ -522,6 +579,37 @@ module pza_egress_tx
               alloc = tracked_np;
               posted_start = xbar_posted;
               state_next = TX_BODY;
+            end
+            if (join_take && next_one_beat) begin
+              // Resolve the next packet too, closing this one where the next one ends here
+              finish_count = 2'd2;
+              state_next   = TX_TAIL;
+              if (next_close) begin
+                load_close = 1'b1;
+                load_close_bad = xbar_bad_end;
+                load_end_dw = DW_INDEX_W'(next_end - 1'b1);
+                load_bad = 1'b0;
+                load_pme = xbar_pme;
+                state_next = TX_IDLE;
+              end
+            end
+          end else if (local_pack) begin
+            // Start the local TLP behind the end, closing this one where the local one ends here
+            local_pop = 1'b1;
+            finish_count = 2'd2;
+            load_data = local_merged;
+            load_start = 1'b1;
+            load_start_dw = DW_INDEX_W'(local_offset);
+            load_end = 1'b1;
+            load_bad = xbar_bad_end;
+            posted_start = local_class == CLASS_P;
+            state_next = TX_TAIL;
+            if (local_close) begin
+              load_close = 1'b1;
+              load_close_bad = xbar_bad_end;
+              load_end_dw = DW_INDEX_W'(local_end);
+              load_bad = 1'b0;
+              state_next = TX_IDLE;
             end
           end else if (xbar_last && spill) begin
             state_next = TX_TAIL;
@@ -545,7 +633,23 @@ module pza_egress_tx
           load_end_dw = tail_end_dw_q;
           load_bad = tail_bad_q;
           state_next = TX_IDLE;
-          if (pack_next && straddle) begin
+          if (local_pack) begin
+            // Start the local TLP behind the tail, closing the tail where the local one ends here
+            local_pop = 1'b1;
+            finish_count = 2'd1;
+            load_data = local_merged;
+            load_start = 1'b1;
+            load_start_dw = DW_INDEX_W'(local_offset);
+            posted_start = local_class == CLASS_P;
+            state_next = TX_TAIL;
+            if (local_close) begin
+              load_close = 1'b1;
+              load_close_bad = tail_bad_q;
+              load_end_dw = DW_INDEX_W'(local_end);
+              load_bad = 1'b0;
+              state_next = TX_IDLE;
+            end
+          end else if (pack_next && straddle) begin
             // Send the first header DWs with the tail and take the packet with the rest
             load_data = merged;
             load_start = 1'b1;
@@ -563,11 +667,22 @@ module pza_egress_tx
             return_class = xbar_class;
             return_data = xbar_data_credits;
             state_next = TX_BODY;
-            if (xbar_last) begin
-              finish = 1'b1;
+            if (xbar_last && spill) begin
+              finish_count = 2'd1;
               return_valid = xbar_bad_end;
               posted_nullified = xbar_bad_end && xbar_posted;
               state_next = TX_TAIL;
+            end else if (xbar_last) begin
+              // Close the tail, the packed TLP ends in the same beat
+              finish_count = 2'd1;
+              return_valid = xbar_bad_end;
+              posted_nullified = xbar_bad_end && xbar_posted;
+              load_close = 1'b1;
+              load_close_bad = tail_bad_q;
+              load_end_dw = end_dw_here;
+              load_bad = xbar_bad_end;
+              load_pme = xbar_pme;
+              state_next = TX_IDLE;
             end
           end
         end
@@ -589,14 +704,14 @@ module pza_egress_tx
           if (!xbar_last) begin
             state_next = TX_BODY;
           end else if (spill) begin
-            finish = 1'b1;
+            finish_count = 2'd1;
             return_valid = xbar_bad_end;
             posted_nullified = xbar_bad_end && xbar_posted;
             state_next = TX_TAIL;
           end else begin
             load_end = 1'b1;
             load_bad = xbar_bad_end;
-            finish = 1'b1;
+            finish_count = 2'd1;
             return_valid = xbar_bad_end;
             posted_nullified = xbar_bad_end && xbar_posted;
             state_next = TX_IDLE;
@@ -607,7 +722,7 @@ module pza_egress_tx
       TX_DROP: begin
         xbar_ready = 1'b1;
         if (xbar_valid && xbar_last) begin
-          finish = 1'b1;
+          finish_count = 2'd1;
           return_valid = 1'b1;
           release_entry = xbar_bad_end && alloc_q;
           state_next = TX_IDLE;
@@ -618,10 +733,10 @@ module pza_egress_tx
         return_class = CLASS_P;
         return_data  = '0;
         if (discard) begin
-          finish = 1'b1;
+          finish_count = 2'd1;
           return_valid = 1'b1;
-          return_hdr = intx_count;
-          state_next = TX_IDLE;
+          return_hdr   = intx_count;
+          state_next   = TX_IDLE;
         end else if (out_free && posted_room) begin
           load = 1'b1;
           load_data = intx_beat;
@@ -631,8 +746,8 @@ module pza_egress_tx
           posted_start = 1'b1;
           intx_left_next[intx_wire] = 1'b0;
           if (intx_count == 3'd1) begin
-            finish = 1'b1;
-            state_next = TX_IDLE;
+            finish_count = 2'd1;
+            state_next   = TX_IDLE;
           end
         end
       end
@@ -694,6 +809,12 @@ module pza_egress_tx
       shift_q <= join_shift;
       hdr4_q <= next_hdr4;
       payload_q <= xbar_side.payload_dw;
+      tail_end_dw_q <= DW_INDEX_W'(next_end - 7'(beat_dw) - 1'b1);
+      tail_bad_q <= 1'b0;
+    end else if (local_spill) begin
+      carry_q <= local_carry;
+      tail_end_dw_q <= DW_INDEX_W'(local_end - 7'(beat_dw));
+      tail_bad_q <= 1'b0;
     end else if (take) begin
       carry_q <= rotated;
       shift_q <= shift;
@@ -724,6 +845,8 @@ module pza_egress_tx
       out_end_q <= 1'b0;
       out_end_dw_q <= '0;
       out_bad_q <= 1'b0;
+      out_close_q <= 1'b0;
+      out_close_bad_q <= 1'b0;
       out_pme_q <= 1'b0;
     end else if (out_free && load) begin
       out_start_q <= load_start;
@@ -731,6 +854,8 @@ module pza_egress_tx
       out_end_q <= load_end;
       out_end_dw_q <= load_end_dw;
       out_bad_q <= load_bad;
+      out_close_q <= load_close;
+      out_close_bad_q <= load_close_bad;
       out_pme_q <= load_pme;
     end
   end
@@ -748,8 +873,8 @@ module pza_egress_tx
   assign link_end = out_end_q;
   assign link_end_dw = out_end_dw_q;
   assign link_bad_end = out_bad_q;
-  assign link_close = 1'b0;
-  assign link_close_bad = 1'b0;
+  assign link_close = out_close_q;
+  assign link_close_bad = out_close_bad_q;
   assign idle = state_q == TX_IDLE && !out_valid_q;
 
   // Report tracker allocation at the header and release at a bad end
@@ -800,6 +925,9 @@ module pza_egress_tx
   logic [COUNT_BACKLOG_W-1:0] count_backlog_q;
   logic [COUNT_BACKLOG_W-1:0] backlog;
   logic start_after_end;
+  logic [COUNT_OPEN_W-1:0] closing_dws;
+  logic close_good;
+  logic end_good;
 
   assign out_take = out_valid_q && link_ready;
   assign start_after_end = out_end_q && out_start_q && out_start_dw_q > out_end_dw_q;
@@ -807,8 +935,13 @@ module pza_egress_tx
   assign end_dws = 6'(out_end_dw_q) + 1'b1 - ((out_start_q && !start_after_end) ?
       6'(out_start_dw_q) : '0);
   assign ending_dws = ((out_start_q && !start_after_end) ? '0 : open_dws_q) + COUNT_OPEN_W'(end_dws);
-  assign backlog = count_backlog_q + ((out_take && out_end_q && !out_bad_q) ?
-      COUNT_BACKLOG_W'(ending_dws) : '0);
+
+  // Add the TLP closed three DWs before the start
+  assign closing_dws = open_dws_q + COUNT_OPEN_W'(out_start_dw_q) - COUNT_OPEN_W'(2);
+  assign close_good = out_take && out_close_q && !out_close_bad_q;
+  assign end_good = out_take && out_end_q && !out_bad_q;
+  assign backlog = count_backlog_q + (end_good ? COUNT_BACKLOG_W'(ending_dws) : '0) +
+      (close_good ? COUNT_BACKLOG_W'(closing_dws) : '0);
 
   // Note an end in the last two DWs of the beat taken
   always_ff @(posedge clk or negedge rst_n) begin
@@ -840,10 +973,10 @@ module pza_egress_tx
       count_backlog_q <= '0;
       pme_turn_off_sent <= 1'b0;
     end else begin
-      count.tlps <= 4'(out_take && out_end_q && !out_bad_q);
+      count.tlps <= 4'(end_good) + 4'(close_good);
       count.dws <= (backlog > COUNT_BACKLOG_W'(63)) ? 6'd63 : backlog[5:0];
       count_backlog_q <= (backlog > COUNT_BACKLOG_W'(63)) ? backlog - COUNT_BACKLOG_W'(63) : '0;
-      pme_turn_off_sent <= out_take && out_end_q && !out_bad_q && out_pme_q;
+      pme_turn_off_sent <= end_good && out_pme_q;
     end
   end
 

@@ -294,6 +294,7 @@ module pza_egress_bench
   int pme_seen;
   int poisoned_expected;
   int poisoned_seen;
+  int poisoned_beat = -1;
   int count_tlps;
   int count_dws;
   int dws_sent;
@@ -328,6 +329,7 @@ module pza_egress_bench
   int ahead_beats;
   int next_offers;
   int next_joins;
+  int one_beat_joins;
   localparam int JoinRun = 48;
   localparam logic [15:0] JoinRequester = 16'hC000;
   localparam logic [9:0] JoinTag = 10'h0EE;
@@ -1210,6 +1212,7 @@ module pza_egress_bench
 
   always @(posedge clk or negedge rst_n) begin
     bit stalled;
+    bit offer_ahead;
     int pick;
     tb_packet packet;
     tb_expect entry;
@@ -1227,6 +1230,7 @@ module pza_egress_bench
       reordered = 0;
       next_offers = 0;
       next_joins = 0;
+      one_beat_joins = 0;
     end else begin
       xbar_egress_discard_valid <= 1'b0;
       if (xbar_egress_valid && egress_xbar_ready) begin
@@ -1251,6 +1255,10 @@ module pza_egress_bench
           if (xbar_egress_next_valid && egress_xbar_next_ready) begin
             present_beat = 1;
             next_joins++;
+            if (present_beats == 1) begin
+              presenting = null;
+              one_beat_joins++;
+            end
           end
         end
       end
@@ -1304,8 +1312,10 @@ module pza_egress_bench
           draw() % 8 == 0;
       if (stalled) source_stalls++;
       xbar_egress_valid <= presenting != null && !stalled;
-      xbar_egress_next_valid <= presenting != null && !stalled && ahead != null && ahead_beats > 1;
-      if (ahead != null && ahead_beats > 1) begin
+      // Offer a next packet that ends in its first beat only when it ends good
+      offer_ahead = ahead != null && (ahead_beats > 1 || !ahead.bad);
+      xbar_egress_next_valid <= presenting != null && !stalled && offer_ahead;
+      if (offer_ahead) begin
         xbar_egress_next_data <= '0;
         for (int index = 0; index < int'(W); index++) begin
           if (index < ahead.payload_dw) begin
@@ -1324,7 +1334,7 @@ module pza_egress_bench
         xbar_egress_first <= present_beat == 0;
         xbar_egress_last <= present_beat == present_beats - 1;
         xbar_egress_bad_end <= presenting.bad && present_beat == present_beats - 1;
-        xbar_egress_side <= side_of((ahead != null && ahead_beats > 1) ? ahead : presenting);
+        xbar_egress_side <= side_of(offer_ahead ? ahead : presenting);
       end
     end
   end
@@ -1451,6 +1461,9 @@ module pza_egress_bench
   int   straddled_starts;
   int   late_starts;
   int   packed_starts;
+  int   closed_beats;
+  int   late_start_ends;
+  int   local_packed;
 
   // Packing offered in some cycle since the last beat was taken, when the next one was loaded
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1463,13 +1476,10 @@ module pza_egress_bench
     end
   end
 
-  // Next TLP on offer when the output register last loaded. It can join the
-  // tail of the beat loaded then if it starts within the beat, two free DWs
-  // behind the end, and runs past that beat.
+  // Next TLP on offer when the output register last loaded, crossed or local. It can join
+  // the beat loaded then if it starts within the beat, two free DWs behind the end.
   logic next_waiting_q;
   int   next_header_dw_q;
-  int   next_total_dw_q;
-  bit   next_one_beat_q;
   int   tail_checks;
   int   tails_packed;
 
@@ -1477,17 +1487,12 @@ module pza_egress_bench
     if (!rst_n) begin
       next_waiting_q   <= 1'b0;
       next_header_dw_q <= 0;
-      next_total_dw_q  <= 0;
-      next_one_beat_q  <= 1'b0;
     end else if (!egress_link_valid || link_egress_ready) begin
-      // A first beat offered beside a last beat waits as well, and it never ends in one beat.
-      // The join benches also let local TLPs take their turn, which start at DW 0.
+      // A first beat offered beside a last beat waits as well
       next_waiting_q <= (xbar_egress_valid && xbar_egress_first && !xbar_egress_bad_end &&
-                         !egress_xbar_ready || xbar_egress_next_valid && !egress_xbar_next_ready) &&
-          link_egress_pack && !(JOIN && u_dut.u_tx.local_valid);
+                         !egress_xbar_ready || xbar_egress_next_valid && !egress_xbar_next_ready ||
+                         u_dut.u_tx.local_valid) && link_egress_pack;
       next_header_dw_q <= xbar_egress_side.hdr[0][29] ? 4 : 3;
-      next_total_dw_q <= (xbar_egress_side.hdr[0][29] ? 4 : 3) + int'(xbar_egress_side.payload_dw);
-      next_one_beat_q <= xbar_egress_last && !xbar_egress_next_valid;
     end
   end
 
@@ -1501,8 +1506,7 @@ module pza_egress_bench
                  !(egress_link_start && egress_link_start_dw <= egress_link_end_dw)) begin
       tail_checks++;
       start_at = int'(egress_link_end_dw) + 3;
-      if (next_waiting_q && !egress_link_start && start_at < int'(W) &&
-          (!next_one_beat_q || start_at + next_total_dw_q > int'(W))) begin
+      if (next_waiting_q && !egress_link_start && start_at < int'(W)) begin
         fail($sformatf(
              "TLP ends at DW %0d and the next one, waiting with a %0d-DW header, starts in a later beat",
              egress_link_end_dw,
@@ -1531,6 +1535,9 @@ module pza_egress_bench
       link_egress_pack  <= 1'b0;
       receiving = null;
       late_start_dw = 0;
+      closed_beats = 0;
+      late_start_ends = 0;
+      local_packed = 0;
       straddled_starts = 0;
       late_starts = 0;
       received = 0;
@@ -1556,8 +1563,23 @@ module pza_egress_bench
       end
       if (egress_link_valid && link_egress_ready) begin
         int piece_end;
+        if (egress_link_close_bad && !egress_link_close) fail("bad close without a close");
+        if (egress_link_close && !(receiving != null && egress_link_start && egress_link_end &&
+                                   egress_link_end_dw >= egress_link_start_dw)) begin
+          fail("close outside a beat that ends a TLP, starts one and ends it");
+        end
+
         // The TLP in flight ends first, a packed TLP starts two free DWs after it
-        if (receiving != null) begin
+        if (receiving != null && egress_link_close) begin
+          piece_end = int'(egress_link_start_dw) - 3;
+          for (int index = 0; index <= piece_end; index++) begin
+            receiving.dws.push_back(egress_link_data[index*32+:32]);
+          end
+          finish_tlp(egress_link_close_bad);
+          packed_starts++;
+          closed_beats++;
+          if (!pack_offered_q) fail("TLP packed while the link layer did not offer it");
+        end else if (receiving != null) begin
           if (egress_link_start && !(egress_link_end && egress_link_start_dw > egress_link_end_dw)) begin
             fail("TLP start inside a TLP");
           end
@@ -1566,7 +1588,7 @@ module pza_egress_bench
             receiving.dws.push_back(egress_link_data[index*32+:32]);
           end
           if (egress_link_end) begin
-            finish_tlp();
+            finish_tlp(egress_link_bad_end);
             if (egress_link_start) begin
               packed_starts++;
               if (int'(egress_link_start_dw) != int'(egress_link_end_dw) + 3) begin
@@ -1589,8 +1611,13 @@ module pza_egress_bench
           receiving_packed = egress_link_start_dw != '0;
           piece_end = (egress_link_end && egress_link_end_dw >= egress_link_start_dw) ?
               int'(egress_link_end_dw) : int'(W) - 1;
-          if (egress_link_start_dw != '0 && piece_end != int'(W) - 1) begin
-            fail("packed TLP ends in the beat where it starts");
+          if (egress_link_start_dw != '0 && piece_end != int'(W) - 1 && !egress_link_close &&
+              int'(egress_link_start_dw) != late_start_dw) begin
+            fail("packed TLP ends in the beat where it starts without a close");
+          end
+          if (egress_link_start_dw != '0 && int'(egress_link_start_dw) < 3 &&
+              piece_end != int'(W) - 1) begin
+            late_start_ends++;
           end
           if (int'(egress_link_start_dw) + (egress_link_data[int'(egress_link_start_dw)*32+29] ?
               4 : 3) > int'(W)) begin
@@ -1603,7 +1630,9 @@ module pza_egress_bench
           for (int index = int'(egress_link_start_dw); index <= piece_end; index++) begin
             receiving.dws.push_back(egress_link_data[index*32+:32]);
           end
-          if (egress_link_end && egress_link_end_dw >= egress_link_start_dw) finish_tlp();
+          if (egress_link_end && egress_link_end_dw >= egress_link_start_dw) begin
+            finish_tlp(egress_link_bad_end);
+          end
         end
 
         // A TLP may start at DW 1 or 2 of the next beat behind an end in the last two DWs,
@@ -1616,9 +1645,9 @@ module pza_egress_bench
   end
 
   // Rebuilt TLP ends: compare with the expected one
-  task automatic finish_tlp();
+  task automatic finish_tlp(logic bad);
     tb_expect head;
-    receiving.bad = egress_link_bad_end;
+    receiving.bad = bad;
     if (JOIN && receiving.dws.size() > 1 && receiving.dws[1][15:8] == JoinTag[7:0] &&
         receiving.dws[1][31:16] >= JoinRequester &&
         receiving.dws[1][31:16] < JoinRequester + 16'(JoinRun)) begin
@@ -1629,6 +1658,7 @@ module pza_egress_bench
       root_message(receiving);
     end else if (take_local(receiving)) begin
       if (receiving.bad) fail("local TLP ended bad");
+      if (receiving_packed) local_packed++;
     end else if (expected.size() == 0) begin
       fail("TLP with none expected");
     end else begin
@@ -1656,12 +1686,14 @@ module pza_egress_bench
         ) && receiving.dws[0][28:24] == 5'b10011 && receiving.dws[1][7:0] == MSG_PME_TURN_OFF) begin
       pme_expected++;
     end
+    // Both ends of a beat share one report
     if (!receiving.bad && !in_reset(
             cycle + 1
         ) && receiving.dws[0][14] && header_class_of(
             receiving.dws[0]
-        ) != CLASS_CPL) begin
+        ) != CLASS_CPL && poisoned_beat != cycle) begin
       poisoned_expected++;
+      poisoned_beat = cycle;
     end
     if (!receiving.bad) begin
       // The partner never receives more than it advertised in this session
@@ -1865,6 +1897,10 @@ module pza_egress_bench
       if (egress_link_valid && link_egress_ready && !in_reset(cycle + 1)) begin
         bit whole;
         whole = egress_link_start && egress_link_end && egress_link_start_dw <= egress_link_end_dw;
+        if (egress_link_close && !egress_link_close_bad) begin
+          dws_sent += open_dws + int'(egress_link_start_dw) - 2;
+          tlps_sent++;
+        end
         if (egress_link_end && !egress_link_bad_end) begin
           dws_sent += whole ? int'(egress_link_end_dw) - int'(egress_link_start_dw) + 1 :
               open_dws + int'(egress_link_end_dw) + 1;
@@ -1951,6 +1987,18 @@ module pza_egress_bench
         end
       end
       if (late_starts == 0) fail("no TLP started at DW 1 or 2 behind an end in the last two DWs");
+      $display(
+          "[egress slot %0d] %0d TLPs started at DW 1 or 2 and ended there, %0d beats closed a TLP, %0d local TLPs packed",
+          SLOT, late_start_ends, closed_beats, local_packed);
+      if (late_start_ends == 0) fail("no TLP started at DW 1 or 2 and ended in the same beat");
+      if (closed_beats == 0) fail("no beat closed one TLP and ended the next");
+      // Local TLPs wait for the join run, so they meet back-to-back traffic only there. At x4
+      // the random packets seldom leave a last beat room for a next packet.
+      if (JOIN) begin
+        $display("[egress slot %0d] %0d next packets of one beat joined", SLOT, one_beat_joins);
+        if (local_packed == 0) fail("no local TLP was packed behind an end");
+        if (W >= 16 && one_beat_joins == 0) fail("no next packet of one beat was joined");
+      end
     end
     repeat (100) @(posedge clk);
     if (count_tlps != tlps_sent) begin
