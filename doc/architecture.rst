@@ -723,17 +723,33 @@ outside DL_Active and the stop must not wait for the link to return. A dropped
 beat is not counted in ``TLP_OUT``.
 
 The egress builds each beat from the DWs carried past the last crossbar beat
-and the payload of the next one, rotated behind the header. A waiting TLP is
-packed into the beat where the one before it ends, with its header running on
-into the next beat where it does not fit, or starts at DW 1 or 2 of the beat
-after an end in the last two DWs. The ending beat is the tail beat, or the beat
-built from the last crossbar beat when the crossbar offers the next packet's
-first beat beside it. The egress then rotates that first beat behind the new
-header with a second rotator, and it does not join a tracked request behind a
-bad end that frees a tracker entry. That window is read from the output register and
-the link layer's registered packing offer, so the payload rotation depends only
-on flops and the crossbar output. The DWs of a TLP are added to ``DW_OUT`` at
-its good end and paid out at most 63 a cycle.
+and the payload of the next one, rotated behind the header. A waiting TLP,
+crossed or local, is packed three DWs behind the end of the one before it,
+with its header running on into the next beat where it does not fit, or starts
+at DW 1 or 2 of the beat after an end in the last two DWs. The ending beat is
+the tail beat, or the beat built from the last crossbar beat. In that beat a
+crossed TLP comes from the first beat that the crossbar offers beside the last
+one, which the egress rotates behind the new header with a second rotator, and
+a local TLP is placed by a third, five DWs wide. A packed TLP that ends in the
+same beat is sent with the close marker for the first end, and a local TLP
+that runs on is carried to a tail beat of its own. Local and crossed TLPs still
+take turns when both wait. The egress does not join a tracked request behind a
+bad end that frees a tracker entry, and it takes a next packet only beside a
+last beat that is not a first beat, because a beat holds one start.
+
+The start at DW 1 or 2 is read from the output register and the link layer's
+registered packing offer, so the payload rotation depends only on flops and
+the crossbar output. The window stays shut behind a beat that started at DW 0
+right after such an end, because the link layer holds that beat a cycle in its
+skid register and samples its packing offer then. The local placement and the
+close marker add a 5:1 multiplexer per DW and one compare of the end offset
+against the beat width to the path from the state and end registers into the
+output register. The two crossbar rotators are unchanged.
+
+Where two TLPs resolve in one cycle (a joined next packet of one beat, or a
+local TLP behind a crossed end), the booked count falls by two, both ends are
+counted, and one poisoned-request report covers both. The DWs of a TLP are
+added to ``DW_OUT`` at its good end and paid out at most 63 a cycle.
 
 The egress also reports each poisoned request it sends on its link with a good
 end, so that the configuration unit can set Master Data Parity Error.
