@@ -38,6 +38,9 @@ module pza_egress_bench
 
   localparam int unsigned W = lane_dw();
 
+  // The crossbar output offers a next beat only where its next-beat width covers the beat
+  localparam bit OFFERS_NEXT = NEXT_W >= W;
+
   // One TLP as the test sees it
   class tb_packet;
     bit local_tlp;
@@ -1285,7 +1288,7 @@ module pza_egress_bench
       end
 
       // Read ahead beside a last beat that is not the first
-      if (JOIN && presenting != null && ahead == null && present_beat != 0 &&
+      if (JOIN && OFFERS_NEXT && presenting != null && ahead == null && present_beat != 0 &&
           present_beat == present_beats - 1 && !reset_starts(
               cycle + 1
           ) && !(DOWN && (down_at(
@@ -1317,7 +1320,7 @@ module pza_egress_bench
       xbar_egress_next_valid <= presenting != null && !stalled && offer_ahead;
       if (offer_ahead) begin
         xbar_egress_next_data <= '0;
-        for (int index = 0; index < int'(W); index++) begin
+        for (int index = 0; index < int'(W) && index < int'(NEXT_W); index++) begin
           if (index < ahead.payload_dw) begin
             xbar_egress_next_data[index*32+:32] <= ahead.payload[index];
           end
@@ -1972,7 +1975,7 @@ module pza_egress_bench
       $display("[egress slot %0d] %0d next packets offered beside a last beat, %0d joined", SLOT,
                next_offers, next_joins);
       if (tails_packed == 0) fail("no TLP was packed into the beat where another ends");
-      if (JOIN) begin
+      if (JOIN && OFFERS_NEXT) begin
         $display("[egress slot %0d] %0d of %0d writes of the join run started behind an end", SLOT,
                  join_run_packed, join_run_seen);
         if (next_joins == 0) fail("no next packet was joined to the last beat of another");
@@ -1992,12 +1995,15 @@ module pza_egress_bench
           SLOT, late_start_ends, closed_beats, local_packed);
       if (late_start_ends == 0) fail("no TLP started at DW 1 or 2 and ended in the same beat");
       if (closed_beats == 0) fail("no beat closed one TLP and ended the next");
-      // Local TLPs wait for the join run, so they meet back-to-back traffic only there. At x4
-      // the random packets seldom leave a last beat room for a next packet.
+      // Local TLPs wait for the join run, so they meet back-to-back traffic only there, and only
+      // where next beats are offered does the run leave them ends with room. At x4 the random
+      // packets seldom leave a last beat room for a next packet.
       if (JOIN) begin
         $display("[egress slot %0d] %0d next packets of one beat joined", SLOT, one_beat_joins);
-        if (local_packed == 0) fail("no local TLP was packed behind an end");
-        if (W >= 16 && one_beat_joins == 0) fail("no next packet of one beat was joined");
+        if (OFFERS_NEXT && local_packed == 0) fail("no local TLP was packed behind an end");
+        if (OFFERS_NEXT && W >= 16 && one_beat_joins == 0) begin
+          fail("no next packet of one beat was joined");
+        end
       end
     end
     repeat (100) @(posedge clk);

@@ -6,7 +6,7 @@ module pza_egress_tb
     parameter int NETLIST_SLOT = -1
 );
 
-  localparam int Benches = 14;
+  localparam int Benches = 15;
   localparam int WatchdogCycles = 200000;
 
   // On a gate-level netlist, which has no SLOT parameter, run only the benches
@@ -254,6 +254,26 @@ module pza_egress_tb
     assign bench_errors[13] = 0;
   end
 
+  if (runs_on_netlist(1)) begin : g_down_x16_join
+    assign bench_runs[14] = 1'b1;
+    pza_egress_bench #(
+        .SLOT(1),
+        .MODE(LANE_MODE_X16),
+        .SEED(15),
+        .BACK_TO_BACK(1'b1),
+        .JOIN(1'b1)
+    ) u_down_x16_join (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .done       (bench_done[14]),
+        .error_count(bench_errors[14])
+    );
+  end else begin : g_down_x16_join_skipped
+    assign bench_runs[14]   = 1'b0;
+    assign bench_done[14]   = 1'b1;
+    assign bench_errors[14] = 0;
+  end
+
   if (runs_on_netlist(1)) begin : g_down_x16_fill
     assign bench_runs[10] = 1'b1;
     pza_egress_bench #(
@@ -296,7 +316,7 @@ module pza_egress_tb
   // Reset, run every slot, report
   initial begin
     $display(
-        "pza_egress_tb: upstream x16, downstream x16, x8, x4 and x4 in a wide slot, port-down, packed, joined, tracker fill, INTx cases");
+        "pza_egress_tb: upstream x16, downstream x16, x8, x4 and x4 in a wide slot, port-down, packed, joined at x16, x8 and x4, tracker fill, INTx cases");
     repeat (4) @(posedge clk);
     if (NETLIST_SLOT >= 0) begin
       $display("pza_egress_tb: netlist of slot %0d, running benches %b", NETLIST_SLOT, bench_runs);
