@@ -498,13 +498,48 @@ converter takes it.
 At x8 and x4 the converter moves the last beat of a row into a hold register
 once it is the only beat left, and reads the next row meanwhile. A packet's
 last beat is then offered from the hold register, and the first beat of the
-next packet is offered beside it (``xbar_egress_next_valid`` and
-``xbar_egress_next_data``, 512 bits). The egress takes the two together by
-raising ``egress_xbar_next_ready`` with ``egress_xbar_ready``, so the short
-last beat and the next packet's first beat cost one cycle. The next beat is
-offered only when its packet runs past it, and a first row of one beat is
-never held, because its sideband is read from the RAM output. At x16 a row is
-one beat, and the output moves one row a cycle.
+next packet is offered beside it. The egress takes the two together by raising
+``egress_xbar_next_ready`` with ``egress_xbar_ready``, so the short last beat
+and the next packet's first beat cost one cycle. The first beat is offered
+whether its packet runs past it or ends in it. The egress finds that end from
+the payload length, so a first beat that ends its packet bad is never offered
+beside a last beat and comes as an ordinary beat instead. A packet of one beat
+is held like any other last beat, and its sideband is kept in a register beside
+the hold register, because the RAM output moves on to the next row. Two packets
+of one beat can therefore be taken in one cycle. At x16 a row is one beat, and
+the output moves one row a cycle.
+
+.. list-table:: Beat ports of ``pza_xbar``, one set per egress
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``xbar_egress_valid``, ``xbar_egress_data``
+     - output
+     - A beat in the low DWs of the bus, taken when ``egress_xbar_ready`` is
+       high.
+   * - ``xbar_egress_first``, ``xbar_egress_last``, ``xbar_egress_bad_end``
+     - output
+     - Markers of the beat. A bad end is given only with the last beat.
+   * - ``xbar_egress_side``
+     - output
+     - Sideband of the beat's packet while ``xbar_egress_first`` is high. With
+       any other beat it equals ``xbar_egress_next_side``.
+   * - ``xbar_egress_next_valid``
+     - output
+     - The first beat of the next packet is offered beside a beat with
+       ``xbar_egress_last``.
+   * - ``xbar_egress_next_data``, ``xbar_egress_next_side``
+     - output
+     - The offered first beat in the low DWs (512 bits) and its packet's
+       sideband. The beat ends its packet, with a good end, exactly when the
+       payload fits in one beat of the egress.
+   * - ``egress_xbar_next_ready``
+     - input
+     - Takes the offered first beat. It counts only in a cycle in which
+       ``egress_xbar_ready`` is high.
 
 Takes and the crossing order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

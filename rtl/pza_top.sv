@@ -117,6 +117,7 @@ module pza_top
   port_mask_t egress_xbar_ready;
   port_mask_t xbar_egress_next_valid;
   logic [NUM_PORTS-1:0][NEXT_BITS-1:0] xbar_egress_next_data;
+  xbar_side_t [NUM_PORTS-1:0] xbar_egress_next_side;
   port_mask_t egress_xbar_next_ready;
   logic [NUM_PORTS-1:0][4:0] xbar_sched_rows_free;
   xbar_take_t [NUM_PORTS-1:0] ingress_xbar_take;
@@ -388,6 +389,7 @@ module pza_top
         .egress_xbar_ready(egress_xbar_ready[slot]),
         .xbar_egress_next_valid(xbar_egress_next_valid[slot]),
         .xbar_egress_next_data(xbar_egress_next_data[slot]),
+        .xbar_egress_next_side(xbar_egress_next_side[slot]),
         .egress_xbar_next_ready(egress_xbar_next_ready[slot]),
         .xbar_egress_discard_valid(xbar_egress_discard_valid[slot]),
         .xbar_egress_discard_class(xbar_egress_discard_class[slot]),
@@ -506,6 +508,7 @@ module pza_top
       .egress_xbar_ready(egress_xbar_ready),
       .xbar_egress_next_valid(xbar_egress_next_valid),
       .xbar_egress_next_data(xbar_egress_next_data),
+      .xbar_egress_next_side(xbar_egress_next_side),
       .egress_xbar_next_ready(egress_xbar_next_ready)
   );
 

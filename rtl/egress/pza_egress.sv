@@ -24,6 +24,7 @@ module pza_egress
     output logic egress_xbar_ready,
     input logic xbar_egress_next_valid,
     input logic [JOIN_BITS-1:0] xbar_egress_next_data,
+    input xbar_side_t xbar_egress_next_side,
     output logic egress_xbar_next_ready,
 
     // Takes the crossbar output discarded while this port was down
@@ -267,6 +268,7 @@ module pza_egress
       .xbar_ready           (egress_xbar_ready),
       .xbar_next_valid      (xbar_egress_next_valid),
       .xbar_next_data       (xbar_egress_next_data),
+      .xbar_next_side       (xbar_egress_next_side),
       .xbar_next_ready      (egress_xbar_next_ready),
       .local_valid          (local_valid),
       .local_tlp            (local_tlp),

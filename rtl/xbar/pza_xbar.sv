@@ -44,6 +44,7 @@ module pza_xbar
     input port_mask_t egress_xbar_ready,
     output port_mask_t xbar_egress_next_valid,
     output logic [NUM_PORTS-1:0][NEXT_BITS-1:0] xbar_egress_next_data,
+    output xbar_side_t [NUM_PORTS-1:0] xbar_egress_next_side,
     input port_mask_t egress_xbar_next_ready
 );
 
@@ -211,6 +212,7 @@ module pza_xbar
         .egress_ready     (egress_xbar_ready[egress]),
         .egress_next_valid(xbar_egress_next_valid[egress]),
         .egress_next_data (xbar_egress_next_data[egress]),
+        .egress_next_side (xbar_egress_next_side[egress]),
         .egress_next_ready(egress_xbar_next_ready[egress])
     );
   end

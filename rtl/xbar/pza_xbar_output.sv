@@ -52,6 +52,7 @@ module pza_xbar_output
     // First beat of the next packet, offered beside the last beat of the one before
     output logic egress_next_valid,
     output logic [NEXT_BITS-1:0] egress_next_data,
+    output xbar_side_t egress_next_side,
     input logic egress_next_ready
 );
 
@@ -92,6 +93,7 @@ module pza_xbar_output
   // Sized to the whole index range, so a row index never reads outside it
   logic [2**RowW-1:0] row_last_q;
   logic [2**RowW-1:0] row_first_q;
+  logic [2**RowW-1:0] row_bad_q;
   logic [2**RowW-1:0][2:0] row_beats_q;
   logic [RowW:0] staged_q;
   logic [ROWS_FREE_W-1:0] rows_free_q;
@@ -99,6 +101,7 @@ module pza_xbar_output
   logic [ROWS-1:0] read_onehot_q;
   logic read_row_last;
   logic read_row_first;
+  logic read_row_bad;
   logic [2:0] read_row_beats;
   logic read_in_packet_q;
   logic read_allowed;
@@ -106,6 +109,9 @@ module pza_xbar_output
   logic convert_valid_q;
   logic head_first_q;
   logic head_last_q;
+  logic head_bad_q;
+  logic head_single;
+  logic next_ends;
   xbar_row_t row_head;
   logic [1:0] beat_index_q;
   logic [2:0] beats_q;
@@ -114,8 +120,10 @@ module pza_xbar_output
   logic hold_enable;
   logic hold_valid_q;
   logic [HOLD_BITS-1:0] hold_data_q;
+  logic hold_first_q;
   logic hold_last_q;
   logic hold_bad_q;
+  xbar_side_t hold_side_q;
   logic [HOLD_BITS-1:0] capture_data;
   logic [1:0] last_index;
   logic next_taken;
@@ -265,10 +273,12 @@ module pza_xbar_output
     if (!rst_n) begin
       row_last_q  <= '0;
       row_first_q <= '0;
+      row_bad_q   <= '0;
       row_beats_q <= '0;
     end else if (write_valid_q) begin
       row_last_q[write_row_q]  <= write_data.last;
       row_first_q[write_row_q] <= write_data.first;
+      row_bad_q[write_row_q]   <= write_data.bad_end;
       row_beats_q[write_row_q] <= write_beats;
     end
   end
@@ -316,10 +326,12 @@ module pza_xbar_output
   always_comb begin
     read_row_last  = 1'b0;
     read_row_first = 1'b0;
+    read_row_bad   = 1'b0;
     read_row_beats = '0;
     for (int row = 0; row < ROWS; row++) begin
       read_row_last  = read_row_last | (read_onehot_q[row] & row_last_q[row]);
       read_row_first = read_row_first | (read_onehot_q[row] & row_first_q[row]);
+      read_row_bad   = read_row_bad | (read_onehot_q[row] & row_bad_q[row]);
       read_row_beats = read_row_beats | ({3{read_onehot_q[row]}} & row_beats_q[row]);
     end
   end
@@ -335,14 +347,21 @@ module pza_xbar_output
 
   // The RAM holds its read data between reads, so its output is the converter's row. At x8
   // and x4 the last beat of a row moves to the hold register once it is the only beat left,
-  // and the next row is read meanwhile. A short last beat of a packet then meets the first beat
-  // of the next packet, which is offered beside it so that the egress can pack both into one
-  // link beat. A single-beat first row is never held, because its sideband stays in the RAM.
+  // and the next row is read meanwhile. A last beat in the hold register then meets the first
+  // beat of the next packet, which is offered beside it so that the egress can pack both into
+  // one link beat. A held first beat keeps its sideband in the hold register, because the RAM
+  // output moves on to the next row.
   assign hold_enable = egress_beat_dw <= 6'd16;
   assign egress_valid = hold_valid_q || convert_valid_q;
   assign beat_taken = egress_valid && egress_ready;
+
+  // Offer the next packet's first beat beside a held last beat. A first beat that also ends
+  // its packet is offered only with a good end, because the egress finds that end from the
+  // payload length alone.
+  assign head_single = beats_q == 3'd1;
+  assign next_ends = head_last_q && head_single;
   assign egress_next_valid = hold_valid_q && hold_last_q && convert_valid_q && head_first_q &&
-      !(head_last_q && beats_q == 3'd1);
+      !(next_ends && head_bad_q);
   assign next_taken = egress_next_valid && egress_next_ready && egress_ready;
 
   // Count the beats of the RAM row still to go after this cycle
@@ -352,7 +371,7 @@ module pza_xbar_output
   assign hold_free = !hold_valid_q || egress_ready;
   assign row_done = convert_valid_q && beats_left == '0;
   assign capture = hold_enable && convert_valid_q && beats_left == 3'd1 && hold_free &&
-      read_allowed && !(beats_q == 3'd1 && head_first_q);
+      read_allowed;
   assign read_enable = read_allowed && (!convert_valid_q || row_done || capture);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -370,12 +389,14 @@ module pza_xbar_output
       read_in_packet_q <= 1'b0;
       head_first_q <= 1'b0;
       head_last_q <= 1'b0;
+      head_bad_q <= 1'b0;
     end else if (read_enable) begin
       read_row_q <= next_row(read_row_q);
       read_onehot_q <= {read_onehot_q[ROWS-2:0], read_onehot_q[ROWS-1]};
       read_in_packet_q <= !read_row_last;
       head_first_q <= read_row_first;
       head_last_q <= read_row_last;
+      head_bad_q <= read_row_bad;
     end
   end
 
@@ -426,13 +447,15 @@ module pza_xbar_output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_q <= 1'b0;
+      hold_first_q <= 1'b0;
       hold_last_q  <= 1'b0;
       hold_bad_q   <= 1'b0;
     end else if (capture || beat_taken) begin
       hold_valid_q <= capture;
       if (capture) begin
-        hold_last_q <= row_head.last;
-        hold_bad_q  <= row_head.bad_end;
+        hold_first_q <= head_first_q && head_single;
+        hold_last_q  <= head_last_q;
+        hold_bad_q   <= head_bad_q;
       end
     end
   end
@@ -440,6 +463,12 @@ module pza_xbar_output
   always_ff @(posedge clk) begin
     if (capture) begin
       hold_data_q <= capture_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture && head_first_q && head_single) begin
+      hold_side_q <= row_head.side;
     end
   end
 
@@ -457,11 +486,16 @@ module pza_xbar_output
     end
   end
 
-  assign egress_first = !hold_valid_q && convert_valid_q && row_head.first && beat_index_q == '0;
+  assign egress_first = hold_valid_q ? hold_first_q :
+      (convert_valid_q && row_head.first && beat_index_q == '0);
   assign egress_last = hold_valid_q ? hold_last_q : (convert_valid_q && row_head.last && last_beat);
   assign egress_bad_end = hold_valid_q ? hold_bad_q :
       (convert_valid_q && row_head.bad_end && last_beat);
-  assign egress_side = row_head.side;
+
+  // Give the sideband of a held first beat from its register, and otherwise that of the row
+  // at the RAM output, which belongs to the next packet whenever one is offered
+  assign egress_side = (hold_valid_q && hold_first_q) ? hold_side_q : row_head.side;
+  assign egress_next_side = row_head.side;
 
   always_comb begin
     egress_next_data = '0;

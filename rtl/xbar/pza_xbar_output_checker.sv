@@ -10,6 +10,7 @@ module pza_xbar_output_checker
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [5:0] egress_beat_dw,
     input logic book_valid,
     input book_rows_t book_rows,
     input logic [ROWS_FREE_W-1:0] rows_free_q,
@@ -28,14 +29,21 @@ module pza_xbar_output_checker
     input logic egress_ready,
     input logic egress_first,
     input logic egress_last,
+    input logic egress_bad_end,
     input logic [MAX_BITS-1:0] egress_data,
+    input xbar_side_t egress_side,
     input logic egress_next_valid,
     input logic egress_next_ready,
-    input logic [NEXT_BITS-1:0] egress_next_data
+    input logic [NEXT_BITS-1:0] egress_next_data,
+    input xbar_side_t egress_next_side
 );
 
   logic [ROWS-1:0] occupied_q;
   logic in_packet_q;
+  logic [10:0] open_left_q;
+  logic [10:0] beat_left;
+  logic next_taken;
+  logic next_runs_on;
 
   // Book only what fits
   a_book_fits :
@@ -134,28 +142,59 @@ module pza_xbar_output_checker
       egress_last
   ));
 
+  // Follow the open packet's payload at the egress port
+  assign beat_left = egress_first ? egress_side.payload_dw : open_left_q;
+  assign next_taken = egress_next_valid && egress_next_ready && egress_ready;
+  assign next_runs_on = egress_next_side.payload_dw > 11'(egress_beat_dw);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_packet_q <= 1'b0;
+      open_left_q <= '0;
     end else if (egress_valid && egress_ready) begin
-      in_packet_q <= !egress_last || egress_next_ready && egress_next_valid;
+      in_packet_q <= !egress_last || (next_taken && next_runs_on);
+      open_left_q <= next_taken ? egress_next_side.payload_dw - 11'(egress_beat_dw) :
+          beat_left - 11'(egress_beat_dw);
     end
   end
+
+  a_first_framed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_valid |-> egress_first == !in_packet_q);
+
+  // End a good packet exactly where its payload ends
+  a_last_at_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_valid && !egress_bad_end |-> egress_last == (beat_left <= 11'(egress_beat_dw)));
 
   // Offer a next packet's first beat only beside a last beat, and hold it with that beat
   a_next_beside_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      egress_next_valid |-> egress_valid && egress_last && !egress_first);
+      egress_next_valid |-> egress_valid && egress_last);
 
   a_next_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       egress_next_valid && !egress_ready |=> egress_next_valid && $stable(
       egress_next_data
+  ) && $stable(
+      egress_next_side
   ));
 
-  a_first_framed :
+  // A first beat left behind comes next as the offered beat, and a first beat that was
+  // offered beside never ends its packet bad
+  a_next_left :
   assert property (@(posedge clk) disable iff (!rst_n)
-      egress_valid |-> egress_first == !in_packet_q);
+      egress_next_valid && egress_ready && !egress_next_ready |=>
+      egress_valid && egress_first && !(egress_last && egress_bad_end) &&
+      egress_data[NEXT_BITS-1:0] == $past(
+      egress_next_data
+  ) && egress_side == $past(
+      egress_next_side
+  ));
+
+  // Follow a first beat taken beside a last beat with the next beat of its packet at once
+  a_join_runs_on :
+  assert property (@(posedge clk) disable iff (!rst_n) next_taken && next_runs_on |=> egress_valid);
 
 endmodule
 
@@ -165,6 +204,7 @@ bind pza_xbar_output pza_xbar_output_checker #(
 ) u_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .egress_beat_dw   (egress_beat_dw),
     .book_valid       (book_valid),
     .book_rows        (book_rows),
     .rows_free_q      (rows_free_q),
@@ -183,8 +223,11 @@ bind pza_xbar_output pza_xbar_output_checker #(
     .egress_ready     (egress_ready),
     .egress_first     (egress_first),
     .egress_last      (egress_last),
+    .egress_bad_end   (egress_bad_end),
     .egress_data      (egress_data),
+    .egress_side      (egress_side),
     .egress_next_valid(egress_next_valid),
     .egress_next_ready(egress_next_ready),
-    .egress_next_data (egress_next_data)
+    .egress_next_data (egress_next_data),
+    .egress_next_side (egress_next_side)
 );

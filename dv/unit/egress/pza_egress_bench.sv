@@ -152,6 +152,7 @@ module pza_egress_bench
       .egress_xbar_ready           (egress_xbar_ready),
       .xbar_egress_next_valid      (xbar_egress_next_valid),
       .xbar_egress_next_data       (xbar_egress_next_data),
+      .xbar_egress_next_side       (xbar_egress_side),
       .egress_xbar_next_ready      (egress_xbar_next_ready),
       .xbar_egress_discard_valid   (xbar_egress_discard_valid),
       .xbar_egress_discard_class   (xbar_egress_discard_class),

@@ -21,7 +21,8 @@ module pza_xbar_bench
   localparam int CrossPhase = 3;
   localparam int DownPhase = 4;
   localparam int DeepPhase = 5;
-  localparam int RandomPhase = 6;
+  localparam int JoinPhase = 6;
+  localparam int RandomPhase = 7;
   localparam int NotYet = 32'h4000_0000;
   localparam int DownPort = 2;
   localparam int FairBound = NUM_PORTS - 1;
@@ -135,6 +136,7 @@ module pza_xbar_bench
   port_mask_t egress_xbar_ready;
   port_mask_t xbar_egress_next_valid;
   logic [NUM_PORTS-1:0][NEXT_BITS-1:0] xbar_egress_next_data;
+  xbar_side_t [NUM_PORTS-1:0] xbar_egress_next_side;
   port_mask_t egress_xbar_next_ready;
   port_mask_t xbar_ingress_ready;
 
@@ -169,6 +171,7 @@ module pza_xbar_bench
       .egress_xbar_ready          (egress_xbar_ready),
       .xbar_egress_next_valid     (xbar_egress_next_valid),
       .xbar_egress_next_data      (xbar_egress_next_data),
+      .xbar_egress_next_side      (xbar_egress_next_side),
       .egress_xbar_next_ready     (egress_xbar_next_ready)
   );
 
@@ -207,6 +210,7 @@ module pza_xbar_bench
   int stream_ready;
   int next_offered;
   int next_taken;
+  int next_forms[4];
   int stream_busy;
   int stream_seen;
   int deep_source;
@@ -348,6 +352,29 @@ module pza_xbar_bench
       packet.deep = 1'b1;
       packet.hold = 255;
       pending.push_back(packet);
+    end
+
+    // Packets of one beat and longer ones in every order toward port 1, so that each kind of
+    // first beat meets each kind of last beat. The phase is booked whole before its takes, so
+    // it stays within the bookings of one ingress.
+    begin
+      int width;
+      int sizes [$];
+      width = width_of(1);
+      sizes = '{
+          width + 1,
+          2 * width + 3,
+          width / 2,
+          3 * width,
+          0,
+          1,
+          width,
+          70,
+          width - 1,
+          5,
+          width + 1
+      };
+      foreach (sizes[index]) pending.push_back(make_packet(0, 1, sizes[index], JoinPhase));
     end
 
     for (int index = 0; index < PACKETS; index++) begin
@@ -803,6 +830,7 @@ module pza_xbar_bench
     logic beat_first;
     logic beat_last;
     logic beat_bad;
+    xbar_side_t beat_side;
     if (!rst_n) begin
       egress_xbar_ready <= '0;
       egress_xbar_next_ready <= '0;
@@ -815,6 +843,7 @@ module pza_xbar_bench
       stream_seen = 0;
       next_offered = 0;
       next_taken = 0;
+      foreach (next_forms[form]) next_forms[form] = 0;
     end else begin
       if (in_reset(cycle)) begin
         if (xbar_egress_valid != '0) fail("output valid during reset");
@@ -843,14 +872,27 @@ module pza_xbar_bench
           if (beat_count == 2) next_taken++;
         end
         for (int part = 0; part < beat_count; part++) begin
-          beat_data = (part == 0) ? xbar_egress_data[port] : MAX_BITS'(xbar_egress_next_data[port]);
-          beat_first = (part == 0) ? xbar_egress_first[port] : 1'b1;
-          beat_last = (part == 0) ? xbar_egress_last[port] : 1'b0;
-          beat_bad = (part == 0) ? xbar_egress_bad_end[port] : 1'b0;
           if (arriving[port].size() == 0) begin
             fail($sformatf("beat at output %0d with nothing accepted", port));
+            break;
+          end
+          packet = arriving[port][0];
+          beat_data = (part == 0) ? xbar_egress_data[port] : MAX_BITS'(xbar_egress_next_data[port]);
+          beat_first = (part == 0) ? xbar_egress_first[port] : 1'b1;
+          beat_side = (part == 0) ? xbar_egress_side[port] : xbar_egress_next_side[port];
+          if (part == 0) begin
+            beat_last = xbar_egress_last[port];
+            beat_bad  = xbar_egress_bad_end[port];
           end else begin
-            packet = arriving[port][0];
+            // A first beat taken beside ends its packet exactly when the payload fits the beat
+            beat_last = packet.payload_dw <= width_of(port);
+            beat_bad  = beat_last && packet.bad;
+            if (beat_bad) begin
+              fail($sformatf("output %0d offered a one-beat packet ending bad beside", port));
+            end
+            next_forms[{xbar_egress_first[port], beat_last}]++;
+          end
+          begin
             if (beat_first != (collected[port].size() == 0 && beat_dw_seen[port] == 0)) begin
               fail($sformatf("first marker wrong at output %0d", port));
             end
@@ -865,7 +907,7 @@ module pza_xbar_bench
                      packet.source
                      ));
               end
-              if (xbar_egress_side[port] != packet.side) begin
+              if (beat_side != packet.side) begin
                 fail($sformatf("sideband differs at output %0d", port));
               end
             end
@@ -991,9 +1033,22 @@ module pza_xbar_bench
     // A narrower output offers the next packet's first beat beside a short last beat
     if (MODE == LANE_MODE_X16 && next_offered != 0)
       fail($sformatf("%0d next beats offered at x16", next_offered));
-    if (MODE != LANE_MODE_X16 && next_taken == 0) fail("no next packet's first beat was taken");
+    if (MODE != LANE_MODE_X16) begin
+      foreach (next_forms[form]) begin
+        if (next_forms[form] == 0) begin
+          fail($sformatf(
+               "no first beat %s its packet was taken beside %s",
+               form[0] ? "that ends" : "that runs past",
+               form[1] ? "a packet of one beat" : "the last beat of a longer packet"
+               ));
+        end
+      end
+    end
     $display("[xbar mode %0d] %0d next beats offered, %0d taken beside a last beat", MODE,
              next_offered, next_taken);
+    $display(
+        "[xbar mode %0d] taken beside a longer packet: %0d running past, %0d ending; beside a packet of one beat: %0d running past, %0d ending",
+        MODE, next_forms[0], next_forms[1], next_forms[2], next_forms[3]);
     $display("[xbar mode %0d] %0d packets delivered, %0d discarded at down outputs, %0d errors",
              MODE, delivered, discarded, error_count);
     $display(
