@@ -495,19 +495,33 @@ packet is booked only when its rows fit. The width converter after the RAM read
 gives 512 or 256 bits for x8 and x4 ports, and a row is freed when the
 converter takes it.
 
-At x8 and x4 the converter moves the last beat of a row into a hold register
-once it is the only beat left, and reads the next row meanwhile. A packet's
-last beat is then offered from the hold register, and the first beat of the
-next packet is offered beside it. The egress takes the two together by raising
-``egress_xbar_next_ready`` with ``egress_xbar_ready``, so the short last beat
-and the next packet's first beat cost one cycle. The first beat is offered
-whether its packet runs past it or ends in it. The egress finds that end from
-the payload length, so a first beat that ends its packet bad is never offered
-beside a last beat and comes as an ordinary beat instead. A packet of one beat
-is held like any other last beat, and its sideband is kept in a register beside
-the hold register, because the RAM output moves on to the next row. Two packets
-of one beat can therefore be taken in one cycle. At x16 a row is one beat, and
-the output moves one row a cycle.
+The converter moves the last beat of a row into a hold register once it is the
+only beat left, and reads the next row meanwhile. At x16 a row is one beat, so
+every row that the egress does not take at once moves to the hold register. A
+packet's last beat is then offered from the hold register, and the first beat
+of the next packet is offered beside it. The egress takes the two together by
+raising ``egress_xbar_next_ready`` with ``egress_xbar_ready``, so the short
+last beat and the next packet's first beat cost one cycle. The first beat is
+offered whether its packet runs past it or ends in it. The egress finds that
+end from the payload length, so a first beat that ends its packet bad is never
+offered beside a last beat and comes as an ordinary beat instead. A packet of
+one beat is held like any other last beat, and its sideband is kept in a
+register beside the hold register, because the RAM output moves on to the next
+row. Two packets of one beat can therefore be taken in one cycle.
+
+A packet still starts only when two of its rows or all of it are staged. When
+its first beat is taken beside a last beat, the rest of its first row is
+already in the converter at x8 and x4, and at x16 its second row is staged and
+read in the same cycle, so a started packet never waits for a row. The RAM
+gives one row a cycle, so a join at x16 empties the hold register, and it is
+filled again in the next cycle in which the egress takes no row.
+
+The first beat offered beside is as wide as the egress beat (``NEXT_DW`` is 32
+DWs, ``next_beat_dw`` gives the slot's width). The hold register of slots 0 to
+2 therefore holds a whole row of 1,024 bits, 1,536 flops more over the three
+slots than an x8 beat would need. The sideband register of a held first beat
+adds 148 flops to every output, and the bad-end flag of each staged row one
+flop per row.
 
 .. list-table:: Beat ports of ``pza_xbar``, one set per egress
    :header-rows: 1
@@ -533,8 +547,7 @@ the output moves one row a cycle.
        ``xbar_egress_last``.
    * - ``xbar_egress_next_data``, ``xbar_egress_next_side``
      - output
-     - The offered first beat in the low DWs (512 bits) and its packet's
-       sideband. The beat ends its packet, with a good end, exactly when the
+     - The offered first beat in the low DWs and its packet's sideband. The beat ends its packet, with a good end, exactly when the
        payload fits in one beat of the egress.
    * - ``egress_xbar_next_ready``
      - input

@@ -35,8 +35,8 @@ package pza_pkg;
     return 8;
   endfunction
 
-  // Widest first beat offered beside a packet's last beat, the x8 beat
-  localparam int unsigned NEXT_DW = MAX_DW / 2;
+  // Widest first beat offered beside a packet's last beat, a whole x16 row
+  localparam int unsigned NEXT_DW = MAX_DW;
   localparam int unsigned NEXT_BITS = NEXT_DW * DW_BITS;
 
   function automatic int unsigned next_beat_dw(int unsigned dw);

@@ -117,7 +117,6 @@ module pza_xbar_output
   logic [2:0] beats_q;
   logic last_beat;
   logic beat_taken;
-  logic hold_enable;
   logic hold_valid_q;
   logic [HOLD_BITS-1:0] hold_data_q;
   logic hold_first_q;
@@ -345,13 +344,12 @@ module pza_xbar_output
     end
   end
 
-  // The RAM holds its read data between reads, so its output is the converter's row. At x8
-  // and x4 the last beat of a row moves to the hold register once it is the only beat left,
-  // and the next row is read meanwhile. A last beat in the hold register then meets the first
-  // beat of the next packet, which is offered beside it so that the egress can pack both into
-  // one link beat. A held first beat keeps its sideband in the hold register, because the RAM
-  // output moves on to the next row.
-  assign hold_enable = egress_beat_dw <= 6'd16;
+  // The RAM holds its read data between reads, so its output is the converter's row. The last
+  // beat of a row moves to the hold register once it is the only beat left, and the next row
+  // is read meanwhile. At x16 that is every row the egress does not take at once. A last beat
+  // in the hold register then meets the first beat of the next packet, which is offered beside
+  // it so that the egress can pack both into one link beat. A held first beat keeps its
+  // sideband in the hold register, because the RAM output moves on to the next row.
   assign egress_valid = hold_valid_q || convert_valid_q;
   assign beat_taken = egress_valid && egress_ready;
 
@@ -370,8 +368,7 @@ module pza_xbar_output
   assign beats_left = beats_q - beats_after;
   assign hold_free = !hold_valid_q || egress_ready;
   assign row_done = convert_valid_q && beats_left == '0;
-  assign capture = hold_enable && convert_valid_q && beats_left == 3'd1 && hold_free &&
-      read_allowed;
+  assign capture = convert_valid_q && beats_left == 3'd1 && hold_free && read_allowed;
   assign read_enable = read_allowed && (!convert_valid_q || row_done || capture);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -427,10 +424,22 @@ module pza_xbar_output
     end
   end
 
-  // Hold the last beat of the row. Slots that never run wider than x4 hold an x4 beat.
+  // Hold the last beat of the row. Slots that never run wider than x4 hold an x4 beat, and
+  // slots that never run wider than x8 an x8 beat.
   assign last_index = 2'(beats_q - 1'b1);
 
-  if (HOLD_BITS > MAX_BITS / 4) begin : g_hold_x8
+  if (HOLD_BITS == MAX_BITS) begin : g_hold_x16
+    always_comb begin
+      capture_data = '0;
+      if (egress_beat_dw >= 6'd32) begin
+        capture_data = row_head.data;
+      end else if (egress_beat_dw >= 6'd16) begin
+        capture_data[MAX_BITS/2-1:0] = row_head.data[last_index[0]*(MAX_BITS/2)+:MAX_BITS/2];
+      end else begin
+        capture_data[MAX_BITS/4-1:0] = row_head.data[last_index*(MAX_BITS/4)+:MAX_BITS/4];
+      end
+    end
+  end else if (HOLD_BITS > MAX_BITS / 4) begin : g_hold_x8
     always_comb begin
       if (egress_beat_dw >= 6'd16) begin
         capture_data = row_head.data[last_index[0]*(MAX_BITS/2)+:MAX_BITS/2];
@@ -499,8 +508,10 @@ module pza_xbar_output
 
   always_comb begin
     egress_next_data = '0;
-    if (egress_beat_dw >= 6'd16) begin
+    if (egress_beat_dw >= 6'd32) begin
       egress_next_data = row_head.data[NEXT_BITS-1:0];
+    end else if (egress_beat_dw >= 6'd16) begin
+      egress_next_data[MAX_BITS/2-1:0] = row_head.data[MAX_BITS/2-1:0];
     end else begin
       egress_next_data[MAX_BITS/4-1:0] = row_head.data[MAX_BITS/4-1:0];
     end

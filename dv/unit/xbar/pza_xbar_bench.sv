@@ -1030,18 +1030,14 @@ module pza_xbar_bench
     if (stream_busy * 10 < stream_ready * 9) begin
       fail($sformatf("port 0 carried data in %0d of %0d ready cycles", stream_busy, stream_ready));
     end
-    // A narrower output offers the next packet's first beat beside a short last beat
-    if (MODE == LANE_MODE_X16 && next_offered != 0)
-      fail($sformatf("%0d next beats offered at x16", next_offered));
-    if (MODE != LANE_MODE_X16) begin
-      foreach (next_forms[form]) begin
-        if (next_forms[form] == 0) begin
-          fail($sformatf(
-               "no first beat %s its packet was taken beside %s",
-               form[0] ? "that ends" : "that runs past",
-               form[1] ? "a packet of one beat" : "the last beat of a longer packet"
-               ));
-        end
+    // Every output offers the next packet's first beat beside a last beat, in each pairing
+    foreach (next_forms[form]) begin
+      if (next_forms[form] == 0) begin
+        fail($sformatf(
+             "no first beat %s its packet was taken beside %s",
+             form[0] ? "that ends" : "that runs past",
+             form[1] ? "a packet of one beat" : "the last beat of a longer packet"
+             ));
       end
     end
     $display("[xbar mode %0d] %0d next beats offered, %0d taken beside a last beat", MODE,
