@@ -211,6 +211,7 @@ module pza_xbar_bench
   int next_offered;
   int next_taken;
   int next_forms[4];
+  int dry_cycles;
   int stream_busy;
   int stream_seen;
   int deep_source;
@@ -844,6 +845,7 @@ module pza_xbar_bench
       next_offered = 0;
       next_taken = 0;
       foreach (next_forms[form]) next_forms[form] = 0;
+      dry_cycles = 0;
     end else begin
       if (in_reset(cycle)) begin
         if (xbar_egress_valid != '0) fail("output valid during reset");
@@ -866,6 +868,18 @@ module pza_xbar_bench
           if (xbar_egress_valid[port]) stream_busy++;
         end
         if (xbar_egress_next_valid[port]) next_offered++;
+
+        // A started packet whose source never stalls is offered a beat in every cycle
+        if (!in_reset(
+                cycle
+            ) && arriving[port].size() != 0 && !xbar_egress_valid[port] &&
+                (collected[port].size() != 0 || beat_dw_seen[port] != 0)) begin
+          packet = arriving[port][0];
+          if (packet.stall_cycles == 0) begin
+            dry_cycles++;
+            fail($sformatf("output %0d ran dry inside a packet from %0d", port, packet.source));
+          end
+        end
         beat_count = 0;
         if (xbar_egress_valid[port] && egress_xbar_ready[port]) begin
           beat_count = (xbar_egress_next_valid[port] && egress_xbar_next_ready[port]) ? 2 : 1;
@@ -1040,8 +1054,9 @@ module pza_xbar_bench
              ));
       end
     end
-    $display("[xbar mode %0d] %0d next beats offered, %0d taken beside a last beat", MODE,
-             next_offered, next_taken);
+    $display(
+        "[xbar mode %0d] %0d next beats offered, %0d taken beside a last beat, %0d cycles dry inside a packet",
+        MODE, next_offered, next_taken, dry_cycles);
     $display(
         "[xbar mode %0d] taken beside a longer packet: %0d running past, %0d ending; beside a packet of one beat: %0d running past, %0d ending",
         MODE, next_forms[0], next_forms[1], next_forms[2], next_forms[3]);
