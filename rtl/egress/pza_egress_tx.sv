@@ -36,8 +36,8 @@ module pza_egress_tx
     output logic xbar_ready,
     input logic xbar_next_valid,
     input logic [JOIN_DW*DW_BITS-1:0] xbar_next_data,
-    // Only the payload length of the next packet is read, to join one that runs past its
-    // first beat. Its header is the one on xbar_side while a next beat is offered.
+    // The next packet's sideband is not read, because a packet of one beat is not
+    // joined behind another and xbar_side gives the next packet in every other join.
     /* verilator lint_off UNUSEDSIGNAL */
     input xbar_side_t xbar_next_side,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -306,8 +306,8 @@ module pza_egress_tx
   assign end_dw_tail = DW_INDEX_W'(tlp_end - 7'(beat_dw) - 1'b1);
 
   // Join the next packet's first beat, offered beside the last beat of this one, when this
-  // packet ends in the beat. Only a next packet that runs past its first beat is joined, so
-  // the beat resolves one TLP. A tracked request is not joined behind a bad end that
+  // packet ends in the beat. The crossbar offers only a next packet that runs past its first
+  // beat, so the beat resolves one TLP. A tracked request is not joined behind a bad end that
   // frees a tracker entry, because both would report in the same cycle.
   assign next_dw = xbar_next_data;
   assign next_hdr4 = hdr_is_4dw(xbar_hdr);
@@ -316,8 +316,8 @@ module pza_egress_tx
   assign join_straddle = join_shift > shift_t'(beat_dw);
   assign join_next = beat_dw <= 6'(JOIN_DW) && state_q == TX_BODY && !link_lost && out_free &&
       xbar_valid && xbar_last && !spill && !(xbar_bad_end && alloc_q && tracked_np) &&
-      xbar_next_valid && xbar_next_side.payload_dw > 11'(beat_dw) && link_pack &&
-      !(local_valid && !last_local_q) && !discard && !xbar_intx && join_offset < shift_t'(beat_dw);
+      xbar_next_valid && link_pack && !(local_valid && !last_local_q) && !discard && !xbar_intx &&
+      join_offset < shift_t'(beat_dw);
   assign join_take = join_next && !join_straddle;
 
   always_comb begin
