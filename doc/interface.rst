@@ -382,9 +382,9 @@ the ending beat was taken. The egress packs every waiting TLP, crossed or
 local, into the beat where the one before it ends, whether it ends in that beat
 or runs on into the next. The ending beat is the tail beat (the beat that holds
 only the DWs carried past the last crossbar beat), the beat after an end in the
-last two DWs, or the beat built from the last crossbar beat. At x8 and x4 the
-crossbar output offers the first beat of the next packet beside a packet's last
-beat, so that the egress can take both in one cycle. The link layer writes each
+last two DWs, or the beat built from the last crossbar beat. At every width the
+crossbar output offers the first beat of the next packet (a whole row at x16)
+beside a packet's last beat, so that the egress can take both in one cycle. The link layer writes each
 beat as one replay row, keeps the start and end row and DW of every TLP by
 sequence number, and replays each TLP turned back to DW 0. On the wire a beat
 therefore carries up to two TLP ends, each with its LCRC.
