@@ -513,12 +513,12 @@ A packet still starts only when two of its rows or all of it are staged. When
 its first beat is taken beside a last beat, the rest of its first row is
 already in the converter at x8 and x4, and at x16 its second row is staged and
 read in the same cycle. A started packet whose source does not stall therefore
-never waits for a row. The RAM
-gives one row a cycle, so a join at x16 empties the hold register, and it is
-filled again in the next cycle in which the egress takes no row. A row that the
-egress takes at once never passes through the hold register, so an idle packet
-gains no cycle, and ``make test.tb_latency`` measures 36 cycles for a 64-byte
-write from x16 to x16 against the target of 40.
+never waits for a row. The RAM gives one row a cycle, so a join at x16 empties
+the hold register, and it is filled again in the next cycle in which the egress
+takes no row. A row that the egress takes at once never passes through the hold
+register, so an idle packet gains no cycle, and ``make test.tb_latency``
+measures 36 cycles for a 64-byte write from x16 to x16 against the target of
+40.
 
 The first beat offered beside is as wide as the egress beat (``NEXT_DW`` is 32
 DWs, ``next_beat_dw`` gives the slot's width). The hold register of slots 0 to
