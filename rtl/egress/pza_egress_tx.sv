@@ -36,6 +36,11 @@ module pza_egress_tx
     output logic xbar_ready,
     input logic xbar_next_valid,
     input logic [JOIN_DW*DW_BITS-1:0] xbar_next_data,
+    // The next packet's sideband is not read, because a packet of one beat is not
+    // joined behind another and xbar_side gives the next packet in every other join.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input xbar_side_t xbar_next_side,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic xbar_next_ready,
 
     // Booked local TLP
