@@ -198,6 +198,22 @@ module pza_link_tb
   bit ignore_egress_credits;
   int nullify_percent;
 
+  // Closed beats: a packed TLP that also ends in its beat, behind a close marker or at DW 1 or 2
+  bit egress_close_forms;
+  int egress_close_beats;
+  int egress_close_bad_beats;
+  int egress_late_short_beats;
+  int egress_pack_cycles;
+  int egress_active_cycles;
+
+  // Every TLP handed to the link layer, in order, for the wire model
+  typedef struct {
+    pza_tlp tlp;
+    bit bad;
+    bit closed;
+  } handed_t;
+  handed_t egress_handed[$];
+
   // Ingress side: TLPs the switch delivers, at the link layer and after alignment
   dw_q_t ingress_current;
   bit ingress_open;
@@ -322,6 +338,7 @@ module pza_link_tb
     egress_current = tlp.pack();
     egress_offset = 0;
     egress_open = 1;
+    egress_handed.push_back('{tlp: tlp, bad: egress_bad, closed: 0});
     if (egress_bad) begin
       egress_nullified++;
     end else begin
@@ -331,19 +348,29 @@ module pza_link_tb
     end
   endfunction
 
-  // A packed TLP may start at DW 'at' only if it runs past the end of that beat
-  function automatic bit egress_can_pack(int at);
-    if (!egress_pack_offered || egress_queue.size() == 0 || !egress_fits(egress_queue[0])) return 0;
-    return at + egress_queue[0].pack().size() > lanes;
+  // Without the closed forms, a packed TLP may start at DW 'at' only if it runs past that beat.
+  // With them, a start in the ending beat follows link_egress_pack as the beat is presented,
+  // and a start at DW 1 or 2 follows its value as the ending beat was taken.
+  function automatic bit egress_can_pack(int at, bit same_beat);
+    bit offered = egress_pack_offered;
+    if (egress_close_forms && same_beat) offered = link_egress_pack === 1'b1;
+    if (!offered || egress_queue.size() == 0 || !egress_fits(egress_queue[0])) return 0;
+    return egress_close_forms || at + egress_queue[0].pack().size() > lanes;
   endfunction
 
   // Present the next egress beat. A TLP starts at DW 0, or packed two free DWs after the one
-  // before it while the link layer offers packing; one start and one end per beat. A TLP packed
-  // into the next beat is chosen when the ending beat is taken.
+  // before it while the link layer offers packing, and a beat has one start. With the closed
+  // forms the packed TLP may end in the same beat, and where the one before it also ended there
+  // the close marker carries that first end. A TLP packed into the next beat is chosen when the
+  // ending beat is taken.
   function automatic void drive_egress(bit accepted);
     bit [31:0] data[DW];
     bit start;
     bit stop;
+    bit stop_bad;
+    bit close;
+    bit close_bad;
+    bit late;
     int start_dw;
     int end_dw;
     int x;
@@ -354,17 +381,24 @@ module pza_link_tb
       egress_link_valid <= 1'b0;
       return;
     end
+    egress_active_cycles++;
+    egress_pack_cycles += int'(egress_pack_offered);
     if (egress_link_valid && !accepted) return;
     foreach (data[i]) data[i] = 0;
     start = 0;
     stop = 0;
+    stop_bad = 0;
+    close = 0;
+    close_bad = 0;
+    late = 0;
     start_dw = 0;
     end_dw = 0;
     x = 0;
 
     // Free DWs owed from a TLP that ended late in the beat just taken
-    if (accepted && !egress_open && egress_room > 0 && egress_can_pack(egress_room)) begin
+    if (accepted && !egress_open && egress_room > 0 && egress_can_pack(egress_room, 0)) begin
       x = egress_room;
+      late = 1;
       egress_take_next();
     end
     egress_room = 0;
@@ -379,13 +413,19 @@ module pza_link_tb
       egress_offset++;
       x++;
       if (egress_offset == egress_current.size()) begin
+        if (stop) begin
+          close = 1;
+          close_bad = stop_bad;
+          egress_handed[$].closed = 1;
+          egress_handed[$-1].closed = 1;
+        end
         stop = 1;
+        stop_bad = egress_bad;
         end_dw = x - 1;
         egress_open = 0;
-        egress_link_bad_end <= egress_bad;
         if (end_dw + 3 >= lanes) begin
           egress_room = end_dw + 3 - lanes;
-        end else if (!start && egress_can_pack(end_dw + 3)) begin
+        end else if (!start && egress_can_pack(end_dw + 3, 1)) begin
           x = end_dw + 3;
           egress_take_next();
         end else begin
@@ -394,15 +434,36 @@ module pza_link_tb
       end
     end
 
+    // Count the closed forms
+    if (close) egress_close_beats++;
+    if (close_bad) egress_close_bad_beats++;
+    if (late && stop) begin
+      egress_late_short_beats++;
+      egress_handed[$].closed = 1;
+    end
+
+    if (trace && (start || stop))
+      $display(
+          "[%0d] trace: egress beat start %0d at %0d, end %0d at %0d bad %0d, close %0d bad %0d",
+          cycle,
+          start,
+          start_dw,
+          stop,
+          end_dw,
+          stop_bad,
+          close,
+          close_bad
+      );
+
     egress_busy = egress_open || start || stop || x > 0;
     egress_link_valid <= egress_busy;
     egress_link_start <= start;
     egress_link_start_dw <= DW_INDEX_W'(start_dw);
     egress_link_end <= stop;
     egress_link_end_dw <= DW_INDEX_W'(end_dw);
-    egress_link_close <= 1'b0;
-    egress_link_close_bad <= 1'b0;
-    if (!stop) egress_link_bad_end <= 1'b0;
+    egress_link_bad_end <= stop_bad;
+    egress_link_close <= close;
+    egress_link_close_bad <= close_bad;
     for (int i = 0; i < DW; i++) egress_link_data[32*i+:32] <= data[i];
   endfunction
 
@@ -539,6 +600,116 @@ module pza_link_tb
       fail("partner received more TLPs than were sent");
   endfunction
 
+  // Wire model of the switch's transmit stream: new TLPs in the order handed over, each with
+  // NEXT_TRANSMIT_SEQ and its LCRC, nullified ones without taking the number, and replays that
+  // repeat a first transmission exactly
+  bit wire_model_check;
+  int wire_next_index;
+  bit [11:0] wire_next_seq;
+  int wire_owner[int];
+  bit wire_in_tlp;
+  dw_q_t wire_frame;
+  int wire_first_sent;
+  int wire_nullified;
+  int wire_replayed;
+  int wire_closed_replayed;
+  int wire_two_end_beats;
+
+  function automatic void check_wire_beat(beat_t beat);
+    int tlp_starts = 0;
+    int tlp_ends = 0;
+    int dllp_starts = 0;
+    for (int k = 0; k < lanes; k++) begin
+      tlp_starts += int'(beat.tlp_start[k]);
+      tlp_ends += int'(beat.end_flag[k]);
+      dllp_starts += int'(beat.dllp_start[k]);
+      if (beat.tlp_start[k]) begin
+        wire_frame.delete();
+        wire_in_tlp = 1;
+      end
+      if (wire_in_tlp) wire_frame.push_back(beat.data[k]);
+      if (wire_in_tlp && beat.end_flag[k]) begin
+        wire_in_tlp = 0;
+        check_wire_frame(beat.bad_end[k]);
+      end
+    end
+    if (tlp_ends == 2) wire_two_end_beats++;
+    if (tlp_starts > 1 || tlp_ends > 2 || dllp_starts > 2)
+      fail($sformatf(
+           "transmit beat with %0d TLP starts, %0d TLP ends and %0d DLLP starts",
+           tlp_starts,
+           tlp_ends,
+           dllp_starts
+           ));
+  endfunction
+
+  function automatic void check_wire_frame(bit bad);
+    bit [11:0] seq;
+    dw_q_t body;
+    bit [31:0] lcrc;
+    int index;
+    if (wire_frame.size() < 5) begin
+      fail($sformatf("transmit frame of %0d DWs", wire_frame.size()));
+      return;
+    end
+    seq  = wire_frame[0][11:0];
+    body = wire_frame[1:$-1];
+    lcrc = tlp_lcrc(seq, body);
+    if (wire_frame[0][31:12] != 0) fail($sformatf("sequence DW %08x", wire_frame[0]));
+
+    // First transmission or nullified TLP
+    if (seq == wire_next_seq && wire_next_index < egress_handed.size()) begin
+      handed_t item = egress_handed[wire_next_index];
+      if (body != item.tlp.pack())
+        fail($sformatf(
+             "TLP %03x of %0d DWs is not TLP %0d handed over (%s)",
+             seq,
+             body.size(),
+             wire_next_index,
+             item.tlp.describe()
+             ));
+      if (bad != item.bad || wire_frame[$] != (item.bad ? ~lcrc : lcrc))
+        fail($sformatf(
+             "TLP %03x ends %s with LCRC %08x, expected a %s end with %08x",
+             seq,
+             bad ? "bad" : "good",
+             wire_frame[$],
+             item.bad ? "bad" : "good",
+             item.bad ? ~lcrc : lcrc
+             ));
+      if (item.bad) begin
+        wire_nullified++;
+      end else begin
+        wire_owner[int'(seq)] = wire_next_index;
+        wire_next_seq++;
+        wire_first_sent++;
+      end
+      wire_next_index++;
+      return;
+    end
+
+    // Replay of a stored TLP
+    if (!wire_owner.exists(int'(seq)) || 12'(wire_next_seq - seq) > 12'd2048
+        || 12'(wire_next_seq - seq) == 12'd0) begin
+      fail($sformatf(
+           "TLP with sequence number %03x, expected %03x or a replay of a stored one",
+           seq,
+           wire_next_seq
+           ));
+      return;
+    end
+    index = wire_owner[int'(seq)];
+    if (body != egress_handed[index].tlp.pack() || bad || wire_frame[$] != lcrc)
+      fail($sformatf(
+           "replayed TLP %03x differs from its first transmission (%0d DWs, bad end %0d)",
+           seq,
+           body.size(),
+           bad
+           ));
+    wire_replayed++;
+    if (egress_handed[index].closed) wire_closed_replayed++;
+  endfunction
+
   // Count beats the partner packs, for the beat-rule coverage
   function automatic void count_rx_beat(beat_t beat);
     int tlp_starts = 0;
@@ -652,6 +823,7 @@ module pza_link_tb
       else partner.switch_link_low_cycles++;
       beat = tx_sample;
       if (tx_sample_valid && tx_sample_ready) begin
+        if (wire_model_check && partner.link_up) check_wire_beat(beat);
         corrupt_tx(beat);
         drop_acks(beat);
         check_packed_beat(beat);
@@ -788,6 +960,10 @@ module pza_link_tb
     end
     releases.delete();
     ingress_open = 0;
+    wire_next_index = egress_handed.size();
+    wire_next_seq = 0;
+    wire_owner.delete();
+    wire_in_tlp = 0;
   endfunction
 
   initial begin

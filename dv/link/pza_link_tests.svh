@@ -105,6 +105,19 @@ int fc_error_index;
 int fc_errors_before;
 fc_credit_set_t fc_limit_before;
 
+// Closed beats: short and long TLPs mixed so that packed TLPs often end in their own beat,
+// with Naks both ways, nullified TLPs and one run of the switch's replay timer
+localparam int CLOSE_COUNT = 600;
+localparam int CLOSE_NULLIFY_PERCENT = 8;
+localparam int CLOSE_CORRUPT_EVERY = 10;
+localparam int CLOSE_PARTNER_CORRUPT_PERIOD = 50;
+localparam int CLOSE_HOLD_AT = 1500;
+localparam int CLOSE_MIN_CLOSES = 20;
+localparam int CLOSE_MIN_LATE_SHORT = 5;
+bit pack_close_test;
+bit close_hold_done;
+int close_timeouts_before;
+
 // Packing batches: back-to-back writes of one size each
 localparam int PACK_COUNT = 120;
 localparam int PACK_PAYLOAD_DW[3] = '{16, 33, 64};
@@ -229,6 +242,20 @@ function automatic void test_setup();
       partner.adv_hdr = '{0, 0, 0};
       partner.adv_data = '{0, 0, 0};
     end
+    "pack_close": begin
+      pack_close_test = 1;
+      egress_close_forms = 1;
+      wire_model_check = 1;
+      nullify_percent = CLOSE_NULLIFY_PERCENT;
+      expect_nullified = 1;
+      corrupt_tx_every = CLOSE_CORRUPT_EVERY;
+      corrupt_period = CLOSE_PARTNER_CORRUPT_PERIOD;
+      expect_bad_tlp = 1;
+      partner.adv_hdr = '{127, 127, 0};
+      partner.adv_data = '{2047, 0, 0};
+      cfg_link_max_payload_size = MPS_512;
+      max_cycles = 40000;
+    end
     "replay_rows": begin
       replay_rows_test = 1;
       corrupt_tx_every = 6;
@@ -342,6 +369,14 @@ function automatic void test_step();
           set_phase(70);
         end else if (start_cut_test) begin
           set_phase(100);
+        end else if (pack_close_test) begin
+          note($sformatf(
+               "switch sends %0d TLPs mixed to end in their own beats, partner %0d random TLPs",
+               CLOSE_COUNT,
+               CLOSE_COUNT
+               ));
+          queue_close_mix(CLOSE_COUNT);
+          set_phase(1);
         end else if (pm_exit_test) begin
           note($sformatf(
                "switch keeps %0d writes queued, the partner sends PM_Enter_L1 every %0d cycles",
@@ -392,6 +427,7 @@ function automatic void test_step();
         partner.hold_acks = 0;
       end
       if (seq_wrap) wrap_faults();
+      if (pack_close_test) close_replay_timer();
       // Drop the link in the middle of a partner TLP once traffic runs both ways
       if (expect_link_drop && lost_to_link_down == 0 && cycle - phase_cycle == 150)
         partner.drop_link_after_dws = 12;
@@ -1098,6 +1134,7 @@ function automatic void test_finish();
   if (packing_test && pack_index != 3) fail("not every packing batch was measured");
   if (packing_test && packed_boundaries == 0)
     fail("no TLP started in the beat where the one before it ended");
+  if (pack_close_test) check_pack_close();
   if (replay_rows_test && (multi_row_replays == 0 || corrupted_tx == 0))
     fail("no TLP of more than one replay row was replayed");
   if (replay_rows_test && (dut.u_tx.rows_free_q != (REPLAY_ADDR_W + 1)'(REPLAY_ROWS)
@@ -1770,4 +1807,88 @@ function automatic void check_cut(int which);
     fail($sformatf("cut case %0d: %0d Naks, 1 expected", which, partner.naks_received - cut_naks));
   if (partner.replays == cut_replays)
     fail($sformatf("cut case %0d: the partner never sent the cut TLP again", which));
+endfunction
+
+// TLP mix for closed beats: a quarter reads, some vector templates, and writes that mostly fit
+// half a beat
+function automatic pza_tlp close_mix_tlp();
+  bit [31:0] data[$];
+  int pick = $urandom_range(99);
+  int payload_dw;
+  bit [63:0] address = ($urandom_range(1) ? 64'h1_0000_0000 : 64'h8000_0000)
+                     + 64'($urandom_range(1023)) * 4;
+  if (pick < 25) return pza_tlp::mem_read(address, 1 + $urandom_range(15), 16'h0200, 10'($urandom));
+  if (pick < 35 && templates.size() > 0)
+    return templates[$urandom_range(templates.size()-1)].copy();
+  payload_dw = (pick < 80) ? 1 + $urandom_range(lanes / 2) : 1 + $urandom_range(2 * lanes);
+  for (int i = 0; i < payload_dw; i++) data.push_back($urandom);
+  return pza_tlp::mem_write(address, data, 16'h0200);
+endfunction
+
+function automatic void queue_close_mix(int count);
+  for (int i = 0; i < count; i++) begin
+    partner.send(random_tlp(16));
+    egress_queue.push_back(close_mix_tlp());
+    egress_nullify.push_back($urandom_range(99) < nullify_percent);
+  end
+endfunction
+
+// Withhold the partner's Acks until the switch's replay timer has run out once
+function automatic void close_replay_timer();
+  if (!close_hold_done && !partner.hold_acks && cycle - phase_cycle == CLOSE_HOLD_AT) begin
+    note("partner withholds its Acks until the switch's replay timer runs out");
+    partner.hold_acks = 1;
+    close_timeouts_before = replay_timeouts;
+  end
+  if (partner.hold_acks && replay_timeouts > close_timeouts_before) begin
+    note($sformatf("replay timer ran out after %0d cycles, partner sends Acks again",
+                   cycle - phase_cycle - CLOSE_HOLD_AT));
+    partner.hold_acks = 0;
+    close_hold_done = 1;
+  end
+endfunction
+
+// Judge the closed beats: the forms were made, replayed and nullified, and the wire model saw
+// every TLP once in order
+function automatic void check_pack_close();
+  note($sformatf(
+       "packing offered in %0d of %0d DL_Active cycles, beats with a close marker %0d (%0d bad), starts at DW 1 or 2 ending there %0d",
+       egress_pack_cycles,
+       egress_active_cycles,
+       egress_close_beats,
+       egress_close_bad_beats,
+       egress_late_short_beats
+       ));
+  note($sformatf(
+       "wire: %0d TLPs sent first, %0d nullified, %0d replayed (%0d of closed TLPs), %0d beats with two ends",
+       wire_first_sent,
+       wire_nullified,
+       wire_replayed,
+       wire_closed_replayed,
+       wire_two_end_beats
+       ));
+  if (egress_close_beats < CLOSE_MIN_CLOSES)
+    fail($sformatf("%0d beats with a close marker, at least %0d expected", egress_close_beats,
+                   CLOSE_MIN_CLOSES));
+  if (egress_late_short_beats < CLOSE_MIN_LATE_SHORT)
+    fail($sformatf("%0d TLPs started at DW 1 or 2 and ended there, at least %0d expected",
+                   egress_late_short_beats, CLOSE_MIN_LATE_SHORT));
+  if (egress_close_bad_beats == 0) fail("no closed TLP ended bad");
+  if (wire_two_end_beats == 0) fail("no transmit beat carried two TLP ends");
+  if (wire_closed_replayed == 0) fail("no TLP of a closed beat was replayed");
+  if (!close_hold_done) fail("the switch's replay timer never ran out while Acks were held");
+  if (wire_next_index != egress_handed.size() || wire_first_sent != egress_sent.size()
+      || wire_nullified != egress_nullified)
+    fail($sformatf(
+         "wire model saw %0d of %0d TLPs handed over, %0d sent first of %0d, %0d nullified of %0d",
+         wire_next_index,
+         egress_handed.size(),
+         wire_first_sent,
+         egress_sent.size(),
+         wire_nullified,
+         egress_nullified
+         ));
+  if (partner.received.size() != egress_sent.size())
+    fail($sformatf("partner took %0d TLPs, %0d were sent", partner.received.size(),
+                   egress_sent.size()));
 endfunction

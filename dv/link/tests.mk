@@ -250,3 +250,18 @@ link_x16_start_cut_x4_ARGS := +test=start_cut +lane_mode=0 +trained_lanes=4
 
 TESTS += link_slot5_x4_start_cut_x1_8gts:pza_link_tb_slot5:dv/link/pza_link_tb.f
 link_slot5_x4_start_cut_x1_8gts_ARGS := +test=start_cut +lane_mode=2 +trained_lanes=1 +trained_rate=3
+
+TESTS += link_slot0_pack_close:pza_link_tb_slot0:dv/link/pza_link_tb.f
+link_slot0_pack_close_ARGS := +test=pack_close +lane_mode=0
+
+TESTS += link_slot1_x8_pack_close:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_slot1_x8_pack_close_ARGS := +test=pack_close +lane_mode=1
+
+TESTS += link_slot3_x8_pack_close:pza_link_tb_slot3:dv/link/pza_link_tb.f
+link_slot3_x8_pack_close_ARGS := +test=pack_close +lane_mode=1
+
+TESTS += link_slot5_x4_pack_close:pza_link_tb_slot5:dv/link/pza_link_tb.f
+link_slot5_x4_pack_close_ARGS := +test=pack_close +lane_mode=2
+
+TESTS += link_x16_pack_close_16gts:pza_link_tb_slot1:dv/link/pza_link_tb.f
+link_x16_pack_close_16gts_ARGS := +test=pack_close +lane_mode=0 +trained_lanes=16 +trained_rate=4
