@@ -205,6 +205,8 @@ module pza_link_tb
   int egress_late_short_beats;
   int egress_pack_cycles;
   int egress_active_cycles;
+  bit egress_same_beat_pack;
+  int egress_pack_lost_held;
 
   // Every TLP handed to the link layer, in order, for the wire model
   typedef struct {
@@ -371,6 +373,7 @@ module pza_link_tb
     bit close;
     bit close_bad;
     bit late;
+    bit same_beat;
     int start_dw;
     int end_dw;
     int x;
@@ -383,7 +386,10 @@ module pza_link_tb
     end
     egress_active_cycles++;
     egress_pack_cycles += int'(egress_pack_offered);
-    if (egress_link_valid && !accepted) return;
+    if (egress_link_valid && !accepted) begin
+      egress_pack_lost_held += int'(egress_same_beat_pack && link_egress_pack !== 1'b1);
+      return;
+    end
     foreach (data[i]) data[i] = 0;
     start = 0;
     stop = 0;
@@ -391,6 +397,7 @@ module pza_link_tb
     close = 0;
     close_bad = 0;
     late = 0;
+    same_beat = 0;
     start_dw = 0;
     end_dw = 0;
     x = 0;
@@ -427,6 +434,7 @@ module pza_link_tb
           egress_room = end_dw + 3 - lanes;
         end else if (!start && egress_can_pack(end_dw + 3, 1)) begin
           x = end_dw + 3;
+          same_beat = 1;
           egress_take_next();
         end else begin
           break;
@@ -455,6 +463,7 @@ module pza_link_tb
           close_bad
       );
 
+    egress_same_beat_pack = same_beat;
     egress_busy = egress_open || start || stop || x > 0;
     egress_link_valid <= egress_busy;
     egress_link_start <= start;

@@ -1867,6 +1867,10 @@ function automatic void check_pack_close();
        wire_closed_replayed,
        wire_two_end_beats
        ));
+  note($sformatf(
+       "link_egress_pack low in %0d cycles while a beat with a packed start waited to be taken",
+       egress_pack_lost_held
+       ));
   if (egress_close_beats < CLOSE_MIN_CLOSES)
     fail($sformatf("%0d beats with a close marker, at least %0d expected", egress_close_beats,
                    CLOSE_MIN_CLOSES));
