@@ -222,6 +222,63 @@ TESTS += tb_transmit_packing_sizes_x4_streamed:pza_tb:dv/pza_tb.f
 tb_transmit_packing_sizes_x4_streamed_ARGS := +test=tb_transmit_packing +lane_mode=2 +packing_sweep \
   +packing_modes=streamed
 
+# Every payload from 4 to 512 bytes, one egress and one case per test
+TESTS += tb_transmit_packing_every_x16_port1_stored:pza_tb:dv/pza_tb.f
+tb_transmit_packing_every_x16_port1_stored_ARGS := +test=tb_transmit_packing +lane_mode=0 +packing_every \
+  +packing_port=1 +packing_modes=stored
+
+TESTS += tb_transmit_packing_every_x16_port1_streamed:pza_tb:dv/pza_tb.f
+tb_transmit_packing_every_x16_port1_streamed_ARGS := +test=tb_transmit_packing +lane_mode=0 +packing_every \
+  +packing_port=1 +packing_modes=streamed
+
+TESTS += tb_transmit_packing_every_x16_port2_stored:pza_tb:dv/pza_tb.f
+tb_transmit_packing_every_x16_port2_stored_ARGS := +test=tb_transmit_packing +lane_mode=0 +packing_every \
+  +packing_port=2 +packing_modes=stored
+
+TESTS += tb_transmit_packing_every_x16_port2_streamed:pza_tb:dv/pza_tb.f
+tb_transmit_packing_every_x16_port2_streamed_ARGS := +test=tb_transmit_packing +lane_mode=0 +packing_every \
+  +packing_port=2 +packing_modes=streamed
+
+TESTS += tb_transmit_packing_every_x16_port0_stored:pza_tb:dv/pza_tb.f
+tb_transmit_packing_every_x16_port0_stored_ARGS := +test=tb_transmit_packing +lane_mode=0 +packing_every \
+  +packing_port=0 +packing_modes=stored
+
+TESTS += tb_transmit_packing_every_x16_port0_streamed:pza_tb:dv/pza_tb.f
+tb_transmit_packing_every_x16_port0_streamed_ARGS := +test=tb_transmit_packing +lane_mode=0 +packing_every \
+  +packing_port=0 +packing_modes=streamed
+
+TESTS += tb_transmit_packing_every_x8_port1_stored:pza_tb:dv/pza_tb.f
+tb_transmit_packing_every_x8_port1_stored_ARGS := +test=tb_transmit_packing +lane_mode=1 +packing_every \
+  +packing_port=1 +packing_modes=stored
+
+TESTS += tb_transmit_packing_every_x8_port1_streamed:pza_tb:dv/pza_tb.f
+tb_transmit_packing_every_x8_port1_streamed_ARGS := +test=tb_transmit_packing +lane_mode=1 +packing_every \
+  +packing_port=1 +packing_modes=streamed
+
+TESTS += tb_transmit_packing_every_x8_port3_stored:pza_tb:dv/pza_tb.f
+tb_transmit_packing_every_x8_port3_stored_ARGS := +test=tb_transmit_packing +lane_mode=1 +packing_every \
+  +packing_port=3 +packing_modes=stored
+
+TESTS += tb_transmit_packing_every_x8_port3_streamed:pza_tb:dv/pza_tb.f
+tb_transmit_packing_every_x8_port3_streamed_ARGS := +test=tb_transmit_packing +lane_mode=1 +packing_every \
+  +packing_port=3 +packing_modes=streamed
+
+TESTS += tb_transmit_packing_every_x4_port1_stored:pza_tb:dv/pza_tb.f
+tb_transmit_packing_every_x4_port1_stored_ARGS := +test=tb_transmit_packing +lane_mode=2 +packing_every \
+  +packing_port=1 +packing_modes=stored
+
+TESTS += tb_transmit_packing_every_x4_port1_streamed:pza_tb:dv/pza_tb.f
+tb_transmit_packing_every_x4_port1_streamed_ARGS := +test=tb_transmit_packing +lane_mode=2 +packing_every \
+  +packing_port=1 +packing_modes=streamed
+
+TESTS += tb_transmit_packing_every_x4_port5_stored:pza_tb:dv/pza_tb.f
+tb_transmit_packing_every_x4_port5_stored_ARGS := +test=tb_transmit_packing +lane_mode=2 +packing_every \
+  +packing_port=5 +packing_modes=stored
+
+TESTS += tb_transmit_packing_every_x4_port5_streamed:pza_tb:dv/pza_tb.f
+tb_transmit_packing_every_x4_port5_streamed_ARGS := +test=tb_transmit_packing +lane_mode=2 +packing_every \
+  +packing_port=5 +packing_modes=streamed
+
 TESTS += tb_digest_credits:pza_tb:dv/pza_tb.f
 tb_digest_credits_ARGS := +test=tb_digest_credits +lane_mode=1
 

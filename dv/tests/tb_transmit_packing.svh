@@ -1,35 +1,51 @@
 // Transmit packing of waiting TLPs
 
-// Beats per TLP are the beats that carry TLP DWs at port 1's partner, divided by the batch size.
+// Beats per TLP are the beats that carry TLP DWs at the egress partner, divided by the batch size.
 // The limit is the wire figure of the interface's Transmit table, with the DWs of the DLLPs sent
 // to the partner in the batch, plus one beat at the edge of the batch and one DW per DLLP.
 class tb_transmit_packing extends pza_test_base;
-  localparam int EGRESS = 1;
   localparam int BATCH = 48;
   localparam int ROW_DW = 32;
   localparam int MAX_PAYLOAD_DW = 128;
   localparam int DLLP_DW = 2;
+  localparam int POSTED_HEADERS = 127;
+  localparam int POSTED_DATA = 2047;
+  localparam int STORE_SETTLE = 100;
+  localparam bit [63:0] UPSTREAM_BASE = 64'h0000_0080_0000_0000;
   int sizes[$] = '{16, 64};
   int controls[$] = '{20, 46, 57, 58, 100, 121, 122, 128};
   bit sweep;
+  bit every;
+  int first_dws = 1;
+  int last_dws = MAX_PAYLOAD_DW;
   bit run_stored = 1;
   bit run_streamed = 1;
+  int egress = 1;
+  int source = 0;
   int batch_index;
   string missed;
 
-  // Run a single payload size in DWs with +packing_dws=N, or with +packing_sweep every size whose
-  // last DW starts an egress beat and the controls. +packing_modes=stored or streamed runs one
-  // of the two cases.
+  // Run a single payload size in DWs with +packing_dws=N, with +packing_sweep every size whose
+  // last DW starts an egress beat and the controls, or with +packing_every each size from
+  // +packing_first to +packing_last (1 to 128 DWs). +packing_modes=stored or streamed runs one
+  // of the two cases. +packing_port=N names the egress and +packing_source=N the port that sends,
+  // the root by default and port 1 toward the root.
   function new(pza_env test_env, pza_apb test_apb);
     int dws;
     string modes;
     super.new("tb_transmit_packing", test_env, test_apb);
     if ($value$plusargs("packing_dws=%d", dws)) sizes = '{dws};
     sweep = $test$plusargs("packing_sweep");
+    every = $test$plusargs("packing_every");
+    void'($value$plusargs("packing_first=%d", first_dws));
+    void'($value$plusargs("packing_last=%d", last_dws));
     if ($value$plusargs("packing_modes=%s", modes)) begin
       run_stored   = modes == "stored";
       run_streamed = modes == "streamed";
     end
+    void'($value$plusargs("packing_port=%d", egress));
+    if (egress == 0) source = 1;
+    void'($value$plusargs("packing_source=%d", source));
   endfunction
 
   // List the payloads whose last DW starts an egress beat, then the controls that end inside one
@@ -40,6 +56,16 @@ class tb_transmit_packing extends pza_test_base;
     foreach (controls[i]) if ((controls[i] - 1) % beat_dw != 0) sizes.push_back(controls[i]);
   endfunction
 
+  function bit port_active(int port);
+    return port >= 0 && port <= 8 && env.model.active(port);
+  endfunction
+
+  // List every payload size of the range
+  function void every_size();
+    sizes.delete();
+    for (int dws = first_dws; dws <= last_dws; dws++) sizes.push_back(dws);
+  endfunction
+
   // Wire beats per back-to-back write with a 4-DW header, and the batch's DLLP DWs spread over it
   function real wire_beats(int dws, int width_dw, int dllps);
     real framed = real'(1 + 4 + dws + 1);
@@ -48,43 +74,56 @@ class tb_transmit_packing extends pza_test_base;
     return beats + real'(DLLP_DW * dllps) / real'(width_dw * BATCH);
   endfunction
 
+  // Place every write above 4 GB, so that each has a 4-DW header. Writes toward the root go
+  // above every downstream window.
   function bit [63:0] batch_address(int index);
-    return port_prefetch_base(EGRESS) + 64'(4 * MAX_PAYLOAD_DW * (index % 4096));
+    bit [63:0] base = egress == 0 ? UPSTREAM_BASE : port_prefetch_base(egress);
+    return base + 64'(4 * MAX_PAYLOAD_DW * (index % 4096));
   endfunction
 
-  // Send one batch and wait for the partner to receive every write
-  task send_batch(int dws, output bit done);
-    int received_before = env.partners[EGRESS].tlps_received;
-    int waited = 0;
-    for (int i = 0; i < BATCH; i++) begin
-      while (env.partners[0].tx_queue.size() > 16) env.wait_cycles(1);
-      void'(env.agents[0].write(batch_address(batch_index++), dws));
+  // Queue writes at the source, keeping its transmit queue short
+  task queue_writes(int count, int dws);
+    for (int i = 0; i < count; i++) begin
+      while (env.partners[source].tx_queue.size() > 16) env.wait_cycles(1);
+      void'(env.agents[source].write(batch_address(batch_index++), dws));
     end
-    while (env.partners[EGRESS].tlps_received - received_before < BATCH && waited < 40000) begin
+  endtask
+
+  function bit source_acknowledged();
+    return env.partners[source].replay_buffer.size() + env.partners[source].tx_queue.size() == 0;
+  endfunction
+
+  // Send writes and wait for the partner to receive every one
+  task send_batch(int count, int dws, output bit done);
+    int received_before = env.partners[egress].tlps_received;
+    int waited = 0;
+    queue_writes(count, dws);
+    while (env.partners[egress].tlps_received - received_before < count && waited < 40000) begin
       env.wait_cycles(1);
       waited++;
     end
-    done = env.partners[EGRESS].tlps_received - received_before >= BATCH;
+    done = env.partners[egress].tlps_received - received_before >= count;
   endtask
 
   // Count the partner's beats from here on
   function void start_measure(output int dllps_before);
-    env.partners[EGRESS].tlp_beats = 0;
-    env.partners[EGRESS].beat_slots = 0;
-    env.partners[EGRESS].measuring = 1;
-    dllps_before = env.partners[EGRESS].dllps_received;
+    env.partners[egress].tlp_beats = 0;
+    env.partners[egress].beat_slots = 0;
+    env.partners[egress].measuring = 1;
+    dllps_before = env.partners[egress].dllps_received;
   endfunction
 
   // Compare the beats one batch took with the wire figure
   function void check_beats(string mode, int dws, int dllps);
-    int width_dw = env.partners[EGRESS].width_dw;
-    real measured = real'(env.partners[EGRESS].tlp_beats) / real'(BATCH);
+    int width_dw = env.partners[egress].width_dw;
+    real measured = real'(env.partners[egress].tlp_beats) / real'(BATCH);
     real wire_figure = wire_beats(dws, width_dw, dllps);
     // Allow each DLLP one idle DW as well, because a DLLP never continues into the next beat
     real limit = wire_figure + (1.0 + real'(dllps) / real'(width_dw)) / real'(BATCH);
     string check = sizes.size() == 1 ? "wire_share" : $sformatf("wire_share_%0d_%s", 4 * dws, mode);
     progress($sformatf(
-             "%s, %0d-byte writes: %0.3f beats per TLP, wire %0.3f with %0d DLLPs, limit %0.3f",
+             "port %0d %s, %0d-byte writes: %0.3f beats per TLP, wire %0.3f with %0d DLLPs, limit %0.3f",
+             egress,
              mode,
              4 * dws,
              measured,
@@ -97,102 +136,114 @@ class tb_transmit_packing extends pza_test_base;
 
     // Report the share of the wire figure that the batch reached, so the rate stands apart from
     // the traffic checks
-    env.check_rate(check, $sformatf("%s %0d-byte writes at x%0d", mode, 4 * dws, width_dw / 2),
+    env.check_rate(check, $sformatf(
+                   "port %0d %s %0d-byte writes at x%0d", egress, mode, 4 * dws, width_dw / 2),
                    wire_figure / measured, wire_figure / limit);
   endfunction
 
   // Store a batch while the partner holds its posted credits, then return them at once
   task stored_batch(int dws);
-    bit done;
     int held_goal;
     int received_before;
     int dllps_before;
     int waited = 0;
     progress($sformatf(
-             "port %0d holds its posted credits, %0d %0d-byte writes are stored for it",
-             EGRESS,
+             "port %0d holds its posted credits, %0d %0d-byte writes from port %0d are stored for it",
+             egress,
              BATCH,
-             4 * dws
+             4 * dws,
+             source
              ));
 
-    // Use up the posted headers with 4-byte writes
-    env.partners[EGRESS].hold_release[FC_P] = 1;
-    held_goal = int'(env.partners[EGRESS].held_hdr[FC_P]) + BATCH;
-    send_batch(1, done);
-    if (!done) begin
-      env.fail("the writes that use up the posted credits never arrived");
-      return;
-    end
-    while (env.partners[EGRESS].held_hdr[FC_P] < held_goal && waited < 1000) begin
+    // Queue 4-byte writes that use up the posted headers, then the measured batch. Posted writes
+    // of one requester keep their order, so the batch waits behind the used-up credits while the
+    // 4-byte writes are still leaving, which keeps the gap between batches short.
+    env.partners[egress].hold_release[FC_P] = 1;
+    held_goal = int'(env.partners[egress].held_hdr[FC_P]) + POSTED_HEADERS;
+    received_before = env.partners[egress].tlps_received;
+    queue_writes(POSTED_HEADERS, 1);
+    queue_writes(BATCH, dws);
+
+    // Wait until the partner holds every header credit and the switch has acknowledged the batch,
+    // then give the last write time to reach the egress queue
+    while ((env.partners[egress].held_hdr[FC_P] < held_goal || !source_acknowledged()) &&
+           waited < 40000) begin
       env.wait_cycles(1);
       waited++;
     end
-    if (env.partners[EGRESS].held_hdr[FC_P] < held_goal) begin
-      env.fail("the partner did not hold the posted credits of the first batch");
+    if (env.partners[egress].held_hdr[FC_P] < held_goal) begin
+      env.fail("the partner did not hold the posted credits of the 4-byte writes");
       return;
     end
-
-    // Queue the measured batch behind the used-up credits
-    received_before = env.partners[EGRESS].tlps_received;
-    for (int i = 0; i < BATCH; i++) begin
-      while (env.partners[0].tx_queue.size() > 16) env.wait_cycles(1);
-      void'(env.agents[0].write(batch_address(batch_index++), dws));
+    if (!source_acknowledged()) begin
+      env.fail("the switch never acknowledged the batch to be stored");
+      return;
     end
-    while (env.partners[0].tx_queue.size() > 0) env.wait_cycles(1);
-    env.wait_cycles(1000);
-    if (env.partners[EGRESS].tlps_received != received_before)
+    env.wait_cycles(STORE_SETTLE);
+    if (env.partners[egress].tlps_received - received_before != POSTED_HEADERS)
       env.fail("a write passed the used-up posted credits");
+    received_before += POSTED_HEADERS;
 
     // Return every credit in one UpdateFC and count the beats of the batch
     waited = 0;
     start_measure(dllps_before);
-    env.partners[EGRESS].hold_release[FC_P] = 0;
-    while (env.partners[EGRESS].tlps_received - received_before < BATCH && waited < 40000) begin
+    env.partners[egress].hold_release[FC_P] = 0;
+    while (env.partners[egress].tlps_received - received_before < BATCH && waited < 40000) begin
       env.wait_cycles(1);
       waited++;
     end
-    env.partners[EGRESS].measuring = 0;
-    if (env.partners[EGRESS].tlps_received - received_before < BATCH) begin
+    env.partners[egress].measuring = 0;
+    if (env.partners[egress].tlps_received - received_before < BATCH) begin
       env.fail("the stored batch never arrived whole");
       return;
     end
-    check_beats("stored", dws, env.partners[EGRESS].dllps_received - dllps_before);
+    check_beats("stored", dws, env.partners[egress].dllps_received - dllps_before);
     env.drain(20000);
   endtask
 
-  // Stream a batch from the root straight through to a narrower egress
+  // Stream a batch from the source straight through to an egress no wider than it
   task streamed_batch(int dws);
     bit done;
     int dllps_before;
-    progress($sformatf("the root streams %0d %0d-byte writes to port %0d", BATCH, 4 * dws, EGRESS));
+    progress($sformatf(
+             "port %0d streams %0d %0d-byte writes to port %0d", source, BATCH, 4 * dws, egress));
     start_measure(dllps_before);
-    send_batch(dws, done);
-    env.partners[EGRESS].measuring = 0;
+    send_batch(BATCH, dws, done);
+    env.partners[egress].measuring = 0;
     if (!done) begin
       env.fail("the streamed batch never arrived whole");
       return;
     end
-    check_beats("streamed", dws, env.partners[EGRESS].dllps_received - dllps_before);
+    check_beats("streamed", dws, env.partners[egress].dllps_received - dllps_before);
     env.drain(20000);
   endtask
 
   task run();
     bit up;
-    int width_dw = env.partners[EGRESS].width_dw;
+    int width_dw;
+    int source_width_dw;
+    if (!port_active(egress) || !port_active(source) || source == egress) begin
+      env.fail($sformatf("ports %0d and %0d are not two ports of this strap", source, egress));
+      return;
+    end
+    width_dw = env.partners[egress].width_dw;
+    source_width_dw = env.partners[source].width_dw;
     if (sweep) sweep_sizes(width_dw);
+    if (every) every_size();
     progress($sformatf(
-             "port %0d advertises posted credits for %0d writes of %0d bytes",
-             EGRESS,
-             BATCH,
-             4 * MAX_PAYLOAD_DW
+             "port %0d advertises %0d posted headers and %0d posted data credits",
+             egress,
+             POSTED_HEADERS,
+             POSTED_DATA
              ));
+    if (sizes.size() == 0) env.fail("no payload size to run");
     foreach (sizes[i])
       if (sizes[i] < 1 || sizes[i] > MAX_PAYLOAD_DW) begin
         env.fail($sformatf("payload of %0d DWs is outside this test's credits", sizes[i]));
         return;
       end
-    env.partners[EGRESS].adv_hdr[FC_P]  = BATCH;
-    env.partners[EGRESS].adv_data[FC_P] = BATCH * MAX_PAYLOAD_DW / 4;
+    env.partners[egress].adv_hdr[FC_P]  = POSTED_HEADERS;
+    env.partners[egress].adv_data[FC_P] = POSTED_DATA;
     set_ack_delay(0, 0);
     bring_up(up);
     if (!up) return;
@@ -206,13 +257,14 @@ class tb_transmit_packing extends pza_test_base;
     end
     env.drain(20000);
 
-    // Run every size stored, then streamed where the egress is narrower than the root
+    // Run every size stored, then streamed where the egress is narrower than the source. A run
+    // of the streamed case alone also streams between ports of the same width, which cuts through.
     if (run_stored) foreach (sizes[i]) stored_batch(sizes[i]);
-    if (run_streamed && width_dw < env.partners[0].width_dw)
+    if (run_streamed && (width_dw < source_width_dw || !run_stored && width_dw == source_width_dw))
       foreach (sizes[i]) streamed_batch(sizes[i]);
     if (!run_stored && !run_streamed) env.fail("+packing_modes names neither stored nor streamed");
-    if (run_streamed && !run_stored && width_dw >= env.partners[0].width_dw)
-      env.fail("no egress narrower than the root to stream to");
+    if (run_streamed && !run_stored && width_dw > source_width_dw)
+      env.fail($sformatf("port %0d is wider than port %0d, so nothing streams", egress, source));
 
     if (missed == "") progress("every batch within its wire figure");
     else progress($sformatf("batches above the wire figure, by case and payload DWs: %s", missed));
