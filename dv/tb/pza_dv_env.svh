@@ -74,6 +74,7 @@ class pza_model_switch;
       links[p].check_switch_rules = 0;
       links[p].max_tlp_starts = 1;
       links[p].max_dllp_starts = 2;
+      links[p].dllp_in_beat = 1;
       links[p].pass_blocked = 1;
       links[p].offer_scaled_fc = 1;
       // Advertise the specification's allocation per quad: P and CPL 80 headers

@@ -80,6 +80,7 @@ class pza_link_partner;
   bit tlp_open;  // cycles before a received UpdateFC takes effect, for a long link
   int unsigned max_tlp_starts = 0;  // per beat, 0 is unlimited
   int unsigned max_dllp_starts = 0;
+  bit dllp_in_beat;  // keep every DLLP within one beat, as the switch must
 
   // Fault: cut the next TLP on the wire with a NOP DLLP (1) or the next TLP's start (2), at its
   // stream DW cut_at_dw (0 is the sequence DW) or at DW 0 of a beat for -1. The rest of the cut
@@ -713,6 +714,7 @@ class pza_link_partner;
         break;
       if (max_dllp_starts > 0 && wire_queue[0].dllp_start && dllp_starts >= int'(max_dllp_starts))
         break;
+      if (dllp_in_beat && wire_queue[0].dllp_start && k == width_dw - 1) break;
       if (wire_queue[0].tlp_start && align_gap_beats >= 0) begin
         if (!gap_aligned()) break;
         align_gap_beats = -1;
@@ -940,6 +942,7 @@ class pza_link_partner;
   // Take one transmit beat of the peer
   function void take_beat(bit valid, bit ready, beat_t beat);
     int tlp_starts = 0;
+    int tlp_ends = 0;
     int dllp_starts = 0;
     bit previous_idle = 0;
     if (check_switch_rules && ready && !valid && in_tlp)
@@ -960,6 +963,7 @@ class pza_link_partner;
         fail($sformatf("TLP start at DW %0d follows idle DWs in its beat", k));
       previous_idle = idle;
       tlp_starts += int'(beat.tlp_start[k]);
+      tlp_ends += int'(beat.end_flag[k]);
       dllp_starts += int'(beat.dllp_start[k]);
       if (in_tlp) begin
         if (beat.tlp_start[k] || beat.dllp_start[k])
@@ -978,6 +982,7 @@ class pza_link_partner;
       end else if (beat.tlp_start[k]) begin
         if (beat.dllp_start[k] || beat.end_flag[k])
           fail($sformatf("conflicting markers at DW %0d", k));
+        if (trace) note($sformatf("TLP start at DW %0d", k));
         rx_frame.delete();
         rx_frame.push_back(data);
         rx_frame_start = offered_start >= 0 ? offered_start : cycle;
@@ -995,8 +1000,11 @@ class pza_link_partner;
     end
     if (check_switch_rules && tlp_starts > 1)
       fail($sformatf("%0d TLP starts in one transmit beat", tlp_starts));
+    if (check_switch_rules && tlp_ends > 2)
+      fail($sformatf("%0d TLP ends in one transmit beat", tlp_ends));
     if (check_switch_rules && dllp_starts > 2)
       fail($sformatf("%0d DLLP starts in one transmit beat", dllp_starts));
+    if (check_switch_rules && in_dllp) fail("DLLP continues into the next transmit beat");
   endfunction
 
   function void finish_dllp();
