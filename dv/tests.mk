@@ -222,6 +222,18 @@ TESTS += tb_transmit_packing_sizes_x4_streamed:pza_tb:dv/pza_tb.f
 tb_transmit_packing_sizes_x4_streamed_ARGS := +test=tb_transmit_packing +lane_mode=2 +packing_sweep \
   +packing_modes=streamed
 
+TESTS += tb_transmit_mixed_x16:pza_tb:dv/pza_tb.f
+tb_transmit_mixed_x16_ARGS := +test=tb_transmit_mixed +lane_mode=0 +mixed_ports=12
+
+TESTS += tb_transmit_mixed_x8:pza_tb:dv/pza_tb.f
+tb_transmit_mixed_x8_ARGS := +test=tb_transmit_mixed +lane_mode=1 +mixed_ports=13
+
+TESTS += tb_transmit_mixed_x4:pza_tb:dv/pza_tb.f
+tb_transmit_mixed_x4_ARGS := +test=tb_transmit_mixed +lane_mode=2 +mixed_ports=15
+
+TESTS += tb_transmit_local:pza_tb:dv/pza_tb.f
+tb_transmit_local_ARGS := +test=tb_transmit_local +lane_mode=0
+
 TESTS += tb_digest_credits:pza_tb:dv/pza_tb.f
 tb_digest_credits_ARGS := +test=tb_digest_credits +lane_mode=1
 

@@ -54,6 +54,7 @@ package pza_dv_pkg;
   `include "tb_broadcast_release.svh"
   `include "tb_d3hot_entry.svh"
   `include "tb_transmit_packing.svh"
+  `include "tb_transmit_mixed.svh"
   `include "tb_digest_credits.svh"
   `include "tb_digest_overflow.svh"
   `include "tb_intx_short_credits.svh"

@@ -479,6 +479,16 @@ module pza_tb;
         test = new(env, apb);
         test.run();
       end
+      "tb_transmit_mixed": begin
+        tb_transmit_mixed test;
+        test = new(env, apb);
+        test.run();
+      end
+      "tb_transmit_local": begin
+        tb_transmit_local test;
+        test = new(env, apb);
+        test.run();
+      end
       "tb_digest_credits": begin
         tb_digest_credits test;
         test = new(env, apb);
