@@ -60,8 +60,13 @@ class tb_transmit_mixed extends pza_test_base;
     foreach (frames[i]) begin
       if (next_dw / beat_dw == start_beat) next_dw = (start_beat + 1) * beat_dw;
       start_beat = next_dw / beat_dw;
-      progress($sformatf("rule: TLP %0d of %0d DWs starts in beat %0d at DW %0d", i, frames[i],
-                         start_beat, next_dw % beat_dw));
+      progress($sformatf(
+               "rule: TLP %0d of %0d DWs starts in beat %0d at DW %0d",
+               i,
+               frames[i],
+               start_beat,
+               next_dw % beat_dw
+               ));
       next_dw += frames[i];
     end
   endfunction
@@ -111,8 +116,8 @@ class tb_transmit_mixed extends pza_test_base;
 
   // Compare the span with the rule's beats and the DWs of the DLLPs sent in it
   function void check_span(string check, string what, int frames[$]);
-    int beat_dw = env.partners[span_port].width_dw;
-    int rule_beats = packed_beats(frames, beat_dw);
+    int  beat_dw = env.partners[span_port].width_dw;
+    int  rule_beats = packed_beats(frames, beat_dw);
     real figure = real'(rule_beats) + real'(DLLP_DW * span_dllps) / real'(beat_dw);
     // Allow one beat at the edge of the batch and one idle DW per DLLP, which never crosses a beat
     real limit = figure + 1.0 + real'(span_dllps) / real'(beat_dw);
@@ -168,8 +173,9 @@ class tb_transmit_mixed extends pza_test_base;
     int frames[$];
     int received_before;
     bit done;
-    begin_case($sformatf("port %0d holds its posted credits, %0d mixed writes are stored for it",
-                         port, BATCH));
+    begin_case($sformatf(
+               "port %0d holds its posted credits, %0d mixed writes are stored for it", port, BATCH
+               ));
 
     // Use up the posted headers with one-DW writes
     env.partners[port].hold_release[FC_P] = 1;
@@ -247,16 +253,20 @@ class tb_transmit_mixed extends pza_test_base;
     bit ready;
     foreach (ports[i])
       if (ports[i] < 1 || ports[i] > 8 || !env.model.active(ports[i])) begin
-        env.fail($sformatf("+mixed_ports names port %0d, which is not an active downstream port",
-                           ports[i]));
+        env.fail($sformatf(
+                 "+mixed_ports names port %0d, which is not an active downstream port", ports[i]));
         return;
       end
     if (!run_stored && !run_streamed) begin
       env.fail("+packing_modes names neither stored nor streamed");
       return;
     end
-    progress($sformatf("ports %p advertise %0d posted headers and %0d data credits", ports,
-                       POSTED_HEADERS, POSTED_DATA));
+    progress($sformatf(
+             "ports %p advertise %0d posted headers and %0d data credits",
+             ports,
+             POSTED_HEADERS,
+             POSTED_DATA
+             ));
     foreach (ports[i]) begin
       env.partners[ports[i]].adv_hdr[FC_P]  = POSTED_HEADERS;
       env.partners[ports[i]].adv_data[FC_P] = POSTED_DATA;
@@ -295,9 +305,9 @@ class tb_transmit_local extends tb_transmit_mixed;
   task source_writes(int count, int dws[$], ref pza_tlp sent[$]);
     for (int i = 0; i < count; i++) begin
       while (env.partners[SOURCE].tx_queue.size() > 16) env.wait_cycles(1);
-      sent.push_back(env.agents[SOURCE].write(
-                     ROOT_MEMORY + 64'(4 * MAX_PAYLOAD_DW * (root_index++ % 4096)),
-                     dws[i%dws.size()]));
+      sent.push_back(
+          env.agents[SOURCE].write(
+          ROOT_MEMORY + 64'(4 * MAX_PAYLOAD_DW * (root_index++ % 4096)), dws[i%dws.size()]));
     end
   endtask
 
@@ -309,15 +319,16 @@ class tb_transmit_local extends tb_transmit_mixed;
       request = pza_tlp::cfg_request(
           0,
           (index / 2) % 2 == 1,
-          bridge_target((index / 2) % 2),
+          bridge_target(
+              (index / 2) % 2
+          ),
           12'h000,
           0,
           4'hF,
           root_id,
           env.agents[0].allocate_tag()
       );
-    else
-      request = pza_tlp::mem_read(UNCLAIMED, 1, root_id, env.agents[0].allocate_tag());
+    else request = pza_tlp::mem_read(UNCLAIMED, 1, root_id, env.agents[0].allocate_tag());
     env.agents[0].request(request);
   endfunction
 
@@ -331,9 +342,10 @@ class tb_transmit_local extends tb_transmit_mixed;
     int next_write;
     bit ready;
     bit done;
-    progress($sformatf(
-             "the root advertises %0d posted headers and %0d completion headers", POSTED_HEADERS,
-             LOCAL));
+    progress(
+        $sformatf(
+        "the root advertises %0d posted headers and %0d completion headers", POSTED_HEADERS, LOCAL
+        ));
     root.adv_hdr[FC_P] = POSTED_HEADERS;
     root.adv_data[FC_P] = POSTED_DATA;
     root.adv_hdr[FC_CPL] = LOCAL;
@@ -355,8 +367,12 @@ class tb_transmit_local extends tb_transmit_mixed;
     end
 
     // Queue mixed writes toward the root and the switch's own completions between them
-    begin_case($sformatf("port %0d sends %0d mixed writes to the root, which asks for %0d answers",
-                         SOURCE, BATCH, LOCAL));
+    begin_case($sformatf(
+               "port %0d sends %0d mixed writes to the root, which asks for %0d answers",
+               SOURCE,
+               BATCH,
+               LOCAL
+               ));
     received_before = root.tlps_received;
     env.keep_received[0] = 1;
     kept_before = env.kept[0].size();
@@ -364,11 +380,9 @@ class tb_transmit_local extends tb_transmit_mixed;
       source_writes(BATCH / LOCAL, sizes, writes);
       local_request(i);
     end
-    while (root.tx_queue.size() > 0 || env.partners[SOURCE].tx_queue.size() > 0)
-      env.wait_cycles(1);
+    while (root.tx_queue.size() > 0 || env.partners[SOURCE].tx_queue.size() > 0) env.wait_cycles(1);
     env.wait_cycles(1000);
-    if (root.tlps_received != received_before)
-      env.fail("a TLP passed the root's used-up credits");
+    if (root.tlps_received != received_before) env.fail("a TLP passed the root's used-up credits");
 
     // Return both classes at once and count the beats of everything that waited
     open_span(0, BATCH + LOCAL);
