@@ -38,7 +38,7 @@ UNLISTED := $(filter-out $(foreach build,$(BUILDS),$(call list_of,$(build))),$(R
 # Macro-tiled RAM shapes, checked with the ASAP7 models and Liberty files
 ASAP7_DEFINES := -DPZA_ASAP7 -f rtl/lib/asap7/models.f
 ASAP7_SHAPES := pza_ram_1p:1024:64 pza_ram_1p:128:2048 pza_ram_1p:512:100 \
-                pza_ram_2p:1024:12 pza_ram_2p:128:192 pza_ram_2p:128:320 pza_ram_2p:128:2048
+                pza_ram_2p:1024:12 pza_ram_2p:1024:16 pza_ram_2p:128:192 pza_ram_2p:128:320 pza_ram_2p:128:2048
 ASAP7_LIBERTY := $(foreach macro,fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46 \
                    fakeregfile_64x64 fakeregfile_128x64,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 shape_field = $(word $2,$(subst :, ,$1))

@@ -63,8 +63,8 @@ package pza_pkg;
   // Output staging rows of an egress slot
   function automatic int unsigned slot_staging_rows(int unsigned slot);
     if (slot <= 2) return 24;
-    if (slot <= 4) return 12;
-    return 8;
+    if (slot <= 4) return 16;
+    return 12;
   endfunction
 
   // Strapped port width in quads (0 for an unused slot)
