@@ -726,10 +726,21 @@ At 95% of its link an egress takes 0.88 rows a cycle at x16, 0.44 at x8 and
 0.22 at x4, and its staging must hold that rate times the mean hold of a row.
 An earlier run with 20, 10 and 6 rows, while bookings still set the
 crossing order, filled the outputs of slots 3 to 8 and brought output 0 within
-one row of its 20. The depths are therefore set to 24 rows at slots 0 to 2, 12
-at slots 3 and 4 and 8 at slots 5 to 8 (``slot_staging_rows`` in ``pza_pkg``).
-Each depth fits in one 32-row macro column, so the deeper staging costs counter
-bits only, and every depth still holds a 512-byte packet, the largest payload.
+one row of its 20. The depths were therefore set to 24 rows at slots 0 to 2,
+12 at slots 3 and 4 and 8 at slots 5 to 8, which the table shows.
+
+Packing needs more. The next packet's first beat is offered beside a last
+beat only once two of its rows, or all of it, are staged, and a row read out
+is replaced about 14 cycles later (release, free count, scheduler copy,
+booking, and 9 cycles from booking to the first row written). At x8 an
+egress reads 0.76 rows a cycle for 132-byte writes, so about 11 of 12 rows
+were always booked and in flight, and every second write started at DW 0 of
+the beat after the end. At x4 the 8 rows held two 388-byte packets, so the
+next one could be booked only as the current one was read. The depths are now
+24 rows at slots 0 to 2, 16 at slots 3 and 4 and 12 at slots 5 to 8
+(``slot_staging_rows`` in ``pza_pkg``). Each depth fits in one 32-row macro
+column, so the deeper staging costs counter bits only, and every depth still
+holds a 512-byte packet, the largest payload.
 The x16 and x8 figures are taken at the x4 strap only, because the throughput
 test runs there. The outputs of slots 5 to 8 still run full in about 2.5% of
 cycles.
