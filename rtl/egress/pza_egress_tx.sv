@@ -167,7 +167,6 @@ module pza_egress_tx
   logic straddle;
   shift_t header_dws;
   logic after_end_window;
-  logic late_end_taken_q;
   shift_t after_end_offset;
   logic [DW_INDEX_W-1:0] end_dw_here;
   logic [DW_INDEX_W-1:0] end_dw_tail;
@@ -256,12 +255,10 @@ module pza_egress_tx
 
   // Open a start at DW 1 or 2 behind an end in the last two DWs of the beat being taken, for a
   // TLP that ends in that beat as well as one that runs on. The window comes from registers
-  // only, because the offset steers the payload rotation. It stays shut for a beat starting at
-  // DW 0 right after such an end, because the link layer holds that beat a cycle in its skid
-  // register and samples its packing offer only then.
+  // only, because the offset steers the payload rotation.
   assign header_dws = hdr4 ? shift_t'(4) : shift_t'(3);
   assign after_end_window = state_q == TX_IDLE && link_pack && out_valid_q && out_end_q &&
-      7'(out_end_dw_q) + 7'd2 >= 7'(beat_dw) && !(late_end_taken_q && out_start_dw_q == '0);
+      7'(out_end_dw_q) + 7'd2 >= 7'(beat_dw);
   assign after_end_offset = shift_t'(out_end_dw_q) + shift_t'(3) - shift_t'(beat_dw);
 
   // Place the header. In TX_HEAD the offset is still that of header DW 0 in the beat before.
@@ -947,15 +944,6 @@ module pza_egress_tx
   assign end_good = out_take && out_end_q && !out_bad_q;
   assign backlog = count_backlog_q + (end_good ? COUNT_BACKLOG_W'(ending_dws) : '0) +
       (close_good ? COUNT_BACKLOG_W'(closing_dws) : '0);
-
-  // Note an end in the last two DWs of the beat taken
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      late_end_taken_q <= 1'b0;
-    end else if (out_take || link_lost) begin
-      late_end_taken_q <= out_take && out_end_q && 7'(out_end_dw_q) + 7'd2 >= 7'(beat_dw);
-    end
-  end
 
   // Track the DWs of the open TLP
   always_ff @(posedge clk or negedge rst_n) begin
