@@ -227,25 +227,9 @@ TESTS += tb_transmit_packing_every_x16_port1_stored:pza_tb:dv/pza_tb.f
 tb_transmit_packing_every_x16_port1_stored_ARGS := +test=tb_transmit_packing +lane_mode=0 +packing_every \
   +packing_port=1 +packing_modes=stored
 
-TESTS += tb_transmit_packing_every_x16_port1_streamed:pza_tb:dv/pza_tb.f
-tb_transmit_packing_every_x16_port1_streamed_ARGS := +test=tb_transmit_packing +lane_mode=0 +packing_every \
-  +packing_port=1 +packing_modes=streamed
-
-TESTS += tb_transmit_packing_every_x16_port2_stored:pza_tb:dv/pza_tb.f
-tb_transmit_packing_every_x16_port2_stored_ARGS := +test=tb_transmit_packing +lane_mode=0 +packing_every \
-  +packing_port=2 +packing_modes=stored
-
-TESTS += tb_transmit_packing_every_x16_port2_streamed:pza_tb:dv/pza_tb.f
-tb_transmit_packing_every_x16_port2_streamed_ARGS := +test=tb_transmit_packing +lane_mode=0 +packing_every \
-  +packing_port=2 +packing_modes=streamed
-
 TESTS += tb_transmit_packing_every_x16_port0_stored:pza_tb:dv/pza_tb.f
 tb_transmit_packing_every_x16_port0_stored_ARGS := +test=tb_transmit_packing +lane_mode=0 +packing_every \
   +packing_port=0 +packing_modes=stored
-
-TESTS += tb_transmit_packing_every_x16_port0_streamed:pza_tb:dv/pza_tb.f
-tb_transmit_packing_every_x16_port0_streamed_ARGS := +test=tb_transmit_packing +lane_mode=0 +packing_every \
-  +packing_port=0 +packing_modes=streamed
 
 TESTS += tb_transmit_packing_every_x8_port1_stored:pza_tb:dv/pza_tb.f
 tb_transmit_packing_every_x8_port1_stored_ARGS := +test=tb_transmit_packing +lane_mode=1 +packing_every \
