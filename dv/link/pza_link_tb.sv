@@ -698,8 +698,9 @@ module pza_link_tb
     end
 
     // Replay of a stored TLP
-    if (!wire_owner.exists(int'(seq)) || 12'(wire_next_seq - seq) > 12'd2048
-        || 12'(wire_next_seq - seq) == 12'd0) begin
+    if (!wire_owner.exists(
+            int'(seq)
+        ) || 12'(wire_next_seq - seq) > 12'd2048 || 12'(wire_next_seq - seq) == 12'd0) begin
       fail($sformatf(
            "TLP with sequence number %03x, expected %03x or a replay of a stored one",
            seq,

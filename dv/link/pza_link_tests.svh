@@ -1815,8 +1815,11 @@ function automatic pza_tlp close_mix_tlp();
   bit [31:0] data[$];
   int pick = $urandom_range(99);
   int payload_dw;
-  bit [63:0] address = ($urandom_range(1) ? 64'h1_0000_0000 : 64'h8000_0000)
-                     + 64'($urandom_range(1023)) * 4;
+  bit [63:0] address = ($urandom_range(
+      1
+  ) ? 64'h1_0000_0000 : 64'h8000_0000) + 64'($urandom_range(
+      1023
+  )) * 4;
   if (pick < 25) return pza_tlp::mem_read(address, 1 + $urandom_range(15), 16'h0200, 10'($urandom));
   if (pick < 35 && templates.size() > 0)
     return templates[$urandom_range(templates.size()-1)].copy();
@@ -1841,10 +1844,12 @@ function automatic void close_replay_timer();
     close_timeouts_before = replay_timeouts;
   end
   if (partner.hold_acks && replay_timeouts > close_timeouts_before) begin
-    note($sformatf("replay timer ran out after %0d cycles, partner sends Acks again",
-                   cycle - phase_cycle - CLOSE_HOLD_AT));
+    note($sformatf(
+         "replay timer ran out after %0d cycles, partner sends Acks again",
+         cycle - phase_cycle - CLOSE_HOLD_AT
+         ));
     partner.hold_acks = 0;
-    close_hold_done = 1;
+    close_hold_done   = 1;
   end
 endfunction
 
@@ -1872,11 +1877,16 @@ function automatic void check_pack_close();
        egress_pack_lost_held
        ));
   if (egress_close_beats < CLOSE_MIN_CLOSES)
-    fail($sformatf("%0d beats with a close marker, at least %0d expected", egress_close_beats,
-                   CLOSE_MIN_CLOSES));
+    fail(
+        $sformatf(
+        "%0d beats with a close marker, at least %0d expected", egress_close_beats, CLOSE_MIN_CLOSES
+        ));
   if (egress_late_short_beats < CLOSE_MIN_LATE_SHORT)
-    fail($sformatf("%0d TLPs started at DW 1 or 2 and ended there, at least %0d expected",
-                   egress_late_short_beats, CLOSE_MIN_LATE_SHORT));
+    fail($sformatf(
+         "%0d TLPs started at DW 1 or 2 and ended there, at least %0d expected",
+         egress_late_short_beats,
+         CLOSE_MIN_LATE_SHORT
+         ));
   if (egress_close_bad_beats == 0) fail("no closed TLP ended bad");
   if (wire_two_end_beats == 0) fail("no transmit beat carried two TLP ends");
   if (wire_closed_replayed == 0) fail("no TLP of a closed beat was replayed");
@@ -1893,6 +1903,6 @@ function automatic void check_pack_close();
          egress_nullified
          ));
   if (partner.received.size() != egress_sent.size())
-    fail($sformatf("partner took %0d TLPs, %0d were sent", partner.received.size(),
-                   egress_sent.size()));
+    fail($sformatf(
+         "partner took %0d TLPs, %0d were sent", partner.received.size(), egress_sent.size()));
 endfunction
