@@ -11,10 +11,11 @@ R20 to R23 from a review of the changed receive buffer credits, crossbar
 staging and transmit packing. R27 comes from the review of the change that
 takes the first TLP of a session in FC_INIT2, and R29 to R31 from the review
 of the change that sets the crossing order when a reader takes a booking. R32 to R37 were found
-later by tests of the built switch, in rules that the plan itself had stated. Each was fixed in the
+later by tests of the built switch, in rules that the plan itself had stated, and R38 by a
+sweep of every payload size. Each was fixed in the
 architecture as the table says, and the interface specification describes the
 RTL as built. The tests
-of R19, R20 and R37 still fail on their rates and are listed as known issues.
+of R19, R20, R37 and R38 still fail on some of their rates and are listed as known issues.
 
 .. list-table::
    :header-rows: 1
@@ -446,3 +447,21 @@ of R19, R20 and R37 still fail on their rates and are listed as known issues.
        rows.
      - ``tb_transmit_packing_sizes_x8``, ``_x4_stored``, ``_x4_streamed``;
        ``tb_transmit_packing_sizes_x16`` (known issue)
+   * - R38
+     - At x8, 48 stored 44-byte writes each start at DW 0 and end at DW 14,
+       and the next write waits for DW 0 of the beat after the LCRC, so the
+       batch takes 96 beats against 51. A packed TLP had to run past its
+       beat, and the link layer dropped the end of a TLP joined to a spilled
+       LCRC slot. At slots 3 to 8 the staging held too few rows for the next
+       packet's first beat to be offered beside a last beat.
+     - moderate, link share
+     - A beat may hold an end, the next start and that TLP's end. The egress
+       marks the first end with the close marker, and the link layer gives a
+       wire beat two LCRCs. Local TLPs pack behind an end like crossed ones.
+       The crossbar output also offers a next packet that ends in its first
+       beat, holds packets of one beat, and at x16 holds a last row and
+       offers the next packet's first row beside it. Staging is 16 rows at
+       slots 3 and 4 and 12 at slots 5 to 8.
+     - ``tb_transmit_packing_every_*``, ``tb_transmit_mixed_*``,
+       ``tb_transmit_local``, the ``link_*_pack_close`` tests,
+       ``xbar_unit``, ``egress_unit``

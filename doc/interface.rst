@@ -378,7 +378,8 @@ other beat.
 The link layer offers packing with ``link_egress_pack`` while it can take a new
 TLP. A start three DWs behind an end in the same beat is offered only while
 ``link_egress_pack`` is high, and a start at DW 1 or 2 only when it was high as
-the ending beat was taken. The egress packs every waiting TLP, crossed or
+the ending beat was taken. A beat offered with a packed start is taken even if
+``link_egress_pack`` falls while the beat waits for ``link_egress_ready``. The egress packs every waiting TLP, crossed or
 local, into the beat where the one before it ends, whether it ends in that beat
 or runs on into the next. The ending beat is the tail beat (the beat that holds
 only the DWs carried past the last crossbar beat), the beat after an end in the
@@ -441,21 +442,29 @@ than the wire needs plus one beat at the edge of the window and the DWs of the
 DLLPs sent in it.
 
 Through the switch, 48 writes stored while the partner holds its posted
-credits, or streamed by the root to a narrower port, take the wire figure at x8
-and x4 for every payload size that the tests run, and at x16 for 64 and 256
-bytes and the other sizes whose last crossbar row holds 26 to 32 DWs. The tests
-are ``make test.tb_transmit_packing_x16``, ``_x8``, ``_x4``, the ``_132``
-forms, and the sweeps ``tb_transmit_packing_sizes_x16``, ``_x8``,
-``_x4_stored`` and ``_x4_streamed``, which run every payload up to 512 bytes
-whose last DW starts an egress beat and eight that end inside one. A test fails
-when a batch takes more beats than the wire figure with the DWs of the DLLPs
-sent to the partner in it, plus one beat per batch and one DW per DLLP.
+credits, or streamed by the root to a narrower port, are measured for every
+payload from 4 to 512 bytes by ``make test.tb_transmit_packing_every_x8_port1_stored``
+and the other ``tb_transmit_packing_every`` tests (ports 1 and 3 at x8, ports
+1 and 5 at x4, port 1 and the root at x16, where no port is narrower than the
+root and only the stored case runs). The older tests
+``tb_transmit_packing_x16``, ``_x8``, ``_x4``, the ``_132`` forms and the
+``tb_transmit_packing_sizes`` sweeps run subsets of these sizes on port 1. A
+test fails when a batch takes more beats than the wire figure with the DWs of
+the DLLPs sent to the partner in it, plus one beat per batch and one DW per
+DLLP. The sizes that still miss are listed with their figures as known
+issues. At x8 and x4 they are short writes streamed through the switch and a
+few sizes that miss by one beat in a batch.
 
-At x16 a crossbar output moves one row of 32 payload DWs a cycle, and a TLP
-must not pause once started, so a write whose last row holds 1 to 25 DWs (33 to
-57 DWs of payload, and the same past each further row) takes one beat per row.
-A 132-byte write therefore takes 2 beats at x16 against the 1.219 of the wire.
-This misses the packing rule above and is a known issue.
+At x16 a crossbar output moves one row of 32 payload DWs a cycle, and a row
+carries one packet, so a write of P payload DWs needs ceil(P/32) cycles of its
+output. The wire needs fewer beat slots for writes whose last row is short
+(with the PHY taking 12 beats of 13, payloads of 33 to 53, 65 to 82 and 97 to
+112 DWs), so the next write is not yet staged when one ends and the write
+takes about ceil(P/32) times 12/13 beat slots. A 132-byte write takes 1.875
+beats at x16 against the 1.219 of the wire. Writes just above those ranges
+also miss, by up to 2%. These misses are known issues. Where the next packet
+is staged, the output offers its first row beside a held last row and the
+egress packs it.
 
 Requests to the PHY
 -------------------

@@ -29,12 +29,12 @@ What is built, and what the tests show of it:
 |---|---|---|
 | Lane map and memory bank pool, per strap | `rtl/pza_lane_map.sv`, `rtl/pza_bank_pool.sv` | top-level tests at x16, x8 and x4 |
 | Receive marker alignment on the strapped lanes | `rtl/pza_rx_align.sv` | top-level tests at every strap, bound checker |
-| Data link layer: sequence numbers, LCRC lanes, Ack/Nak with coalescing within the AckNak latency limit, replay buffer, replay timer and REPLAY_NUM rollover, InitFC/UpdateFC with the Flow Control Protocol Error checks, Scaled Flow Control, PM_Enter_L1 with the D3hot drain and the L1 exit rule, an error count per event, transmit packing with a TLP starting in the beat where the previous one ends | `rtl/link/` | 76 tests of its own (`dv/link`), Ack/Nak models (`model/`) |
+| Data link layer: sequence numbers, LCRC lanes, Ack/Nak with coalescing within the AckNak latency limit, replay buffer, replay timer and REPLAY_NUM rollover, InitFC/UpdateFC with the Flow Control Protocol Error checks, Scaled Flow Control, PM_Enter_L1 with the D3hot drain and the L1 exit rule, an error count per event, transmit packing with a TLP starting in the beat where the previous one ends and two TLP ends with their LCRCs in one beat | `rtl/link/` | 89 tests of its own (`dv/link`), Ack/Nak models (`model/`) |
 | Ingress: wire-rate header and payload store in 16-byte granules (24 KiB and 224 headers per quad), header placement in the bank with the most free entries, header checks, routing by downstream claims first, configuration write commit, a Receiver Overflow check of every TLP against its class's advertised credits, dedicated credits per class with the link's Scaled Flow Control state, a release queue for every TLP that leaves without a transfer, a reader that reads a group row shared by two TLPs once, takes its bookings toward the crossbar outputs that free within its lead (oldest first, each egress in accept order) and passes non-posted requests discarded at a down output to its ordering queue for UR | `rtl/ingress/` | `ingress_unit`, `ingress_reader_rate`, top-level tests at every strap, `tb_credit_rate_unscaled` |
 | Ordering queues: linked queues per egress and class, posted stamps, RO, IDO, broadcast ring with a place per egress, UR answers, drain | `rtl/queue/` | `pza_queue_tb` |
 | Fabric scheduler: RTS/CTS trees of two-input round-robin cells, accept trees with one accept per ingress every cycle, pipelined credit eligibility, class hold | `rtl/sched/` | `pza_sched_tb`, proofs in `formal/sched` |
-| Crossbar: crossing order set by the readers' takes, one accepted per output and cycle by a round-robin tree, an exact pending count per output, one held nine-to-one select per output, discard at a down output with staging rows and partner credits returned, up to twelve bookings per ingress at slots 0 to 2 and ten at slots 3 to 8, staging in a two-port RAM, width conversion with the next packet's first beat offered beside a last beat at x8 and x4 | `rtl/xbar/`, `rtl/ingress/pza_ingress_reader*.sv` | `xbar_unit`, top-level tests |
-| Egress: partner credits with the credits of discarded takes returned, local TLP queue, INTx aggregation decided in transmit order, tracker allocation, port-down stop, packed stream to the link layer with a waiting TLP packed into the beat where the one before it ends, DW_OUT counted at a good end | `rtl/egress/` | `egress_unit`, `tb_intx`, `tb_intx_order`, `tb_intx_short_credits` |
+| Crossbar: crossing order set by the readers' takes, one accepted per output and cycle by a round-robin tree, an exact pending count per output, one held nine-to-one select per output, discard at a down output with staging rows and partner credits returned, up to twelve bookings per ingress at slots 0 to 2 and ten at slots 3 to 8, staging in a two-port RAM, width conversion with the next packet's first beat offered beside a last beat at every width (a row held at x16) | `rtl/xbar/`, `rtl/ingress/pza_ingress_reader*.sv` | `xbar_unit`, top-level tests |
+| Egress: partner credits with the credits of discarded takes returned, local TLP queue, INTx aggregation decided in transmit order, tracker allocation, port-down stop, packed stream to the link layer with every waiting TLP, crossed or local, packed into the beat where the one before it ends, also when it ends in that beat, DW_OUT counted at a good end | `rtl/egress/` | `egress_unit`, `tb_intx`, `tb_intx_order`, `tb_intx_short_credits` |
 | Configuration: nine Type 1 bridges with PM, MSI, PCI Express with Slot registers and AER, routing table; VGA and ISA decode hardwired off | `rtl/cfg/` | `pza_cfg_tb`, `tb_config` |
 | Hot-plug and containment: port-down causes, the request that closed a port held until its link is DL_Inactive, drain, 256-entry trackers with completer-abort sweep with the bytes still owed, and age-out | `rtl/hotplug/` | `hotplug_unit_x16`, `hotplug_unit_x4`, `tb_surprise_down`, `tb_hotplug`, proofs in `formal/tracker` |
 | Management: APB with crossing into `clk` whose held fields have no reset, containment controls, counters | `rtl/mgmt/` | `mgmt_unit_x16`, `mgmt_unit_x4`, `mgmt_unit_fast_pclk`, `tb_config` |
@@ -53,7 +53,7 @@ Ack delays, all checked by the scoreboard against the reference model.
 `tb_route_claims`, `tb_header_rules`, `tb_d3hot_entry`, `tb_release_early`,
 `tb_lost_read_byte_count`, the `tb_transmit_packing` runs of 64- and 256-byte writes,
 the x8 and x4 runs of 132-byte writes and of the payload sweeps,
-the four `tb_digest_overflow` runs, the three `tb_receive_cut` straps,
+the four `tb_digest_overflow` runs, `tb_transmit_mixed_x8`, the three `tb_receive_cut` straps,
 `tb_replay_rollover_x16`,
 `tb_replay_rollover_x4`,
 `tb_broadcast`, `tb_pme_gather`, `tb_config`, `tb_credit_rate_unscaled`, the
@@ -248,8 +248,8 @@ failing tests.
 | Ack latency while the switch sends back to back on links trained below their strap, Max_Payload_Size 256 and 512 bytes, x2 at 8 GT/s and x2 at 32 GT/s on the x8 strap, x16 at 8 GT/s | 160 and 176, 32 and 44, 80 and 88 cycles | 166 and 205, 41 and 51, 89 and 97 cycles (AckNak limit) | `make test.link_slot3_x8_ack_latency_x2_8gts`, `test.link_slot3_x8_ack_latency_x2_32gts`, `test.link_x16_ack_latency_8gts` |
 | Transmit beats per back-to-back TLP at x16, 64, 132 and 256 bytes | 1.000, 1.225, 2.192 | 1.000, 1.219, 2.188 (wire) | `make test.link_x16_packing` |
 | Transmit beats per TLP through the switch, 48 stored or streamed writes with 64-bit addresses, 64 and 256 bytes | the wire figure at x16, x8 and x4 (100.0% of it) | wire figure, plus a beat per batch and a DW per DLLP | `make test.tb_transmit_packing_x16`, `_x8`, `_x4` |
-| The same, 132-byte writes | 2.000 beats at x16, the wire figure at x8 (2.438 stored and streamed) and x4 (4.875 stored, 4.917 streamed with 3 DLLPs against 4.891) | 1.219, 2.438, 4.875 (wire) | `make test.tb_transmit_packing_132_x16`, `_x8`, `_x4` |
-| The same, every payload up to 512 bytes whose last DW starts an egress beat, and eight that end inside one | the wire figure at x8 and x4, stored and streamed; at x16, 33, 46, 57, 65, 97, 100 and 121 DWs take one beat per crossbar row (2.000 beats for 33 DWs), the others the wire figure | wire figure, plus a beat per batch and a DW per DLLP | `make test.tb_transmit_packing_sizes_x16`, `_x8`, `_x4_stored`, `_x4_streamed` |
+| The same, 132-byte writes | 1.875 beats at x16, the wire figure at x8 and x4 | 1.219, 2.438, 4.875 (wire) | `make test.tb_transmit_packing_132_x16`, `_x8`, `_x4` |
+| The same, every payload from 4 to 512 bytes, on two ports of each strap | see the known issues of the `tb_transmit_packing_every` tests: at x16 the writes whose crossbar rows outrun the wire miss (132 to 220, 260 to 348 and 388 to 476 bytes, 65.0% of the wire figure at worst), at x8 and x4 a few short streamed writes and single sizes by a beat | wire figure, plus a beat per batch and a DW per DLLP | `make test.tb_transmit_packing_every_x8_port3_stored` and the other `tb_transmit_packing_every` tests |
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
 | SymbiYosys harnesses of the scheduler and the trackers | 9 tasks proved (bounded tasks to depth 12, 22 and 30, covers to depth 16 and 22) | | `make formal` |
@@ -739,11 +739,11 @@ misses only those checks is reported without failing it (see Using it).
 The same file lists, under names of their own, the weaknesses that no failing
 test shows yet. Beyond those:
 
-- At x16, back-to-back writes whose last crossbar row holds 1 to 25 payload
-  DWs take one transmit beat per row, for example 2.000 beats per 132-byte
-  write against 1.219 on the wire (`tb_transmit_packing_132_x16`,
-  `tb_transmit_packing_sizes_x16`). A crossbar output moves one row a cycle,
-  so a fix needs rows that carry two packets or more than one row a cycle.
+- At x16, back-to-back writes whose crossbar rows take longer than their
+  wire beats miss the wire figure, for example 1.875 beats per 132-byte
+  write against 1.219 (`tb_transmit_packing_every_x16_port1_stored`). A
+  crossbar output moves one row of one packet a cycle, so a fix needs rows
+  that carry two packets or more than one row a cycle.
 - After PM_Enter_L1 a downstream port can still start TLPs that its link
   layer had already framed, up to 11 cycles after the request.
 - On a link trained narrower or slower than its strap, the Ack lead can turn
