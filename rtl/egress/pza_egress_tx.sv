@@ -624,7 +624,7 @@ module pza_egress_tx
       end
 
       // The TLP was resolved with its last row. The next crossed TLP joins its tail when it
-      // starts within this beat and runs past it.
+      // starts within this beat, whether it ends there or runs on.
       TX_TAIL: begin
         if (link_lost) begin
           state_next = TX_IDLE;
