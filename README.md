@@ -124,12 +124,13 @@ and 483 with them, on seed 1). Because every run now uses the counting model,
 the test result and the coverage always come from the same stimulus.
 
 The last full run, `bash .ci/run` on a clean clone of this tree with an empty
-HOME on the eight-core build machine, passed in 1,852 s with 204.7 CPU minutes:
-models 39.5, test 52.6 (185 tests, 178 passed and 7 listed rate misses, every
-run ended 824 s after the start), mutants with their proofs 101.5, elab 6.1,
-lint 4.1 and formal 0.8. The mutant of row 52 alone took 9.9 CPU minutes,
-because its test runs to its cycle watchdog. At that CPU time a two-core
-machine of its own would need at least 102 minutes, and no run was made on one.
+HOME on the eight-core build machine, passed in 1,912 s with 235.7 CPU minutes:
+models 40.4, test 81.3 (204 tests, 184 passed and 20 listed rate misses, every
+run ended 1,680 s after the start), mutants with their proofs 103.1, elab 6.3,
+lint 3.7 and formal 0.7. Coverage reached 98.5% of lines, 98.9% of branches and
+267 of 267 cover points. The mutant of row 52 took 6.9 CPU minutes, because its
+test runs to its cycle watchdog. At that CPU time a two-core machine of its own
+would need at least 118 minutes, and no run was made on one.
 
 An earlier run, `taskset -c 0,1 bash .ci/run` on a clean tree with an
 empty HOME, before the tests of takes, lost requests, INTx order and
