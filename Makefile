@@ -658,6 +658,7 @@ budget:
 # ============================================================================
 # Layout on ASAP7
 #
+# make pnr                                   every block of PNR_BLOCKS, and the summary
 # make pnr DESIGN=pza_egress SLOT=5          one unit through detailed route
 # make pnr DESIGN=pza_sched_egress SLOT=3    one module of a unit, for one port
 # The stock flow runs from the synthesis of make synth, with the same
@@ -673,7 +674,22 @@ PNR_CELL_LIMIT ?= 40000
 # because the flow's run target does not
 PNR_TIME = /usr/bin/time -f 'Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB.'
 
-.PHONY: pnr pnr-report
+# Lay out the switch block by block. Each entry is a design and its slot, and
+# the list covers every unit, whole or by its modules, as the README says.
+PNR_BLOCKS ?= pza_rx_align pza_egress:5 pza_egress:3 pza_egress:1 pza_egress:0 pza_cfg \
+              pza_mgmt pza_sched pza_queue:5 pza_queue:3 pza_queue:1 pza_queue:0 pza_xbar \
+              pza_link:5 pza_link:3 pza_link:1 pza_link:0 pza_hotplug pza_bank_pool \
+              pza_ingress:5 pza_ingress:3 pza_ingress:1 pza_ingress:0
+PNR_JOBS ?= 1
+PNR_RUNS = $(BUILD)/pnr
+PNR_TARGETS = $(addprefix pnr-block.,$(subst :,.,$(PNR_BLOCKS)))
+
+.PHONY: pnr pnr-report pnr-all
+ifeq ($(DESIGN),pza_top)
+pnr: pnr-all
+pnr-report:
+	@python3 syn/report.py --blocks $(PNR_RUNS) $(PNR_BLOCKS)
+else
 pnr:
 	@$(call require,yosys)
 	@$(call require,openroad)
@@ -698,6 +714,33 @@ pnr:
 
 pnr-report:
 	@python3 syn/report.py --layout $(SYN_REPORTS) $(SYN_LOGS)
+endif
+
+# Run every block even after a failure, then judge them all from their status
+# files, so that a block that did not finish counts as failed
+pnr-all:
+	@mkdir -p $(PNR_RUNS)
+	@rm -f $(addsuffix .status,$(addprefix $(PNR_RUNS)/,$(subst :,.,$(PNR_BLOCKS))))
+	@echo "pnr: $(words $(PNR_BLOCKS)) blocks, $(PNR_JOBS) at a time, logs in $(PNR_RUNS)"
+	+@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_TARGETS) || true
+	@python3 syn/report.py --blocks $(PNR_RUNS) $(PNR_BLOCKS)
+
+# Lay out one block and check its routed netlist through reset from unknown
+# state, with one status line for the summary
+pnr-block.%:
+	@entry=$*; design=$${entry%.*}; slot=$${entry##*.}; [[ $$entry == *.* ]] || slot=0; \
+	log=$(PNR_RUNS)/$*.log; \
+	echo "pnr: $$design slot $$slot, log in $$log"; start=$$(date +%s); \
+	if ! $(MAKE) --no-print-directory pnr DESIGN=$$design SLOT=$$slot >$$log 2>&1; then \
+	  verdict="fail $$(grep -E '^(report|pnr): ' $$log | tail -n 1 || echo 'no verdict')"; \
+	elif ! $(MAKE) --no-print-directory gate-reset DESIGN=$$design GATE_DESIGN=$$design \
+	    SLOT=$$slot GATE_STAGE=route >>$$log 2>&1; then \
+	  verdict="fail gate-reset: $$(tail -n 1 $$log)"; \
+	else \
+	  verdict=pass; \
+	fi; \
+	echo "$$verdict" > $(PNR_RUNS)/$*.status; \
+	echo "pnr: $$design slot $$slot $$verdict after $$(( $$(date +%s) - start )) s"
 
 # ============================================================================
 # Gate-level simulation

@@ -342,6 +342,22 @@ def size_summary(reports):
             print(f"  {row_cells:9,d}  {row_flops:9,d}  {copies:3d}x  {path}")
 
 
+def blocks_summary(runs, blocks):
+    """Print the verdict of every block of a whole-switch layout and fail unless all pass"""
+    failed = []
+    print(f"{'block':28s} verdict")
+    for block in blocks:
+        status = runs / (block.replace(":", ".") + ".status")
+        verdict = status.read_text().strip() if status.is_file() else "fail, did not finish"
+        print(f"{block:28s} {verdict}")
+        if verdict != "pass":
+            failed.append(block)
+    if failed:
+        print(f"report: FAIL {len(failed)} of {len(blocks)} blocks: {' '.join(failed)}")
+        sys.exit(1)
+    print(f"report: all {len(blocks)} blocks routed and checked with no violation")
+
+
 def main():
     arguments = sys.argv[1:]
     if len(arguments) == 1:
@@ -350,9 +366,11 @@ def main():
         size_summary(Path(arguments[1]))
     elif len(arguments) == 3 and arguments[0] == "--layout":
         layout_summary(Path(arguments[1]), Path(arguments[2]))
+    elif len(arguments) >= 3 and arguments[0] == "--blocks":
+        blocks_summary(Path(arguments[1]), arguments[2:])
     else:
         fail("usage: report.py REPORTS_DIR | report.py --size REPORTS_DIR | "
-             "report.py --layout REPORTS_DIR LOGS_DIR")
+             "report.py --layout REPORTS_DIR LOGS_DIR | report.py --blocks RUNS_DIR BLOCK...")
 
 
 if __name__ == "__main__":
