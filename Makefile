@@ -702,30 +702,39 @@ pnr-report:
 # ============================================================================
 # Gate-level simulation
 #
-# make gate-reset                         synthesized netlist of pza_egress
-# make gate-reset SLOT=5 GATE_STAGE=route  routed netlist, after make pnr
-# make gate-reset GATE_DESIGN=pza_rx_align  another block with a bench in syn/
-# The netlist starts from unknown state with the ASAP7 cell models, goes
-# through reset, and every control output must be known afterwards.
+# make gate-reset                                 synthesized netlist of pza_egress
+# make gate-reset GATE_DESIGN=pza_cfg_bridge SLOT=1  any block that make pnr lays out
+# make gate-reset SLOT=5 GATE_STAGE=route         routed netlist, after make pnr
+# The netlist starts from unknown state with the ASAP7 cell and macro models.
+# syn/gate/reset_bench.py writes its bench from the netlist's port list, and
+# every output not listed as data in syn/gate/data_outputs.txt must be known in
+# reset and for 32 idle cycles after it. A block with a bench of its own in
+# syn/ runs that bench as well.
 
 GATE_STAGE ?= synth
 GATE_NETLIST.synth = 1_2_yosys.v
 GATE_NETLIST.route = 5_route.v
 GATE_DESIGN ?= pza_egress
 GATE_BENCH = syn/$(GATE_DESIGN)_gate_tb.sv
+GATE_TABLE = syn/gate/data_outputs.txt
+GATE_RTL = $(firstword $(wildcard rtl/*/$(GATE_DESIGN).sv rtl/$(GATE_DESIGN).sv))
 
-# Add the unit package that a bench imports
+# Offer the packages of the block's unit to the written bench, for the struct
+# fields of the table, and give a bench in syn/ the unit package it imports
+GATE_UNIT_PACKAGES = rtl/pza_pkg.sv $(filter-out rtl/pza_pkg.sv,$(wildcard $(dir $(GATE_RTL))*_pkg.sv))
 GATE_PACKAGES.pza_mgmt_counters = rtl/mgmt/pza_mgmt_pkg.sv
 GATE_PACKAGES = rtl/pza_pkg.sv $(GATE_PACKAGES.$(GATE_DESIGN))
 GATE_RUN = $(BUILD)/gate/$(GATE_DESIGN)_slot$(SLOT)_$(GATE_STAGE)
 ASAP7_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                      $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_MODELS = $(ASAP7_CELL_MODELS) $(shell cat rtl/lib/asap7/models.f)
 
 .PHONY: gate-reset
 gate-reset: DESIGN = $(GATE_DESIGN)
 gate-reset:
 	@$(call require,iverilog)
-	@[[ -f $(GATE_BENCH) ]] || { echo "gate-reset: $(GATE_BENCH) is missing" >&2; exit 1; }
+	@$(call require,python3)
+	@[[ -n "$(GATE_RTL)" ]] || { echo "gate-reset: no RTL module $(GATE_DESIGN) under rtl/" >&2; exit 1; }
 	@[[ -n "$(GATE_NETLIST.$(GATE_STAGE))" ]] || { echo "gate-reset: GATE_STAGE must be synth or route" >&2; exit 1; }
 ifeq ($(GATE_STAGE),synth)
 	@$(call require,yosys)
@@ -733,15 +742,37 @@ ifeq ($(GATE_STAGE),synth)
 endif
 	@[[ -f $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) ]] || \
 	  { echo "gate-reset: $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) is missing, run make pnr first" >&2; exit 1; }
-	@echo "gate-reset: compiling $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE))"
-	@mkdir -p $(BUILD)/gate
-	iverilog -g2012 -gno-specify -o $(GATE_RUN).vvp \
-	  $(if $(filter pza_egress,$(GATE_DESIGN)),-P$(GATE_DESIGN)_gate_tb.SLOT=$(SLOT)) \
-	  $(GATE_PACKAGES) $(ASAP7_CELL_MODELS) $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) \
-	  $(GATE_BENCH)
-	@echo "gate-reset: running"
-	@vvp -n $(GATE_RUN).vvp | tee $(GATE_RUN).log
-	@grep -q '^PASS' $(GATE_RUN).log
+	@rm -rf $(GATE_RUN)
+	@mkdir -p $(GATE_RUN)
+	@echo "gate-reset: writing the bench of $(GATE_DESIGN) from $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE))"
+	@python3 syn/gate/reset_bench.py --netlist $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) \
+	  --top $(GATE_DESIGN) --rtl $(GATE_RTL) --table $(GATE_TABLE) \
+	  $(addprefix --package ,$(GATE_UNIT_PACKAGES)) --output $(GATE_RUN)/gate_reset_tb.sv \
+	  --package-list $(GATE_RUN)/packages.f
+	@echo "gate-reset: compiling the written bench"
+	@iverilog -g2012 -gno-specify -s gate_reset_tb -o $(GATE_RUN)/gate_reset_tb.vvp -c $(GATE_RUN)/packages.f \
+	  $(GATE_MODELS) $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) $(GATE_RUN)/gate_reset_tb.sv \
+	  > $(GATE_RUN)/compile.log 2>&1 || { grep -v '^.*: sorry: ifnone' $(GATE_RUN)/compile.log | tail -n 20; \
+	  echo "gate-reset: FAIL compiling the written bench" >&2; exit 1; }
+	@echo "gate-reset: running the written bench"
+	@vvp -n $(GATE_RUN)/gate_reset_tb.vvp | tee $(GATE_RUN)/gate_reset_tb.log || true
+	@if [[ -f $(GATE_BENCH) ]]; then \
+	  echo "gate-reset: compiling $(GATE_BENCH)"; \
+	  iverilog -g2012 -gno-specify -s $(GATE_DESIGN)_gate_tb -o $(GATE_RUN)/gate_tb.vvp \
+	    $(if $(filter pza_egress,$(GATE_DESIGN)),-P$(GATE_DESIGN)_gate_tb.SLOT=$(SLOT)) \
+	    $(GATE_PACKAGES) $(GATE_MODELS) $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) $(GATE_BENCH) \
+	    > $(GATE_RUN)/compile_gate_tb.log 2>&1 || { grep -v ': sorry: ifnone' $(GATE_RUN)/compile_gate_tb.log | \
+	    tail -n 20; echo "gate-reset: FAIL compiling $(GATE_BENCH)" >&2; exit 1; }; \
+	  echo "gate-reset: running $(GATE_BENCH)"; \
+	  vvp -n $(GATE_RUN)/gate_tb.vvp | tee $(GATE_RUN)/gate_tb.log || true; \
+	fi
+	@failed=0; \
+	grep -q '^PASS' $(GATE_RUN)/gate_reset_tb.log || { echo "gate-reset: FAIL the written bench of $(GATE_DESIGN)" >&2; failed=1; }; \
+	if [[ -f $(GATE_BENCH) ]]; then \
+	  grep -q '^PASS' $(GATE_RUN)/gate_tb.log || { echo "gate-reset: FAIL $(GATE_BENCH)" >&2; failed=1; }; \
+	fi; \
+	((failed == 0)) || exit 1; \
+	echo "gate-reset: PASS $(GATE_DESIGN) slot $(SLOT) $(GATE_STAGE)"
 
 # make gate-unit                         synthesized slot 0 netlist of pza_egress
 # make gate-unit SLOT=5 GATE_STAGE=route  routed netlist, after make pnr

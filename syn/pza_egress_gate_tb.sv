@@ -17,6 +17,7 @@ module pza_egress_gate_tb;
   localparam int unsigned DW = slot_dw(SLOT);
   localparam int unsigned BITS = DW * DW_BITS;
   localparam int unsigned DW_INDEX_W = $clog2(DW);
+  localparam int unsigned JOIN_BITS = next_beat_dw(DW) * DW_BITS;
   localparam int ResetCycles = 8;
   localparam int CheckCycles = 32;
 
@@ -34,6 +35,12 @@ module pza_egress_gate_tb;
   logic xbar_egress_last = 1'b0;
   logic xbar_egress_bad_end = 1'b0;
   xbar_side_t xbar_egress_side = '0;
+  logic xbar_egress_next_valid = 1'b0;
+  logic [JOIN_BITS-1:0] xbar_egress_next_data = '0;
+  xbar_side_t xbar_egress_next_side = '0;
+  logic xbar_egress_discard_valid = 1'b0;
+  tlp_class_e xbar_egress_discard_class = CLASS_P;
+  logic [DATA_CREDIT_W-1:0] xbar_egress_discard_credits = '0;
   logic link_egress_ready = 1'b1;
   logic link_egress_pack = 1'b0;
   fc_credit_set_t link_egress_fc_limit = '0;
@@ -52,6 +59,7 @@ module pza_egress_gate_tb;
 
   // Outputs
   logic egress_xbar_ready;
+  logic egress_xbar_next_ready;
   logic egress_link_valid;
   logic [BITS-1:0] egress_link_data;
   logic egress_link_start;
@@ -86,6 +94,13 @@ module pza_egress_gate_tb;
       .xbar_egress_bad_end         (xbar_egress_bad_end),
       .xbar_egress_side            (xbar_egress_side),
       .egress_xbar_ready           (egress_xbar_ready),
+      .xbar_egress_next_valid      (xbar_egress_next_valid),
+      .xbar_egress_next_data       (xbar_egress_next_data),
+      .xbar_egress_next_side       (xbar_egress_next_side),
+      .egress_xbar_next_ready      (egress_xbar_next_ready),
+      .xbar_egress_discard_valid   (xbar_egress_discard_valid),
+      .xbar_egress_discard_class   (xbar_egress_discard_class),
+      .xbar_egress_discard_credits (xbar_egress_discard_credits),
       .egress_link_valid           (egress_link_valid),
       .egress_link_data            (egress_link_data),
       .egress_link_start           (egress_link_start),
@@ -139,6 +154,7 @@ module pza_egress_gate_tb;
   // qualifies are left out, because they follow RAM contents.
   task automatic check_outputs(string when);
     check_known("egress_xbar_ready", 128'(egress_xbar_ready), 1, when);
+    check_known("egress_xbar_next_ready", 128'(egress_xbar_next_ready), 1, when);
     check_known("egress_link_valid", 128'(egress_link_valid), 1, when);
     check_known("egress_link_start", 128'(egress_link_start), 1, when);
     check_known("egress_link_end", 128'(egress_link_end), 1, when);
