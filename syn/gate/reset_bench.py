@@ -11,7 +11,7 @@ CLOCK_NAMES = re.compile(r"^(clk|pclk|.*_clk)$")
 RESET_NAMES = re.compile(r"^(rst_n|presetn|.*_rst_n|.*_resetn)$")
 NETLIST_PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?(\\?\S+?)\s*;")
 HEADER_PORT = re.compile(r"^\s*(?:input|output)\s+(.*?)\s*([A-Za-z_]\w*)\s*,?\s*(?://.*)?$")
-NAMED_TYPE = re.compile(r"[A-Za-z_]\w*(::[A-Za-z_]\w*)?")
+NAMED_TYPE = re.compile(r"([A-Za-z_]\w*(?:::[A-Za-z_]\w*)?)\s*(\[[^\]]+\]\s*)*")
 HALF_PERIOD_NS = 0.938
 RESET_CYCLES = 8
 IDLE_CYCLES = 32
@@ -29,6 +29,8 @@ class DataEntry:
     mask: str
     condition: str
     qualifier: str
+    elements: int = 0
+    element_width: int = 0
 
 
 def netlist_ports(netlist, top):
@@ -135,8 +137,9 @@ class Bench:
             raise BenchError(f"{args.top} has active-low inputs that 0 would assert: {active_low}")
         self.types = header_types(args.rtl, args.top)
         table = read_table(args.table, args.top)
-        self.data_paths = [path for path, _ in table]
+        self.data_paths = [path.removesuffix("[*]") for path, _ in table]
         self.functions = []
+        self.element_checks = []
         self.entries = [self.resolve(path, qualifier) for path, qualifier in table]
 
     def split(self, path):
@@ -147,14 +150,16 @@ class Bench:
         return port, field
 
     def struct_type(self, port):
+        """Return the struct type of a port, or of each element of a packed array port"""
         declared = self.types.get(port)
-        if declared is None or not NAMED_TYPE.fullmatch(declared) or declared == "logic":
+        match = NAMED_TYPE.fullmatch(declared or "")
+        if match is None or match.group(1) == "logic":
             raise BenchError(f"{port} needs a struct type of its own in the RTL header for a "
                              f"field to be selected, and it is declared {declared!r}")
-        return declared
+        return match.group(1)
 
     def mask(self, path):
-        """Return an expression for the bits of an output path"""
+        """Return an expression for the bits of an output path, in every element of an array"""
         port, field = self.split(path)
         width = self.outputs[port]
         if not field:
@@ -166,20 +171,30 @@ class Bench:
             self.used_packages.append(package)
         self.functions.append("\n".join([
             f"  function automatic logic {vector(width)}{name}();",
-            f"    {declared} mask;",
+            f"    {declared} element;",
+            f"    logic {vector(width)}mask;",
+            "    element = '0;",
+            f"    element.{field} = '1;",
             "    mask = '0;",
-            f"    mask.{field} = '1;",
+            f"    for (int index = 0; index < {width} / $bits({declared}); index++) begin",
+            f"      mask[index*$bits({declared})+:$bits({declared})] = element;",
+            "    end",
             "    return mask;",
             "  endfunction",
             ""]))
+        self.element_checks.append((port, declared))
         return f"{name}()"
 
     def resolve(self, path, qualifier):
         """Turn one table entry into a data mask and the condition that qualifies it.
 
         A qualifier inside the listed output itself (a valid field of a struct)
-        is taken out of the data bits, so it stays control.
+        is taken out of the data bits, so it stays control. An output written
+        name[*] is split into as many elements as its qualifier valid[*] has bits,
+        and each element is checked while its own bit is set.
         """
+        if path.endswith("[*]"):
+            return self.resolve_elements(path[:-3], qualifier)
         port, _ = self.split(path)
         mask = self.mask(path)
         terms = []
@@ -196,6 +211,21 @@ class Bench:
                 terms.append(f"({term_port} & {term_mask}) !== '0")
         return DataEntry(path, port, mask, " && ".join(terms), qualifier)
 
+    def resolve_elements(self, path, qualifier):
+        if not qualifier.endswith("[*]") or "&" in qualifier or "." in qualifier:
+            raise BenchError(f"{path}[*] needs one valid[*] output as its qualifier, not {qualifier}")
+        valid = qualifier[:-3]
+        port, _ = self.split(path)
+        self.split(valid)
+        if valid in self.data_paths:
+            raise BenchError(f"{valid} qualifies {path} but is listed as data itself")
+        elements = self.outputs[valid]
+        if self.outputs[port] % elements:
+            raise BenchError(f"{port} has {self.outputs[port]} bits, not a multiple of the "
+                             f"{elements} bits of {valid}")
+        return DataEntry(path, port, self.mask(path), valid, qualifier, elements,
+                         self.outputs[port] // elements)
+
     def packages(self):
         """Return the package files the bench imports, the common one first"""
         if not self.used_packages:
@@ -211,9 +241,16 @@ class Bench:
             value = f"({name} & ~({' | '.join(data)}))" if data else name
             checks.append((name, "", value, width))
         for entry in self.entries:
-            if entry.condition:
-                checks.append((f"{entry.path} while {entry.qualifier}", entry.condition,
-                               f"({entry.port} & {entry.mask})", self.outputs[entry.port]))
+            data = f"({entry.port} & {entry.mask})"
+            if entry.elements:
+                size = entry.element_width
+                for element in range(entry.elements):
+                    valid = f"{entry.condition}[{element}]" if entry.elements > 1 else entry.condition
+                    checks.append((f"{entry.path} element {element} while {valid}", f"{valid} !== 1'b0",
+                                   f"(({data} >> {element * size}) & {{{size}{{1'b1}}}})", size))
+            elif entry.condition:
+                checks.append((f"{entry.path} while {entry.qualifier}", entry.condition, data,
+                               self.outputs[entry.port]))
         return checks
 
     def text(self):
@@ -230,6 +267,7 @@ class Bench:
                   f"  localparam int Checks = {len(checks)};",
                   "",
                   "  int errors = 0;",
+                  "  int type_errors = 0;",
                   "  int checks_done = 0;",
                   "  int unknown_count[Checks];",
                   "  string first_unknown[Checks];",
@@ -250,6 +288,12 @@ class Bench:
         # Note the first failure of each check
         widest = max(self.outputs.values())
         lines += [
+            "  // Icarus misjudges $isunknown on a masked expression, for example x & 0 of",
+            "  // under 64 bits, so every value is tested as a function argument.",
+            f"  function automatic logic is_unknown(logic {vector(widest)}value);",
+            "    return $isunknown(value);",
+            "  endfunction",
+            "",
             "  // Note one unknown output",
             f"  task automatic note_unknown(int index, logic {vector(widest)}value, int width, string when);",
             "    string seen;",
@@ -281,7 +325,7 @@ class Bench:
                   "    checks_done++;"]
         for index, (_, condition, value, width) in enumerate(checks):
             guard = f"{condition} && " if condition else ""
-            lines.append(f"    if ({guard}$isunknown({value})) note_unknown({index}, {value}, {width}, when);")
+            lines.append(f"    if ({guard}is_unknown({value})) note_unknown({index}, {value}, {width}, when);")
         lines += ["  endtask", ""]
 
         # Hold reset, release it and idle
@@ -296,6 +340,13 @@ class Bench:
             f"    $display(\"gate-reset: clocks {' '.join(self.clocks) or 'none'}, resets "
             f"{' '.join(self.resets) or 'none'} low for %0d cycles, every other input 0\", ResetCycles);"]
         lines += [f"    $display(\"gate-reset: data {text}\");" for text in described]
+
+        # Refuse a struct type that does not tile its port
+        for port, declared in dict.fromkeys(self.element_checks):
+            lines += [f"    if ({self.outputs[port]} % $bits({declared}) != 0) begin",
+                      f"      $display(\"gate-reset: {port} is not made of {declared}\");",
+                      "      type_errors++;",
+                      "    end"]
         lines += [
             "",
             "    // Hold reset from time zero",
@@ -321,7 +372,7 @@ class Bench:
             "                 unknown_count[index], checks_done, first_unknown[index]);",
             "      end",
             "    end",
-            "    if (errors == 0 && checks_done == IdleCycles + 1) begin",
+            "    if (errors == 0 && type_errors == 0 && checks_done == IdleCycles + 1) begin",
             f"      $display(\"PASS gate_reset_tb: every control output of {self.top} known in reset and "
             "for %0d cycles after it\", IdleCycles);",
             "    end else begin",
