@@ -721,7 +721,8 @@ GATE_RTL = $(firstword $(wildcard rtl/*/$(GATE_DESIGN).sv rtl/$(GATE_DESIGN).sv)
 
 # Offer the packages of the block's unit to the written bench, for the struct
 # fields of the table, and give a bench in syn/ the unit package it imports
-GATE_UNIT_PACKAGES = rtl/pza_pkg.sv $(filter-out rtl/pza_pkg.sv,$(wildcard $(dir $(GATE_RTL))*_pkg.sv))
+GATE_UNIT_PACKAGES = rtl/pza_pkg.sv \
+                     $(filter-out rtl/pza_pkg.sv,$(wildcard $(dir $(GATE_RTL))*_pkg.sv))
 GATE_PACKAGES.pza_mgmt_counters = rtl/mgmt/pza_mgmt_pkg.sv
 GATE_PACKAGES = rtl/pza_pkg.sv $(GATE_PACKAGES.$(GATE_DESIGN))
 GATE_RUN = $(BUILD)/gate/$(GATE_DESIGN)_slot$(SLOT)_$(GATE_STAGE)
@@ -735,13 +736,15 @@ gate-reset:
 	@$(call require,iverilog)
 	@$(call require,python3)
 	@[[ -n "$(GATE_RTL)" ]] || { echo "gate-reset: no RTL module $(GATE_DESIGN) under rtl/" >&2; exit 1; }
-	@[[ -n "$(GATE_NETLIST.$(GATE_STAGE))" ]] || { echo "gate-reset: GATE_STAGE must be synth or route" >&2; exit 1; }
+	@[[ -n "$(GATE_NETLIST.$(GATE_STAGE))" ]] || \
+	  { echo "gate-reset: GATE_STAGE must be synth or route" >&2; exit 1; }
 ifeq ($(GATE_STAGE),synth)
 	@$(call require,yosys)
 	$(SYN_FLOW) synth
 endif
 	@[[ -f $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) ]] || \
-	  { echo "gate-reset: $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) is missing, run make pnr first" >&2; exit 1; }
+	  { echo "gate-reset: $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) is missing, run make pnr first" >&2; \
+	    exit 1; }
 	@rm -rf $(GATE_RUN)
 	@mkdir -p $(GATE_RUN)
 	@echo "gate-reset: writing the bench of $(GATE_DESIGN) from $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE))"
@@ -750,10 +753,11 @@ endif
 	  $(addprefix --package ,$(GATE_UNIT_PACKAGES)) --output $(GATE_RUN)/gate_reset_tb.sv \
 	  --package-list $(GATE_RUN)/packages.f
 	@echo "gate-reset: compiling the written bench"
-	@iverilog -g2012 -gno-specify -s gate_reset_tb -o $(GATE_RUN)/gate_reset_tb.vvp -c $(GATE_RUN)/packages.f \
-	  $(GATE_MODELS) $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) $(GATE_RUN)/gate_reset_tb.sv \
-	  > $(GATE_RUN)/compile.log 2>&1 || { grep -v '^.*: sorry: ifnone' $(GATE_RUN)/compile.log | tail -n 20; \
-	  echo "gate-reset: FAIL compiling the written bench" >&2; exit 1; }
+	@iverilog -g2012 -gno-specify -s gate_reset_tb -o $(GATE_RUN)/gate_reset_tb.vvp \
+	  -c $(GATE_RUN)/packages.f $(GATE_MODELS) $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) \
+	  $(GATE_RUN)/gate_reset_tb.sv > $(GATE_RUN)/compile.log 2>&1 || \
+	  { grep -v ': sorry: ifnone' $(GATE_RUN)/compile.log | tail -n 20; \
+	    echo "gate-reset: FAIL compiling the written bench" >&2; exit 1; }
 	@echo "gate-reset: running the written bench"
 	@vvp -n $(GATE_RUN)/gate_reset_tb.vvp | tee $(GATE_RUN)/gate_reset_tb.log || true
 	@if [[ -f $(GATE_BENCH) ]]; then \
@@ -761,13 +765,15 @@ endif
 	  iverilog -g2012 -gno-specify -s $(GATE_DESIGN)_gate_tb -o $(GATE_RUN)/gate_tb.vvp \
 	    $(if $(filter pza_egress,$(GATE_DESIGN)),-P$(GATE_DESIGN)_gate_tb.SLOT=$(SLOT)) \
 	    $(GATE_PACKAGES) $(GATE_MODELS) $(SYN_RESULTS)/$(GATE_NETLIST.$(GATE_STAGE)) $(GATE_BENCH) \
-	    > $(GATE_RUN)/compile_gate_tb.log 2>&1 || { grep -v ': sorry: ifnone' $(GATE_RUN)/compile_gate_tb.log | \
-	    tail -n 20; echo "gate-reset: FAIL compiling $(GATE_BENCH)" >&2; exit 1; }; \
+	    > $(GATE_RUN)/compile_gate_tb.log 2>&1 || \
+	    { grep -v ': sorry: ifnone' $(GATE_RUN)/compile_gate_tb.log | tail -n 20; \
+	      echo "gate-reset: FAIL compiling $(GATE_BENCH)" >&2; exit 1; }; \
 	  echo "gate-reset: running $(GATE_BENCH)"; \
 	  vvp -n $(GATE_RUN)/gate_tb.vvp | tee $(GATE_RUN)/gate_tb.log || true; \
 	fi
 	@failed=0; \
-	grep -q '^PASS' $(GATE_RUN)/gate_reset_tb.log || { echo "gate-reset: FAIL the written bench of $(GATE_DESIGN)" >&2; failed=1; }; \
+	grep -q '^PASS' $(GATE_RUN)/gate_reset_tb.log || \
+	  { echo "gate-reset: FAIL the written bench of $(GATE_DESIGN)" >&2; failed=1; }; \
 	if [[ -f $(GATE_BENCH) ]]; then \
 	  grep -q '^PASS' $(GATE_RUN)/gate_tb.log || { echo "gate-reset: FAIL $(GATE_BENCH)" >&2; failed=1; }; \
 	fi; \
