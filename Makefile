@@ -710,7 +710,10 @@ pnr:
 	$(PNR_TIME) -o $(SYN_LOGS)/route_check.time \
 	  env $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/route_check.tcl) RUN_LOG_NAME_STEM=route_check
 	@cat $(SYN_LOGS)/route_check.time >> $(SYN_LOGS)/route_check.log
-	@python3 syn/report.py --layout $(SYN_REPORTS) $(SYN_LOGS)
+	@status=0; python3 syn/report.py --layout $(SYN_REPORTS) $(SYN_LOGS) || status=1; \
+	$(MAKE) --no-print-directory gate-reset GATE_DESIGN=$(DESIGN) SLOT=$(SLOT) GATE_STAGE=route || \
+	  { echo "pnr: FAIL gate-reset of the routed netlist"; status=1; }; \
+	exit $$status
 
 pnr-report:
 	@python3 syn/report.py --layout $(SYN_REPORTS) $(SYN_LOGS)
@@ -731,13 +734,12 @@ pnr-block.%:
 	@entry=$*; design=$${entry%.*}; slot=$${entry##*.}; [[ $$entry == *.* ]] || slot=0; \
 	log=$(PNR_RUNS)/$*.log; \
 	echo "pnr: $$design slot $$slot, log in $$log"; start=$$(date +%s); \
-	if ! $(MAKE) --no-print-directory pnr DESIGN=$$design SLOT=$$slot >$$log 2>&1; then \
-	  verdict="fail $$(grep -E '^(report|pnr): ' $$log | tail -n 1 || echo 'no verdict')"; \
-	elif ! $(MAKE) --no-print-directory gate-reset DESIGN=$$design GATE_DESIGN=$$design \
-	    SLOT=$$slot GATE_STAGE=route >>$$log 2>&1; then \
-	  verdict="fail gate-reset: $$(tail -n 1 $$log)"; \
-	else \
+	if $(MAKE) --no-print-directory pnr DESIGN=$$design SLOT=$$slot >$$log 2>&1; then \
 	  verdict=pass; \
+	else \
+	  verdict="fail, $$(grep -E '^(report|pnr|gate-reset): .*(FAIL|over|missing)' $$log | \
+	    sed 's/^[a-z-]*: //' | paste -sd ';' - || true)"; \
+	  [[ $$verdict != "fail, " ]] || verdict="fail, no verdict in the log"; \
 	fi; \
 	echo "$$verdict" > $(PNR_RUNS)/$*.status; \
 	echo "pnr: $$design slot $$slot $$verdict after $$(( $$(date +%s) - start )) s"
