@@ -428,7 +428,7 @@ clean:
 
 DESIGN ?= pza_top
 SLOT ?= 0
-SYN_CORES ?= 3
+SYN_CORES ?= 2
 SYN_WORK = $(abspath $(BUILD)/syn/$(DESIGN)$(if $(filter-out 0,$(SLOT)),_slot$(SLOT)))
 SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(DESIGN)/base
 SYN_RESULTS = $(SYN_WORK)/results/asap7/$(DESIGN)/base
@@ -437,183 +437,37 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN=$(DESIGN) SLOT=$(SLOT) WORK_HOME=$(SYN_WORK) \
   NUM_CORES=$(SYN_CORES)
 
-# Time the synthesized netlist at every corner, one summary line per fact
-define SYN_STA_TCL
-source $$::env(SCRIPTS_DIR)/load.tcl
-set sta_started [clock seconds]
-load_design 1_synth.odb 1_2_yosys.sdc
-set reports $$::env(REPORTS_DIR)
-file delete $$reports/sta_summary.rpt
-proc progress {step} {
-  puts "sta: $$step, [expr {[clock seconds] - $$::sta_started}] s"
-}
-progress "loaded $$::env(DESIGN_NAME)"
-
-# Name the clock and start point of a path end, in picoseconds
-proc clock_of {end} {
-  set clock [$$end target_clk]
-  if {$$clock == "NULL"} {
-    return none
-  }
-  return [get_name $$clock]
-}
-proc path_line {corner end} {
-  set start [lindex [[$$end path] pins] end]
-  return [format "path %s %s %.1f %s %s" $$corner [clock_of $$end] \
-    [expr {[$$end slack] * 1e12}] [get_full_name $$start] [get_full_name [$$end pin]]]
-}
-proc worst_by_clock {ends clock} {
-  foreach end $$ends {
-    if {[clock_of $$end] == $$clock} {
-      return [format %.1f [expr {[$$end slack] * 1e12}]]
-    }
-  }
-  return none
-}
-
-# Count cells and macros
-set instances [[ord::get_db_block] getInsts]
-set macros 0
-foreach instance $$instances {
-  if {[[$$instance getMaster] isBlock]} {
-    incr macros
-  }
-}
-set summary [open $$reports/sta_summary.rpt.part w]
-puts $$summary "design $$::env(DESIGN_NAME)"
-puts $$summary "cells [llength $$instances]"
-puts $$summary "macros $$macros"
-set clocks {}
-foreach clock [all_clocks] {
-  lappend clocks [get_name $$clock]
-}
-puts $$summary "clocks $$clocks"
-
-# Count cells and find the worst register setup slack, in ps, under each submodule
-proc submodule_of {name} {
-  set name [string map {\\ {}} $$name]
-  set parts [split $$name /]
-  if {[llength $$parts] < 2} {
-    return (top)
-  }
-  return [lindex $$parts 0]
-}
-array set submodule_cells {}
-foreach instance $$instances {
-  set submodule [submodule_of [$$instance getName]]
-  if {![info exists submodule_cells($$submodule)]} {
-    set submodule_cells($$submodule) 0
-  }
-  incr submodule_cells($$submodule)
-}
-progress "counted [llength $$instances] cells"
-array set submodule_slack {}
-foreach pin [all_registers -edge_triggered -data_pins] {
-  set slack [get_property $$pin slack_max]
-  if {$$slack == "INF" || $$slack == ""} {
-    continue
-  }
-  set submodule [submodule_of [file dirname [get_full_name $$pin]]]
-  if {![info exists submodule_slack($$submodule)] || $$slack < $$submodule_slack($$submodule)} {
-    set submodule_slack($$submodule) $$slack
-  }
-}
-foreach submodule [lsort [array names submodule_cells]] {
-  set slack none
-  if {[info exists submodule_slack($$submodule)]} {
-    set slack [format %.1f $$submodule_slack($$submodule)]
-  }
-  puts $$summary "submodule $$submodule $$submodule_cells($$submodule) $$slack"
-}
-
-# List the worst setup paths per clock and corner. A search frees the path
-# ends of the one before it, so each list is used up before the next search.
-progress "found the worst slack of every submodule"
-foreach corner $$::env(CORNERS) {
-  progress "searching paths at $$corner"
-  set ends [find_timing_paths -path_delay max -corner $$corner -sort_by_slack \
-    -group_path_count 20 -endpoint_path_count 1]
-  foreach clock $$clocks {
-    puts $$summary "slack $$corner $$clock [worst_by_clock $$ends $$clock]"
-  }
-  foreach end $$ends {
-    puts $$summary [path_line $$corner $$end]
-  }
-  set ends [find_timing_paths -path_delay max -corner $$corner -sort_by_slack \
-    -from [all_registers] -to [all_registers] -group_path_count 1]
-  foreach clock $$clocks {
-    puts $$summary "internal $$corner $$clock [worst_by_clock $$ends $$clock]"
-  }
-  set ends [find_timing_paths -path_delay min -corner $$corner -sort_by_slack -group_path_count 1]
-  foreach clock $$clocks {
-    puts $$summary "hold $$corner $$clock [worst_by_clock $$ends $$clock]"
-  }
-  report_checks -path_delay max -corner $$corner -group_path_count 10 \
-    -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 > $$reports/sta_paths_$$corner.rpt
-}
-progress "writing the register to register paths"
-report_checks -path_delay max -corner WC -from [all_registers] -to [all_registers] \
-  -group_path_count 10 -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 \
-  > $$reports/sta_reg2reg_WC.rpt
-progress "checking the constraints"
-check_setup -verbose > $$reports/sta_check.rpt
-puts $$summary "end"
-close $$summary
-file rename -force $$reports/sta_summary.rpt.part $$reports/sta_summary.rpt
-progress "timing the ports"
-source $(abspath syn/ports.tcl)
-endef
-
-# Every distinct unit, one after another. A slot-parameterized unit is taken
-# at slot 0 (upstream, x16), 1 (downstream x16), 3 (x8) and 5 (x4), and the
-# slots left out share the build of the slot before them. The lane map has no
-# clock and sits in the glue logic of pza_top.
-SYNTH_UNITS ?= pza_link:0 pza_link:1 pza_link:3 pza_link:5 pza_hotplug \
-               pza_egress:0 pza_egress:1 pza_egress:3 pza_egress:5 \
-               pza_queue:0 pza_queue:1 pza_queue:3 pza_queue:5 pza_sched pza_cfg pza_mgmt \
-               pza_xbar pza_bank_pool pza_rx_align \
-               pza_ingress:0 pza_ingress:1 pza_ingress:3 pza_ingress:5
-SYNTH_STEP ?= synth
+# Input bits per copy of clk in syn/sta.tcl, and its steps: the timing summary
+# against syn/budget.txt and the port timing for make budget
+SYN_PART_BITS ?= 200
+SYN_STA_STEPS ?= summary ports
+SYN_STA = /usr/bin/time -f 'Elapsed time: %E[h:]min:sec. Peak memory: %MKB.' \
+  env STA_PART_BITS=$(SYN_PART_BITS) STA_STEPS="$(SYN_STA_STEPS)" $(SYN_FLOW) run \
+  RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=sta
+SYN_STA_REPORTS = $(if $(filter summary,$(SYN_STA_STEPS)),$(SYN_REPORTS)/sta_summary.rpt) \
+  $(if $(filter ports,$(SYN_STA_STEPS)),$(SYN_REPORTS)/sta_ports.rpt)
+SYN_STA_REPORT = $(if $(filter summary,$(SYN_STA_STEPS)),python3 syn/report.py $(SYN_REPORTS), \
+  python3 syn/report.py --ports $(SYN_REPORTS))
 
 .PHONY: synth synth-report synth-sta synth-all
-synth-all:
-	@mkdir -p $(BUILD)/syn
-	@failed=(); \
-	for entry in $(SYNTH_UNITS); do \
-	  unit=$${entry%%:*}; slot=0; [[ $$entry == *:* ]] && slot=$${entry##*:}; \
-	  suffix=; ((slot == 0)) || suffix=_slot$$slot; \
-	  log=$(BUILD)/syn/$$unit$$suffix.log; \
-	  echo "synth-all: $(SYNTH_STEP) $$unit slot $$slot, log in $$log"; \
-	  start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory $(SYNTH_STEP) DESIGN=$$unit SLOT=$$slot >$$log 2>&1; then \
-	    echo "synth-all: $$unit slot $$slot done in $$(($$(date +%s) - start)) s"; \
-	    grep -E '^design |^  clk ' $$log | sed 's/^/  /'; \
-	  else \
-	    echo "synth-all: $$unit slot $$slot FAIL after $$(($$(date +%s) - start)) s"; \
-	    tail -n 5 $$log | sed 's/^/  /'; \
-	    failed+=($$entry); \
-	  fi; \
-	done; \
-	[[ $${#failed[@]} -eq 0 ]] || { echo "synth-all: failed: $${failed[*]}" >&2; exit 1; }
-
-# The whole switch does not fit the build machine's memory in one timing run,
-# so make synth of pza_top synthesizes every unit, joins their port timing into
-# the budgets and times every unit again against them.
 synth:
 ifeq ($(DESIGN),pza_top)
-	+@$(MAKE) --no-print-directory synth-all
-	+@$(MAKE) --no-print-directory budget
-	+@$(MAKE) --no-print-directory synth-all SYNTH_STEP=synth-sta
+	@echo "synth: every unit of pza_top, up to $(SYN_JOBS) at a time in $(SYN_MEMORY) GB"
+	+@$(MAKE) --no-print-directory synth-all SYN_STA_STEPS=ports
+	+@$(MAKE) --no-print-directory budget | tee $(BUILD)/syn/budget.log
+	+@$(MAKE) --no-print-directory synth-all SYNTH_STEP=synth-sta SYN_STA_STEPS=summary
+	@python3 syn/report.py --units $(BUILD)/syn $(SYNTH_UNITS)
+	@grep '^budget: worst' $(BUILD)/syn/budget.log
+	@echo "synth: done in $$(($$(date +%s) - $(SYN_STARTED))) s"
 else
 	@$(call require,yosys)
 	@$(call require,openroad)
 	@echo "synth: $(DESIGN) in $(SYN_WORK)"
-	@rm -f $(SYN_REPORTS)/sta_summary.rpt $(SYN_REPORTS)/sta_ports.rpt
-	@: $(shell mkdir -p $(SYN_WORK))$(file >$(SYN_WORK)/sta.tcl,$(SYN_STA_TCL))
+	@rm -f $(SYN_STA_REPORTS)
 	$(SYN_FLOW) synth
 	@echo "synth: timing $(DESIGN) at the WC and BC corners"
-	$(SYN_FLOW) run RUN_SCRIPT=$(SYN_WORK)/sta.tcl RUN_LOG_NAME_STEM=sta
-	@python3 syn/report.py $(SYN_REPORTS)
+	$(SYN_STA)
+	@$(SYN_STA_REPORT)
 endif
 
 synth-report:
@@ -624,11 +478,86 @@ synth-sta:
 	@$(call require,openroad)
 	@[[ -f $(SYN_RESULTS)/1_synth.odb ]] || { echo "synth-sta: $(SYN_RESULTS)/1_synth.odb is missing" >&2; exit 1; }
 	@echo "synth-sta: timing $(DESIGN) at the WC and BC corners"
-	@rm -f $(SYN_REPORTS)/sta_summary.rpt $(SYN_REPORTS)/sta_ports.rpt
+	@rm -f $(SYN_STA_REPORTS)
 	cp syn/pza.sdc $(SYN_RESULTS)/1_2_yosys.sdc
-	@: $(shell mkdir -p $(SYN_WORK))$(file >$(SYN_WORK)/sta.tcl,$(SYN_STA_TCL))
-	$(SYN_FLOW) run RUN_SCRIPT=$(SYN_WORK)/sta.tcl RUN_LOG_NAME_STEM=sta
-	@python3 syn/report.py $(SYN_REPORTS)
+	$(SYN_STA)
+	@$(SYN_STA_REPORT)
+
+# Every distinct unit, longest synthesis first. A slot-parameterized unit is taken at
+# slot 0 (upstream, x16), 1 (downstream x16), 3 (x8) and 5 (x4), and the slots
+# left out share the build of the slot before them. The lane map has no clock
+# and sits in the glue logic of pza_top.
+SYNTH_UNITS ?= pza_ingress:0 pza_ingress:1 pza_link:0 pza_link:1 pza_hotplug pza_ingress:3 \
+               pza_link:3 pza_xbar pza_ingress:5 pza_egress:0 pza_egress:1 pza_queue:0 \
+               pza_queue:1 pza_sched pza_mgmt pza_link:5 pza_bank_pool pza_queue:3 \
+               pza_egress:3 pza_queue:5 pza_cfg pza_egress:5 pza_rx_align
+SYNTH_STEP ?= synth
+
+# Unit runs side by side, each holding GB of memory for its largest step.
+# Timing takes about 6 kB a cell (5.45 GB for a 969,843-cell ingress), more
+# than synthesis, and a run not listed holds 1 GB.
+SYN_JOBS ?= 4
+ifndef SYN_MEMORY
+  SYN_MEMORY := $(shell awk '$$1 == "MemAvailable:" {print int($$2 / 1048576) - 2}' /proc/meminfo)
+endif
+SYN_GB.pza_ingress.0 = 3
+SYN_GB.pza_ingress.1 = 3
+SYN_GB.pza_ingress.3 = 2
+SYN_GB.pza_hotplug.0 = 3
+SYN_GB.pza_bank_pool.0 = 2
+SYN_GB.pza_link.0 = 2
+SYN_GB.pza_link.1 = 2
+SYN_TOKENS = $(abspath $(BUILD)/syn/memory)
+ifndef SYN_STARTED
+  SYN_STARTED := $(shell date +%s)
+endif
+export SYN_MEMORY SYN_STARTED
+
+# Take the memory of one run as that many locked token files, all of them or
+# none under one guard lock, so that two runs never hold part of it each. The
+# locks go with the recipe's shell when it ends, even on a kill.
+syn_reserve = exec {guard}>$(SYN_TOKENS)/guard; \
+  while :; do \
+    flock $$guard; \
+    held=(); \
+    for ((token = 0; token < $(SYN_MEMORY) && $${\#held[@]} < need; token++)); do \
+      exec {lock}>$(SYN_TOKENS)/$$token; \
+      if flock -n $$lock; then held+=($$lock); else exec {lock}>&-; fi; \
+    done; \
+    (( $${\#held[@]} == need )) && break; \
+    for lock in "$${held[@]}"; do exec {lock}>&-; done; \
+    flock -u $$guard; \
+    sleep 5; \
+  done; \
+  flock -u $$guard
+
+synth-all:
+	@[[ $(SYN_MEMORY) -ge 1 ]] || { echo "synth-all: SYN_MEMORY=$(SYN_MEMORY) GB is too little" >&2; exit 1; }
+	@mkdir -p $(SYN_TOKENS)
+	@rm -f $(BUILD)/syn/*.$(SYNTH_STEP).done
+	+@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(SYN_JOBS)) \
+	  $(foreach entry,$(SYNTH_UNITS),synth-unit.$(subst :,.,$(if $(findstring :,$(entry)),$(entry),$(entry):0)))
+
+synth-unit.%:
+	@mkdir -p $(SYN_TOKENS)
+	@unit=$(basename $*); slot=$(subst .,,$(suffix $*)); \
+	suffix=; ((slot == 0)) || suffix=_slot$$slot; \
+	log=$(BUILD)/syn/$$unit$$suffix.$(SYNTH_STEP).log; \
+	need=$(or $(SYN_GB.$*),1); ((need <= $(SYN_MEMORY))) || need=$(SYN_MEMORY); \
+	$(syn_reserve); \
+	echo "synth-all: $(SYNTH_STEP) $$unit slot $$slot started with $$need GB, log in $$log"; \
+	start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $(SYNTH_STEP) DESIGN=$$unit SLOT=$$slot >$$log 2>&1; then \
+	  touch $(BUILD)/syn/$$unit$$suffix.$(SYNTH_STEP).done; \
+	  echo "synth-all: $$unit slot $$slot done in $$(($$(date +%s) - start)) s," \
+	    "$$(ls $(BUILD)/syn/*.$(SYNTH_STEP).done | wc -l) of $(words $(SYNTH_UNITS)) units," \
+	    "$$(grep -o 'Peak memory: [0-9]*' $$log | awk '{if ($$3 > peak) peak = $$3} END {printf "%.1f", peak / 1048576}') GB at peak"; \
+	  grep -E '^design |^  clk |^ports: ' $$log | sed 's/^/  /' || true; \
+	else \
+	  echo "synth-all: $$unit slot $$slot FAIL after $$(($$(date +%s) - start)) s" >&2; \
+	  tail -n 5 $$log | sed 's/^/  /' >&2; \
+	  exit 1; \
+	fi
 
 # ============================================================================
 # Port budgets

@@ -47,15 +47,24 @@ set output_buses [group_buses $core_outputs]
 # update gives each output the arrival from every input bus and, under clk,
 # from registers alone. Path searches restricted with -from would each retime
 # the whole unit, once per bus and corner, which took hours on the large units.
+# A wide bus is split over several clocks of part_bits bits each, because
+# OpenSTA seeds the input delays of one clock in time that grows with the
+# square of their count.
 set_clock_latency 0 [get_clocks clk]
 set bus_clocks {}
 set index 0
+set chunk_bits [expr {[llength $core_inputs] + 1}]
+if {[info exists ::part_bits] && $::part_bits > 0} {
+  set chunk_bits $::part_bits
+}
 dict for {bus ports} $input_buses {
-  set clock port_bus_$index
-  create_clock -name $clock -period $period
-  dict set bus_clocks $clock $bus
-  set_input_delay -clock $clock 0 $ports
-  incr index
+  for {set first 0} {$first < [llength $ports]} {incr first $chunk_bits} {
+    set clock port_bus_$index
+    create_clock -name $clock -period $period
+    dict set bus_clocks $clock $bus
+    set_input_delay -clock $clock 0 [lrange $ports $first [expr {$first + $chunk_bits - 1}]]
+    incr index
+  }
 }
 set_output_delay -clock clk 0 $core_outputs
 
@@ -65,7 +74,7 @@ if {[llength [get_clocks -quiet pclk]] > 0} {
     -group [concat [get_clocks clk] [get_clocks port_bus_*]] -group [get_clocks pclk]
 }
 puts "ports: [dict size $input_buses] input and [dict size $output_buses] output buses,\
-  [llength $core_inputs] and [llength $core_outputs] bits"
+  [llength $core_inputs] and [llength $core_outputs] bits, $index input clocks"
 
 # Read the min:max pairs of one pin report, by launching clock, in ps
 proc clock_pairs {kind pin corner} {

@@ -97,7 +97,8 @@ def breakdown(modules, design, depth, fold=True):
     return [(name, len(copies[name]), cells, flops) for name, (cells, flops) in rows.items()]
 
 
-def synthesis_summary(reports):
+def read_summary(reports):
+    """Return the facts, slacks and paths of one timing summary, checked whole"""
     summary_path = reports / "sta_summary.rpt"
     if not summary_path.is_file():
         fail(f"{summary_path} is missing, synthesis or timing did not finish")
@@ -106,6 +107,7 @@ def synthesis_summary(reports):
     facts = {}
     slacks = {}
     internal = {}
+    hold = {}
     paths = []
     submodules = []
     for line in summary_path.read_text().splitlines():
@@ -121,12 +123,16 @@ def synthesis_summary(reports):
             slacks[(words[1], words[2])] = words[3]
         elif kind == "internal":
             internal[(words[1], words[2])] = words[3]
+        elif kind == "hold":
+            hold[(words[1], words[2])] = words[3]
         elif kind == "path":
             paths.append((words[1], words[2], float(words[3]), words[4], words[5]))
         elif kind == "submodule":
             submodules.append((words[1], int(words[2]), words[3]))
         elif kind == "end":
             facts[kind] = True
+        else:
+            fail(f"{summary_path} has an unknown line: {line}")
 
     # Check that every section is there
     for kind in ("design", "cells", "macros", "clocks", "end"):
@@ -143,12 +149,20 @@ def synthesis_summary(reports):
                 fail(f"no timed path ends on {clock} at {corner}")
             if (corner, clock) not in internal:
                 fail(f"no register to register slack for {clock} at {corner}")
+            if (corner, clock) not in hold:
+                fail(f"no hold slack for {clock} at {corner}")
         if not any(path[0] == corner for path in paths):
             fail(f"no paths listed at {corner}")
     if not submodules:
         fail(f"{summary_path} has no cell count per submodule")
     if sum(cells for _, cells, _ in submodules) != int(facts["cells"]):
         fail(f"the submodule cell counts in {summary_path} do not add up to {facts['cells']}")
+    return facts, slacks, internal, hold, paths, submodules
+
+
+def synthesis_summary(reports):
+    facts, slacks, internal, hold, paths, submodules = read_summary(reports)
+    summary_path = reports / "sta_summary.rpt"
 
     # Match the module statistics of synthesis to the submodules of the timing summary
     design = facts["design"]
@@ -169,6 +183,10 @@ def synthesis_summary(reports):
         for corner in CORNERS:
             print(f"  {clock:5s} {corner}  {float(slacks[(corner, clock)]):8.1f}"
                   f"  {internal[(corner, clock)]:>8s}")
+    print("worst hold slack in ps:")
+    for clock in facts["clocks"]:
+        for corner in CORNERS:
+            print(f"  {clock:5s} {corner}  {hold[(corner, clock)]:>8s}")
     print(f"flops: {sum(flops.values())}")
     print("cells, flops and worst register setup slack in ps per submodule:")
     for name, cells, slack in sorted(submodules, key=lambda submodule: -submodule[1]):
@@ -184,6 +202,66 @@ def synthesis_summary(reports):
 
     negative = [slack for slack in slacks.values() if float(slack) < 0]
     print(f"report: {len(negative)} of {len(slacks)} clock and corner pairs fail setup")
+
+
+def lowest(values):
+    """Return the lowest of slack texts, leaving out those without a path"""
+    numbers = [float(value) for value in values if value != "none"]
+    return min(numbers) if numbers else None
+
+
+def slack_text(value):
+    return "none" if value is None else f"{value:.1f}"
+
+
+def ports_summary(reports):
+    """Check the port timing of one unit and print its size"""
+    ports_path = reports / "sta_ports.rpt"
+    if not ports_path.is_file():
+        fail(f"{ports_path} is missing, port timing did not finish")
+    counts = {}
+    ended = False
+    for line in ports_path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        counts[words[0]] = counts.get(words[0], 0) + 1
+        ended = ended or words[0] == "end"
+    if not ended:
+        fail(f"{ports_path} has no 'end' line")
+    for kind in ("design", "period", "input", "output"):
+        if kind not in counts:
+            fail(f"{ports_path} has no '{kind}' line")
+    print(f"ports: {counts['input']} input, {counts['output']} output and "
+          f"{counts.get('through', 0)} through lines in {ports_path}")
+
+
+def units_summary(build, entries):
+    """Print one row per unit run and the worst figures over all of them"""
+    rows = []
+    for entry in entries:
+        unit, _, slot = entry.partition(":")
+        slot = slot or "0"
+        folder = unit if slot == "0" else f"{unit}_slot{slot}"
+        reports = build / folder / "reports" / "asap7" / unit / "base"
+        facts, slacks, internal, hold, _, _ = read_summary(reports)
+        rows.append((unit, slot, int(facts["cells"]),
+                     lowest(slacks[("WC", clock)] for clock in facts["clocks"]),
+                     lowest(internal[("WC", clock)] for clock in facts["clocks"]),
+                     lowest(hold[("BC", clock)] for clock in facts["clocks"])))
+    print("unit and slot, cells, worst slack in ps at WC (all paths, register to register) "
+          "and hold at BC:")
+    for unit, slot, cells, setup, register, hold_slack in rows:
+        print(f"  {unit:14s} {slot}  {cells:9,d}  {slack_text(setup):>8s}  "
+              f"{slack_text(register):>8s}  {slack_text(hold_slack):>8s}")
+    print(f"units: {sum(row[2] for row in rows):,d} cells in {len(rows)} unit runs")
+    for name, column in (("all paths, WC", 3), ("register to register, WC", 4),
+                         ("hold, BC", 5)):
+        timed = [row for row in rows if row[column] is not None]
+        if not timed:
+            fail(f"no unit has a timed path for {name}")
+        worst = min(timed, key=lambda row: row[column])
+        print(f"units: worst {name} {worst[column]:.1f} ps in {worst[0]} slot {worst[1]}")
 
 
 STAGE_LOGS = ("1_2_yosys", "2_1_floorplan", "3_3_place_gp", "3_5_place_dp", "4_1_cts",
@@ -348,10 +426,15 @@ def main():
         synthesis_summary(Path(arguments[0]))
     elif len(arguments) == 2 and arguments[0] == "--size":
         size_summary(Path(arguments[1]))
+    elif len(arguments) == 2 and arguments[0] == "--ports":
+        ports_summary(Path(arguments[1]))
+    elif len(arguments) > 2 and arguments[0] == "--units":
+        units_summary(Path(arguments[1]), arguments[2:])
     elif len(arguments) == 3 and arguments[0] == "--layout":
         layout_summary(Path(arguments[1]), Path(arguments[2]))
     else:
         fail("usage: report.py REPORTS_DIR | report.py --size REPORTS_DIR | "
+             "report.py --ports REPORTS_DIR | report.py --units SYN_DIR UNIT[:SLOT]... | "
              "report.py --layout REPORTS_DIR LOGS_DIR")
 
 
