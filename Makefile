@@ -450,6 +450,10 @@ SYN_STA_REPORT = $(if $(filter summary,$(SYN_STA_STEPS)),python3 syn/report.py $
   python3 syn/report.py --ports $(SYN_REPORTS))
 
 .PHONY: synth synth-report synth-sta synth-all
+
+# The whole switch does not fit the build machine's memory in one timing run,
+# so make synth of pza_top synthesizes every unit with its port timing, joins
+# that into the budgets and times every unit again against them.
 synth:
 ifeq ($(DESIGN),pza_top)
 	@echo "synth: every unit of pza_top, up to $(SYN_JOBS) at a time in $(SYN_MEMORY) GB"
