@@ -163,8 +163,12 @@ module pza_egress_tx
   logic [5:0] last_dw;
   logic [6:0] tlp_end;
   logic spill;
+  logic [5:0] body_last_dw;
+  logic [6:0] body_end;
+  logic body_spill;
+  logic [DW_INDEX_W-1:0] body_end_dw;
+  logic tail_straddle;
   logic pack_next;
-  logic straddle;
   shift_t header_dws;
   logic after_end_window;
   shift_t after_end_offset;
@@ -175,6 +179,7 @@ module pza_egress_tx
   shift_t join_offset;
   shift_t join_shift;
   logic join_straddle;
+  logic [6:0] join_room;
   logic join_next;
   logic join_take;
   logic next_one_beat;
@@ -279,7 +284,10 @@ module pza_egress_tx
       shift = offset + header_dws;
     end
   end
-  assign straddle = shift > shift_t'(beat_dw);
+
+  // Compare a tail start for both header sizes, so that the header size picks the result
+  assign tail_straddle = hdr4 ? 7'(tail_end_dw_q) + 7'd7 > 7'(beat_dw) :
+      7'(tail_end_dw_q) + 7'd6 > 7'(beat_dw);
 
   // Rotate the payload behind the header, the DWs past the beat carried to the next one
   always_comb begin
@@ -310,12 +318,24 @@ module pza_egress_tx
   end
 
   // Find where the TLP ends in the last beat
-  assign last_dw = ({1'b0, payload[4:0]} & (beat_dw - 1'b1)) != '0 ?
-      ({1'b0, payload[4:0]} & (beat_dw - 1'b1)) : ((payload == '0) ? 6'd0 : beat_dw);
+  function automatic logic [5:0] end_in_beat(logic [10:0] length, logic [5:0] width);
+    logic [5:0] part;
+    part = {1'b0, length[4:0]} & (width - 1'b1);
+    return (part != '0) ? part : ((length == '0) ? 6'd0 : width);
+  endfunction
+
+  assign last_dw = end_in_beat(payload, beat_dw);
   assign tlp_end = 7'(last_dw) + 7'(shift);
   assign spill = tlp_end > 7'(beat_dw);
   assign end_dw_here = DW_INDEX_W'(tlp_end - 1'b1);
   assign end_dw_tail = DW_INDEX_W'(tlp_end - 7'(beat_dw) - 1'b1);
+
+  // Find the same end for a body beat from registers alone. The body decisions then wait on
+  // no sideband bit, because the sideband of a last beat already belongs to the next packet.
+  assign body_last_dw = end_in_beat(payload_q, beat_dw);
+  assign body_end = 7'(body_last_dw) + 7'(shift_q);
+  assign body_spill = body_end > 7'(beat_dw);
+  assign body_end_dw = DW_INDEX_W'(body_end - 1'b1);
 
   // Join the next packet's first beat, offered beside the last beat of this one, when this
   // packet ends in the beat. A next packet that ends in that first beat is closed there or in
@@ -323,11 +343,12 @@ module pza_egress_tx
   // bad end that frees a tracker entry, because both would report in the same cycle.
   assign next_dw = xbar_next_data;
   assign next_hdr4 = hdr_is_4dw(xbar_hdr);
-  assign join_offset = shift_t'(end_dw_here) + shift_t'(3);
+  assign join_offset = shift_t'(body_end_dw) + shift_t'(3);
   assign join_shift = join_offset + (next_hdr4 ? shift_t'(4) : shift_t'(3));
-  assign join_straddle = join_shift > shift_t'(beat_dw);
+  assign join_room = 7'(beat_dw) - 7'(join_offset);
+  assign join_straddle = join_room < (next_hdr4 ? 7'd4 : 7'd3);
   assign join_next = beat_dw <= 6'(JOIN_DW) && state_q == TX_BODY && !link_lost && out_free &&
-      xbar_valid && xbar_last && !spill && !(xbar_bad_end && alloc_q && tracked_np) &&
+      xbar_valid && xbar_last && !body_spill && !(xbar_bad_end && alloc_q && tracked_np) &&
       xbar_next_valid && link_pack && !(local_valid && !last_local_q) && !discard && !xbar_intx &&
       join_offset < shift_t'(beat_dw);
   assign join_take = join_next && !join_straddle;
@@ -342,7 +363,7 @@ module pza_egress_tx
       source = DW_INDEX_W'((index - int'(join_shift)) & (int'(beat_dw) - 1));
       header_dw = 2'(index - int'(join_offset));
       join_rotated[index] = (int'(source) < JOIN_DW) ? next_dw[source] : '0;
-      if (index <= int'(end_dw_here)) begin
+      if (index <= int'(body_end_dw)) begin
         join_merged[index] = merged[index];
       end else if (index < int'(join_offset)) begin
         join_merged[index] = '0;
@@ -374,8 +395,8 @@ module pza_egress_tx
   end
 
   // Place a local TLP at DW 0, behind a late end, or three DWs behind an end in this beat
-  assign ending = state_q == TX_TAIL || state_q == TX_BODY && xbar_valid && xbar_last && !spill;
-  assign ending_dw = (state_q == TX_TAIL) ? tail_end_dw_q : end_dw_here;
+  assign ending = state_q == TX_TAIL || state_q == TX_BODY && xbar_valid && xbar_last && !body_spill;
+  assign ending_dw = (state_q == TX_TAIL) ? tail_end_dw_q : body_end_dw;
 
   always_comb begin
     if (state_q == TX_IDLE) begin
@@ -613,7 +634,7 @@ module pza_egress_tx
               load_bad = 1'b0;
               state_next = TX_IDLE;
             end
-          end else if (xbar_last && spill) begin
+          end else if (xbar_last && body_spill) begin
             state_next = TX_TAIL;
           end else if (xbar_last) begin
             load_end   = 1'b1;
@@ -651,7 +672,7 @@ module pza_egress_tx
               load_bad = 1'b0;
               state_next = TX_IDLE;
             end
-          end else if (pack_next && straddle) begin
+          end else if (pack_next && tail_straddle) begin
             // Send the first header DWs with the tail and take the packet with the rest
             load_data = merged;
             load_start = 1'b1;

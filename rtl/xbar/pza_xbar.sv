@@ -62,6 +62,10 @@ module pza_xbar
   /* verilator lint_off UNUSEDSIGNAL */
   port_mask_t route_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  port_mask_t route_store_push;
+  port_mask_t route_store_valid;
+  xbar_route_t [NUM_PORTS-1:0] route_store_head;
+  port_mask_t route_head_free;
   port_mask_t route_valid;
   xbar_route_t [NUM_PORTS-1:0] route_head;
   port_mask_t input_move;
@@ -120,19 +124,41 @@ module pza_xbar
 
     assign xbar_ingress_take_accept[source] = route_push[source];
 
+    // Keep the oldest take in a register in front of the FIFO, so that the ready
+    // and the path select start from a flop
+    assign route_head_free[source] = !route_valid[source] ||
+        (input_move[source] && ingress_xbar_last[source]);
+    assign route_store_push[source] = route_push[source] &&
+        !(route_head_free[source] && !route_store_valid[source]);
+
     pza_fifo #(
         .WIDTH($bits(xbar_route_t)),
         .DEPTH(route_depth(source))
     ) u_route (
         .clk       (clk),
         .rst_n     (rst_n),
-        .push_valid(route_push[source]),
+        .push_valid(route_store_push[source]),
         .push_ready(route_push_ready[source]),
         .push_data (route_push_entry[source]),
-        .pop_valid (route_valid[source]),
-        .pop_ready (input_move[source] && ingress_xbar_last[source]),
-        .pop_data  (route_head[source])
+        .pop_valid (route_store_valid[source]),
+        .pop_ready (route_head_free[source]),
+        .pop_data  (route_store_head[source])
     );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        route_valid[source] <= 1'b0;
+      end else if (route_head_free[source]) begin
+        route_valid[source] <= route_store_valid[source] || route_push[source];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (route_head_free[source] && (route_store_valid[source] || route_push[source])) begin
+        route_head[source] <= route_store_valid[source] ? route_store_head[source] :
+            route_push_entry[source];
+      end
+    end
 
     // Let a row move when its packet holds the path of its output, or at once
     // when its output is down

@@ -70,6 +70,12 @@ module pza_xbar_output
   /* verilator lint_on UNUSEDSIGNAL */
   logic order_push;
   xbar_order_t order_entry;
+  logic order_store_push;
+  logic order_store_valid;
+  xbar_order_t order_store_head;
+  logic order_pop;
+  logic order_head_free;
+  logic order_head_valid_q;
   xbar_order_t order_head;
   logic path_crossing;
   logic path_started_q;
@@ -127,8 +133,11 @@ module pza_xbar_output
   logic [1:0] last_index;
   logic next_taken;
   logic row_beat_taken;
-  logic [2:0] beats_after;
-  logic [2:0] beats_left;
+  logic [2:0] beats_unsent;
+  logic row_done_kept;
+  logic row_done_taken;
+  logic capture_kept;
+  logic capture_taken;
   logic hold_free;
   logic row_done;
   logic capture;
@@ -139,20 +148,41 @@ module pza_xbar_output
   assign order_entry.rows = accept_rows;
   assign order_entry.hold = accept_hold;
 
+  // Keep the oldest take in a register of its own in front of the FIFO. Its source
+  // steers the ready of every ingress, so it must not wait on the FIFO read multiplexer.
+  assign order_pop = path_move && path_last;
+  assign order_head_free = !order_head_valid_q || order_pop;
+  assign order_store_push = order_push && !(order_head_free && !order_store_valid);
+
   pza_fifo #(
       .WIDTH($bits(xbar_order_t)),
       .DEPTH(ORDER_DEPTH)
   ) u_order (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(order_push),
+      .push_valid(order_store_push),
       .push_ready(order_push_ready),
       .push_data (order_entry),
-      .pop_valid (path_valid),
-      .pop_ready (path_move && path_last),
-      .pop_data  (order_head)
+      .pop_valid (order_store_valid),
+      .pop_ready (order_head_free),
+      .pop_data  (order_store_head)
   );
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_head_valid_q <= 1'b0;
+    end else if (order_head_free) begin
+      order_head_valid_q <= order_store_valid || order_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_head_free && (order_store_valid || order_push)) begin
+      order_head <= order_store_valid ? order_store_head : order_entry;
+    end
+  end
+
+  assign path_valid  = order_head_valid_q;
   assign path_source = order_head.source;
 
   // Count the rows of the crossing packet. A packet that its ingress ends bad
@@ -362,13 +392,17 @@ module pza_xbar_output
       !(next_ends && head_bad_q);
   assign next_taken = egress_next_valid && egress_next_ready && egress_ready;
 
-  // Count the beats of the RAM row still to go after this cycle
+  // Count the beats of the RAM row still to go after this cycle. Both outcomes of the
+  // egress handshake are decided from flops, so the readies from the egress only select.
   assign row_beat_taken = hold_valid_q ? next_taken : (convert_valid_q && egress_ready);
-  assign beats_after = {1'b0, beat_index_q} + 3'(row_beat_taken);
-  assign beats_left = beats_q - beats_after;
+  assign beats_unsent = beats_q - {1'b0, beat_index_q};
+  assign row_done_kept = convert_valid_q && beats_unsent == '0;
+  assign row_done_taken = convert_valid_q && beats_unsent == 3'd1;
+  assign capture_kept = convert_valid_q && beats_unsent == 3'd1 && read_allowed;
+  assign capture_taken = convert_valid_q && beats_unsent == 3'd2 && read_allowed;
   assign hold_free = !hold_valid_q || egress_ready;
-  assign row_done = convert_valid_q && beats_left == '0;
-  assign capture = convert_valid_q && beats_left == 3'd1 && hold_free && read_allowed;
+  assign row_done = row_beat_taken ? row_done_taken : row_done_kept;
+  assign capture = (row_beat_taken ? capture_taken : capture_kept) && hold_free;
   assign read_enable = read_allowed && (!convert_valid_q || row_done || capture);
 
   always_ff @(posedge clk or negedge rst_n) begin
