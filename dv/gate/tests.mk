@@ -1,7 +1,7 @@
 # Switch test on synthesized units
 
 # make gate-top                                 tb_config with the synthesized pza_cfg
-# make gate-top GATE_TOP_UNITS="pza_cfg pza_egress:1" GATE_TOP_TEST=tb_main_x16
+# make gate-top GATE_TOP_UNITS="pza_cfg pza_egress:0" GATE_TOP_TEST=tb_main_x16
 # make gate-top GATE_TOP_FAULT=<instance>=<cell>  the same on a copy with one cell swapped
 GATE_TOP_UNITS ?= pza_cfg
 GATE_TOP_TEST ?= tb_config
