@@ -104,11 +104,29 @@ proc read_markers {path} {
   return [lsort -unique $markers]
 }
 
-# Run the router's own rule check on the finished layout under the flow's
-# gcell grid, and read back every marker it reports
-puts "route check: design rule check"
+# Check the rules over the whole block as one tile. The checker splits the
+# block into tiles of 7 by 7 gcells, and a tile loads only the shapes that
+# reach a few nanometres past its edge, so it reports false spacing and
+# end-of-line markers there (a via enclosure without the wire that joins it to
+# the next via) and can miss real ones. One gcell over the die gives a single
+# tile that sees every shape, and it needs far less memory than the batch of
+# small tiles, which all stay loaded until the last one is checked.
+set die [$block getDieArea]
+set grid [$block getGCellGrid]
+if {$grid == "NULL"} {
+  error "route check: the routed layout has no gcell grid"
+}
+$grid resetGrid
+$grid addGridPatternX [$die xMin] 1 [$die dx]
+$grid addGridPatternY [$die yMin] 1 [$die dy]
+if {[llength [$grid getGridX]] != 1 || [llength [$grid getGridY]] != 1} {
+  error "route check: the gcell grid was not replaced by one gcell"
+}
+puts "route check: design rule check of the whole block in one tile"
+set drc_start [clock seconds]
 drt::check_drc -output_file $reports/route_drc.rpt
-puts "route check: [llength [read_markers $reports/route_drc.rpt]] markers"
+puts "route check: [llength [read_markers $reports/route_drc.rpt]] markers after\
+  [expr {[clock seconds] - $drc_start}] s"
 puts $summary "drc_report $reports/route_drc.rpt"
 
 # Time the asynchronous reset pins
