@@ -277,6 +277,7 @@ module pza_ingress_store
   logic [MAX_BEAT_GRANULES-1:0] keep_carried;
   logic [MAX_BEAT_GRANULES:0][3:0] kept_ahead_all;
   logic [MAX_BEAT_GRANULES:0][3:0] kept_ahead_fresh;
+  logic [3:0] carried_kept;
 
   always_comb begin
     for (int unsigned slot = 0; slot < MAX_BEAT_GRANULES; slot++) begin
@@ -294,6 +295,7 @@ module pza_ingress_store
       kept_ahead_all[slot]   = 4'($countones((keep_fresh | keep_carried) & below));
       kept_ahead_fresh[slot] = 4'($countones(keep_fresh & below));
     end
+    carried_kept = 4'($countones(keep_carried));
   end
 
   // Register the beat and its headers for granule placement
@@ -313,6 +315,7 @@ module pza_ingress_store
   logic [MAX_BEAT_GRANULES-1:0] keep_carried_q4;
   logic [MAX_BEAT_GRANULES:0][3:0] kept_ahead_all_q4;
   logic [MAX_BEAT_GRANULES:0][3:0] kept_ahead_fresh_q4;
+  logic [3:0] carried_kept_q4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,6 +348,7 @@ module pza_ingress_store
     last_hdr_slot_q4 <= last_hdr_slot;
     kept_ahead_all_q4 <= kept_ahead_all;
     kept_ahead_fresh_q4 <= kept_ahead_fresh;
+    carried_kept_q4 <= carried_kept;
   end
 
   // Keep granules of TLPs that still have storage
@@ -543,16 +547,19 @@ module pza_ingress_store
   logic [3:0] continuing_placed;
   logic continuing_refused;
 
+  // The carried TLP's granules lead the beat, so they take the first kept
+  // positions and the placement limit alone gives their count. A count over
+  // the granules would put an adder chain on the end count path.
+  logic [3:0] continuing_kept;
+
+  assign continuing_kept = open_suppressed_q ? '0 : carried_kept_q4;
+  assign continuing_refused = continuing_kept > placed;
+  assign continuing_placed = continuing_refused ? placed : continuing_kept;
+
   always_comb begin
-    tag_placed = '0;
+    tag_placed  = '0;
     tag_refused = '0;
-    continuing_placed = '0;
-    continuing_refused = 1'b0;
     for (int unsigned slot = 0; slot < MAX_BEAT_GRANULES; slot++) begin
-      if (granule_tag[slot] == 4'(CONTINUING)) begin
-        continuing_placed  = continuing_placed + 4'(granule_placed[slot]);
-        continuing_refused = continuing_refused || granule_refused[slot];
-      end
       for (int unsigned tag = 0; tag < MAX_BEAT_HEADERS; tag++) begin
         if (granule_tag[slot] == 4'(tag)) begin
           tag_placed[tag]  = tag_placed[tag] + 4'(granule_placed[slot]);

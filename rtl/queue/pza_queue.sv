@@ -181,6 +181,20 @@ module pza_queue
   // Outputs toward the ingress and egress
   desc_t transfer_desc;
   logic transfer_push;
+  logic transfer_bypass;
+  logic transfer_queue_ready;
+  logic transfer_queued_valid;
+  desc_t transfer_queued_desc;
+  logic transfer_head_load;
+  logic transfer_head_valid_q;
+  desc_t transfer_head_q;
+  logic free_bypass;
+  logic free_queue_ready;
+  logic free_queued_valid;
+  desc_t free_queued_desc;
+  logic free_head_load;
+  logic free_head_valid_q;
+  desc_t free_head_q;
   // Room is reserved before each read, so the push side of both FIFOs is
   // always ready and its ready is checked only by assertions.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -610,19 +624,41 @@ module pza_queue
     end
   end
 
+  // Offer releases from a head register as well
+  assign free_head_load = !free_head_valid_q || ingress_queue_free_ready;
+  assign free_bypass = free_push && !free_queued_valid && free_head_load;
+  assign free_push_ready = free_bypass || free_queue_ready;
+
   pza_fifo #(
       .WIDTH($bits(desc_t)),
       .DEPTH(FreeDepth)
   ) u_free_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(free_push),
-      .push_ready(free_push_ready),
+      .push_valid(free_push && !free_bypass),
+      .push_ready(free_queue_ready),
       .push_data (read_desc),
-      .pop_valid (queue_ingress_free_valid),
-      .pop_ready (ingress_queue_free_ready),
-      .pop_data  (queue_ingress_free_desc)
+      .pop_valid (free_queued_valid),
+      .pop_ready (free_head_load),
+      .pop_data  (free_queued_desc)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_head_valid_q <= 1'b0;
+    end else if (free_head_load) begin
+      free_head_valid_q <= free_queued_valid || free_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_head_load && (free_queued_valid || free_push)) begin
+      free_head_q <= free_queued_valid ? free_queued_desc : read_desc;
+    end
+  end
+
+  assign queue_ingress_free_valid = free_head_valid_q;
+  assign queue_ingress_free_desc  = free_head_q;
 
   // Keep unsupported requests until their answer moves on
   pza_fifo #(
@@ -639,19 +675,43 @@ module pza_queue
       .pop_data  (local_info)
   );
 
+  // Offer transfers from a head register behind the FIFO. The reader starts
+  // deep logic on the descriptor, so it must leave straight from flops and not
+  // through the read pointer mux of the FIFO.
+  assign transfer_head_load = !transfer_head_valid_q || ingress_queue_xfer_ready;
+  assign transfer_bypass = transfer_push && !transfer_queued_valid && transfer_head_load;
+  assign transfer_push_ready = transfer_bypass || transfer_queue_ready;
+
   pza_fifo #(
       .WIDTH($bits(desc_t)),
       .DEPTH(XferDepth)
   ) u_transfer_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(transfer_push),
-      .push_ready(transfer_push_ready),
+      .push_valid(transfer_push && !transfer_bypass),
+      .push_ready(transfer_queue_ready),
       .push_data (transfer_desc),
-      .pop_valid (queue_ingress_xfer_valid),
-      .pop_ready (ingress_queue_xfer_ready),
-      .pop_data  (queue_ingress_xfer_desc)
+      .pop_valid (transfer_queued_valid),
+      .pop_ready (transfer_head_load),
+      .pop_data  (transfer_queued_desc)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      transfer_head_valid_q <= 1'b0;
+    end else if (transfer_head_load) begin
+      transfer_head_valid_q <= transfer_queued_valid || transfer_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (transfer_head_load && (transfer_queued_valid || transfer_push)) begin
+      transfer_head_q <= transfer_queued_valid ? transfer_queued_desc : transfer_desc;
+    end
+  end
+
+  assign queue_ingress_xfer_valid = transfer_head_valid_q;
+  assign queue_ingress_xfer_desc  = transfer_head_q;
 
   pza_fifo #(
       .WIDTH($bits(cpl_gen_t)),
