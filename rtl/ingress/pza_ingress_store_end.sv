@@ -509,6 +509,19 @@ module pza_ingress_store_end
     );
   end
 
+  // Add the credits of a beat as a tree. A chain of eight additions behind the
+  // end decision did not fit the cycle.
+  function automatic logic [12:0] credit_total(logic [MAX_BEAT_HEADERS-1:0][12:0] terms);
+    logic [MAX_BEAT_HEADERS-1:0][12:0] level;
+    level = terms;
+    for (int unsigned width = MAX_BEAT_HEADERS; width > 1; width = (width + 1) / 2) begin
+      for (int unsigned index = 0; index < (width + 1) / 2; index++) begin
+        level[index] = (2 * index + 1 < width) ? level[2*index] + level[2*index+1] : level[2*index];
+      end
+    end
+    return level[0];
+  endfunction
+
   // Credits by class at the good end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -518,29 +531,29 @@ module pza_ingress_store_end
       store_released_data <= '0;
     end else begin
       for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        logic [ 3:0] hdr_sum;
+        logic [3:0] hdr_sum;
         logic [12:0] data_sum;
-        logic [ 3:0] hdr_free;
-        logic [12:0] data_free;
-        hdr_sum   = '0;
-        data_sum  = '0;
-        hdr_free  = '0;
-        data_free = '0;
+        logic [3:0] hdr_free;
+        logic [MAX_BEAT_HEADERS-1:0][12:0] free_credits;
+        hdr_sum = '0;
+        data_sum = '0;
+        hdr_free = '0;
+        free_credits = '0;
         for (int unsigned slot = 0; slot < MAX_BEAT_HEADERS; slot++) begin
           if (beat_end_valid_q4[slot] && beat_end_q4[slot].link_good && beat_end_q4[slot].has_header &&
               beat_end_q4[slot].tlp_class == tlp_class_e'(class_index)) begin
             hdr_sum  = hdr_sum + 1'b1;
             data_sum = data_sum + 13'(beat_end_q4[slot].credits);
             if (!end_known[slot]) begin
-              hdr_free  = hdr_free + 1'b1;
-              data_free = data_free + 13'(beat_end_q4[slot].credits);
+              hdr_free = hdr_free + 1'b1;
+              free_credits[slot] = 13'(beat_end_q4[slot].credits);
             end
           end
         end
         store_consumed_hdr[class_index]  <= hdr_sum;
         store_consumed_data[class_index] <= data_sum;
         store_released_hdr[class_index]  <= hdr_free;
-        store_released_data[class_index] <= data_free;
+        store_released_data[class_index] <= credit_total(free_credits);
       end
     end
   end
