@@ -121,6 +121,8 @@ module pza_ingress_check
   logic [HDR_BANK_W-1:0] next_bank_q;
   logic [2:0] reserved_q;
   logic cfg_block_q;
+  logic take_ready;
+  logic head_blocked;
   logic take;
   logic issue;
   logic pop_done;
@@ -130,8 +132,11 @@ module pza_ingress_check
 
   assign head_record = queued[next_bank_q].record;
   assign head_arrival_down = queued[next_bank_q].arrival_down;
-  assign take = record_valid[next_bank_q] && !cfg_block_q &&
-      (!head_record.stored || (reserved_q < 3'(PIPE_DEPTH) && !reader_hdr_read[head_record.bank]));
+  // Keep the reader's header read, which comes late, to the last gate of the take
+  assign take_ready = record_valid[next_bank_q] && !cfg_block_q &&
+      (!head_record.stored || reserved_q < 3'(PIPE_DEPTH));
+  assign head_blocked = head_record.stored && reader_hdr_read[head_record.bank];
+  assign take = take_ready && !head_blocked;
   assign issue = take && head_record.stored;
 
   // Read by the bound checker only
@@ -174,12 +179,13 @@ module pza_ingress_check
 
   assign session_ending = (down_history_q != '0);
 
-  always_comb begin
-    waiting_next = waiting_q - RECORD_COUNT_W'(take);
-    for (int unsigned bank = 0; bank < RX_HDR_BANKS; bank++) begin
-      waiting_next = waiting_next + RECORD_COUNT_W'(store_record_push[bank]);
-    end
-  end
+  // Count the arrivals first and let the take pick the decrement last
+  logic [RECORD_COUNT_W-1:0] waiting_arrived;
+  logic [RECORD_COUNT_W-1:0] stale_waiting_taken;
+
+  assign waiting_arrived = waiting_q + RECORD_COUNT_W'($countones(store_record_push));
+  assign waiting_next = take ? waiting_arrived - 1'b1 : waiting_arrived;
+  assign stale_waiting_taken = (stale_waiting_q != '0) ? stale_waiting_q - 1'b1 : stale_waiting_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,7 +200,7 @@ module pza_ingress_check
         stale_waiting_q  <= waiting_next;
         stale_reserved_q <= reserved_next;
       end else begin
-        stale_waiting_q <= stale_waiting_q - RECORD_COUNT_W'(take && stale_waiting_q != '0);
+        stale_waiting_q <= take ? stale_waiting_taken : stale_waiting_q;
         stale_reserved_q <= stale_reserved_q + 3'(issue && stale_waiting_q != '0) -
             3'(pop_done && stale_reserved_q != '0);
       end

@@ -24,26 +24,82 @@ module pza_ingress_record_fifo
   logic [POINTER_W-1:0] read_pointer_q;
   logic [COUNT_W-1:0] stored_count_q;
   logic [1:0] buffer_count_q;
-  logic read_issue;
   logic read_issue_q1;
   logic [WIDTH-1:0] ram_read_data;
   logic [BUFFER-1:0][WIDTH-1:0] buffer_q;
-  logic pop_accept;
-  logic direct;
+  logic [WIDTH-1:0] incoming;
+  logic read_issue;
   logic ram_push;
-  logic [1:0] buffer_kept;
 
-  assign pop_valid = (buffer_count_q != '0);
-  assign pop_data = buffer_q[0];
-  assign pop_accept = pop_valid && pop_ready;
+  assign pop_valid  = (buffer_count_q != '0);
+  assign pop_data   = buffer_q[0];
   assign push_ready = (stored_count_q != COUNT_W'(DEPTH));
-  assign buffer_kept = buffer_count_q - 2'(pop_accept);
+  assign incoming   = read_issue_q1 ? ram_read_data : push_data;
 
-  // Skip the RAM while it is empty, so an idle queue adds one cycle only
-  assign direct = push_valid && (stored_count_q == '0) && !read_issue_q1 &&
-      (buffer_kept < 2'(BUFFER));
-  assign ram_push = push_valid && push_ready && !direct;
-  assign read_issue = (stored_count_q != '0) && (3'(buffer_kept) + 3'(read_issue_q1) < 3'(BUFFER));
+  // Advance the pointers, the depth need not be a power of two
+  logic [POINTER_W-1:0] write_pointer_step;
+  logic [POINTER_W-1:0] read_pointer_step;
+
+  assign write_pointer_step = (write_pointer_q == POINTER_W'(DEPTH - 1)) ? '0 :
+      write_pointer_q + 1'b1;
+  assign read_pointer_step = (read_pointer_q == POINTER_W'(DEPTH - 1)) ? '0 : read_pointer_q + 1'b1;
+
+  // Work out the next state with and without a pop from registered state, so
+  // the pop, which comes late from the check stage, only picks one at the end
+  logic [1:0] case_read_issue;
+  logic [1:0] case_ram_push;
+  logic [1:0][POINTER_W-1:0] case_write_pointer;
+  logic [1:0][POINTER_W-1:0] case_read_pointer;
+  logic [1:0][COUNT_W-1:0] case_stored_count;
+  logic [1:0][1:0] case_buffer_count;
+  logic [1:0][BUFFER-1:0][WIDTH-1:0] case_buffer;
+  logic [1:0] case_direct;
+
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic direct;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign direct = case_direct[pop_ready];
+
+  for (genvar popped = 0; popped < 2; popped++) begin : g_case
+    logic [1:0] kept;
+    logic bypass;
+
+    assign kept = buffer_count_q - 2'(popped == 1 && pop_valid);
+
+    // Skip the RAM while it is empty, so an idle queue adds one cycle only
+    assign bypass = push_valid && (stored_count_q == '0) && !read_issue_q1 && (kept < 2'(BUFFER));
+    assign case_ram_push[popped] = push_valid && push_ready && !bypass;
+    assign case_read_issue[popped] = (stored_count_q != '0) &&
+        (3'(kept) + 3'(read_issue_q1) < 3'(BUFFER));
+
+    assign case_write_pointer[popped] = case_ram_push[popped] ? write_pointer_step :
+        write_pointer_q;
+    assign case_read_pointer[popped] = case_read_issue[popped] ? read_pointer_step : read_pointer_q;
+    assign case_stored_count[popped] = stored_count_q + COUNT_W'(case_ram_push[popped]) -
+        COUNT_W'(case_read_issue[popped]);
+    assign case_buffer_count[popped] = kept + 2'(read_issue_q1 || bypass);
+
+    // Take RAM data or a direct push behind the kept entries, never both
+    for (genvar slot = 0; slot < BUFFER; slot++) begin : g_slot
+      logic [WIDTH-1:0] shifted;
+
+      if (slot + 1 < BUFFER) begin : g_shift
+        assign shifted = (popped == 1 && pop_valid) ? buffer_q[slot+1] : buffer_q[slot];
+      end else begin : g_last
+        assign shifted = buffer_q[slot];
+      end
+
+      assign case_buffer[popped][slot] = ((read_issue_q1 || bypass) && kept[0] == 1'(slot)) ?
+          incoming : shifted;
+    end
+
+    assign case_direct[popped] = bypass;
+  end
+
+  assign read_issue = case_read_issue[pop_ready];
+  assign ram_push   = case_ram_push[pop_ready];
 
   pza_ram_2p #(
       .WIDTH    (WIDTH),
@@ -65,38 +121,19 @@ module pza_ingress_record_fifo
       read_pointer_q  <= '0;
       stored_count_q  <= '0;
       read_issue_q1   <= 1'b0;
+      buffer_count_q  <= '0;
     end else begin
-      // The depth need not be a power of two
-      if (ram_push) begin
-        write_pointer_q <= (write_pointer_q == POINTER_W'(DEPTH - 1)) ? '0 : write_pointer_q + 1'b1;
-      end
-      if (read_issue) begin
-        read_pointer_q <= (read_pointer_q == POINTER_W'(DEPTH - 1)) ? '0 : read_pointer_q + 1'b1;
-      end
-      if (ram_push != read_issue) begin
-        stored_count_q <= ram_push ? stored_count_q + 1'b1 : stored_count_q - 1'b1;
-      end
-      read_issue_q1 <= read_issue;
-    end
-  end
-
-  // Output buffer takes RAM data or a direct push, never both in one cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buffer_count_q <= '0;
-    end else begin
-      buffer_count_q <= buffer_kept + 2'(read_issue_q1 || direct);
+      write_pointer_q <= case_write_pointer[pop_ready];
+      read_pointer_q  <= case_read_pointer[pop_ready];
+      stored_count_q  <= case_stored_count[pop_ready];
+      read_issue_q1   <= read_issue;
+      buffer_count_q  <= case_buffer_count[pop_ready];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop_accept) begin
-      buffer_q[0] <= buffer_q[1];
-    end
-    if (read_issue_q1) begin
-      buffer_q[buffer_kept[0]] <= ram_read_data;
-    end else if (direct) begin
-      buffer_q[buffer_kept[0]] <= push_data;
+    if (pop_valid || read_issue_q1 || push_valid) begin
+      buffer_q <= case_buffer[pop_ready];
     end
   end
 
