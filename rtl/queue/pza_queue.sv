@@ -98,7 +98,6 @@ module pza_queue
   logic read_fetch;
   hdr_index_t read_head;
   logic read_done_q;
-  hdr_index_t read_index_q;
   desc_t read_desc;
   hdr_index_t [NUM_LISTS-1:0] list_head_q;
   logic [NUM_LISTS-1:0] list_nonempty_q;
@@ -264,7 +263,6 @@ module pza_queue
       .read_fetch                (read_fetch),
       .read_head                 (read_head),
       .read_done_q               (read_done_q),
-      .read_index_q              (read_index_q),
       .read_desc                 (read_desc),
       .list_head_q               (list_head_q),
       .list_nonempty_q           (list_nonempty_q),
@@ -616,11 +614,33 @@ module pza_queue
     else if (released_move) ur_answer.info = ingress_queue_ur_desc.cpl_info;
   end
 
+  // Name the entry that was read from its heads before the final select. The
+  // read address net reaches every descriptor macro and stays slow until the
+  // layout buffers it, so no register is fed from it.
+  logic read_accepted_q;
+  hdr_index_t read_accept_head_q;
+  hdr_index_t read_idle_head_q;
+  hdr_index_t read_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_accepted_q <= 1'b0;
+      read_accept_head_q <= '0;
+      read_idle_head_q <= '0;
+    end else if (read_valid) begin
+      read_accepted_q <= accept_any;
+      read_accept_head_q <= accept_head;
+      read_idle_head_q <= idle_head;
+    end
+  end
+
+  assign read_index = read_accepted_q ? read_accept_head_q : read_idle_head_q;
+
   always_comb begin
     synth_release = '0;
-    if (read_done_q && read_desc.synthesized && read_index_q >= hdr_index_t'(HdrEntries)
+    if (read_done_q && read_desc.synthesized && read_index >= hdr_index_t'(HdrEntries)
         && (action_q == ACTION_DISCARD || (action_q == ACTION_TRANSFER && !action_copy_q))) begin
-      synth_release[SYNTH_W'(read_index_q-hdr_index_t'(HdrEntries))] = 1'b1;
+      synth_release[SYNTH_W'(read_index-hdr_index_t'(HdrEntries))] = 1'b1;
     end
   end
 

@@ -25,7 +25,6 @@ module pza_queue_lists
     input logic read_fetch,
     input hdr_index_t read_head,
     output logic read_done_q,
-    output hdr_index_t read_index_q,
     output desc_t read_desc,
 
     // List state now, and after this cycle's append with no head, one head or
@@ -349,14 +348,12 @@ module pza_queue_lists
       .write_data   (enqueue_desc)
   );
 
-  // Name the entry that was read
+  // Mark the cycle the descriptor arrives
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_done_q  <= 1'b0;
-      read_index_q <= '0;
+      read_done_q <= 1'b0;
     end else begin
       read_done_q <= read_valid;
-      if (read_valid) read_index_q <= read_head;
     end
   end
 
