@@ -638,12 +638,22 @@ synth-sta:
 # blackboxes. Every unit must have been timed (make synth or make synth-sta),
 # unless BUDGET_PARTIAL=1, which leaves the ports next to an untimed unit on
 # the half-cycle split and names that unit in the table.
+#
+# make budget-modules DESIGN=pza_cfg   times the modules kept in the netlist of
+# one unit against the unit's rows and renews the module rows of the table,
+# for the modules that are laid out alone. Without DESIGN it does so for every
+# unit netlist under $(BUILD)/syn. The unit rows are kept as they are.
 
 BUDGET_UNITS = pza_link pza_rx_align pza_ingress pza_queue pza_egress pza_sched pza_xbar \
                pza_cfg pza_hotplug pza_mgmt pza_bank_pool
 BUDGET_PORTS = $(wildcard $(BUILD)/syn/*/reports/asap7/*/base/sta_ports.rpt)
+BUDGET_MODULES = $(abspath $(wildcard $(BUILD)/syn/*/reports/asap7/*/base/sta_modules.rpt))
 
-.PHONY: budget
+# The bank pool is left out, because OpenSTA does not finish seeding the
+# arrivals of its 95,472 input bits
+BUDGET_MODULE_UNITS = $(filter-out pza_bank_pool,$(BUDGET_UNITS))
+
+.PHONY: budget budget-modules
 budget:
 	@$(call require,yosys)
 	@mkdir -p $(BUILD)/budget
@@ -652,8 +662,37 @@ budget:
 	  -I rtl -I include $(addprefix --blackboxed-module ,$(BUDGET_UNITS)); \
 	  hierarchy -top pza_top; proc; opt_clean; write_json $(BUILD)/budget/pza_top.json"
 	@python3 syn/budget.py --top $(BUILD)/budget/pza_top.json --output syn/budget.txt \
-	  $(if $(BUDGET_PARTIAL),--partial) \
+	  $(if $(BUDGET_PARTIAL),--partial) --modules $(BUDGET_MODULES) \
 	  $(or $(BUDGET_PORTS),$(error budget: no unit has been timed under $(BUILD)/syn))
+
+budget-modules:
+ifeq ($(DESIGN),pza_top)
+	@found=0; \
+	for results in $(BUILD)/syn/*/results/asap7/*/base/1_2_yosys.v; do \
+	  [[ -f $$results ]] || continue; \
+	  unit=$$(basename $$(dirname $$(dirname $$results))); \
+	  [[ " $(BUDGET_MODULE_UNITS) " == *" $$unit "* ]] || continue; \
+	  folder=$$(basename $$(dirname $$(dirname $$(dirname $$(dirname $$(dirname $$results)))))); \
+	  slot=0; [[ $$folder == *_slot* ]] && slot=$${folder##*_slot}; \
+	  found=1; \
+	  $(MAKE) --no-print-directory budget-modules DESIGN=$$unit SLOT=$$slot || exit 1; \
+	done; \
+	((found)) || { echo "budget-modules: no unit netlist under $(BUILD)/syn" >&2; exit 1; }
+else
+	@$(call require,openroad)
+	@$(call require,yosys)
+	@[[ " $(BUDGET_MODULE_UNITS) " == *" $(DESIGN) "* ]] || \
+	  { echo "budget-modules: $(DESIGN) is not a unit whose modules can be timed" >&2; exit 1; }
+	@[[ -f $(SYN_RESULTS)/1_2_yosys.v ]] || \
+	  { echo "budget-modules: $(SYN_RESULTS)/1_2_yosys.v is missing, run make synth" >&2; exit 1; }
+	@echo "budget-modules: timing the modules of $(DESIGN) slot $(SLOT) against syn/budget.txt"
+	@rm -f $(SYN_REPORTS)/sta_modules.rpt
+	cp syn/pza.sdc $(SYN_RESULTS)/1_2_yosys.sdc
+	$(SYN_FLOW) OPENROAD_HIERARCHICAL=1 run RUN_SCRIPT=$(abspath syn/modules.tcl) \
+	  RUN_LOG_NAME_STEM=modules
+	@python3 syn/budget.py --keep-units --output syn/budget.txt --modules $(SYN_REPORTS)/sta_modules.rpt \
+	  $(filter-out $(SYN_REPORTS)/sta_modules.rpt,$(BUDGET_MODULES))
+endif
 
 # ============================================================================
 # Layout on ASAP7

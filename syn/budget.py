@@ -21,6 +21,7 @@ COMBINATIONAL_GLUE = ("$and", "$or", "$xor", "$xnor", "$not", "$mux", "$pmux", "
                       "$ne", "$logic_not", "$logic_or", "$logic_and", "$reduce_or",
                       "$reduce_and", "$reduce_bool", "$mul", "$add", "$sub", "$shr", "$shl",
                       "$demux", "$pos", "$lt", "$le", "$gt", "$ge", "$shiftx", "$shift")
+SLOT_PARAMETERS = ("SLOT", "EGRESS", "PORT")
 REGISTER_GLUE = ("$dff", "$adff", "$aldff", "$dffe", "$adffe", "$sdff", "$sdffe")
 
 
@@ -31,6 +32,19 @@ def fail(message):
 
 def number(word):
     return None if word == "none" else float(word)
+
+
+def combine(values, late):
+    if UNKNOWN in values:
+        return UNKNOWN
+    present = [value for value in values if value is not None]
+    if not present:
+        return None
+    return max(present) if late else min(present)
+
+
+def text(value):
+    return "none" if value is None or value == UNKNOWN else f"{value:.1f}"
 
 
 def read_ports(path):
@@ -60,6 +74,72 @@ def read_ports(path):
     return design, period, facts
 
 
+def read_modules(path):
+    """Read one sta_modules.rpt, the boundary timing of the modules of a unit"""
+    run = {"rows": set(), "instances": {}, "input": {}, "output": {}, "parameters": []}
+    ended = False
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] in ("design", "slot"):
+            run[words[0]] = words[1]
+        elif words[0] in ("period", "insertion"):
+            run[words[0]] = float(words[1])
+        elif words[0] == "row":
+            run["rows"].add(tuple(words[1:]))
+        elif words[0] == "slack" and len(words) == 3:
+            run.setdefault("slack", {})[words[1]] = words[2]
+        elif words[0] == "instance" and len(words) == 3:
+            run["instances"][dotted(words[1])] = words[2]
+        elif words[0] in ("input", "output") and len(words) == 6:
+            run[words[0]][(dotted(words[1]), words[2], words[3])] = (number(words[4]),
+                                                                    number(words[5]))
+        elif words[0] == "parameters" and len(words) >= 3:
+            run["parameters"].append((path.parent / words[1], words[2:]))
+        elif words[0] == "end":
+            ended = True
+        else:
+            fail(f"{path}: unparsed line '{line}'")
+    if not ended or not all(key in run for key in ("design", "slot", "period", "insertion")):
+        fail(f"{path} is incomplete")
+    return run
+
+
+def dotted(path):
+    return path.replace("/", ".")
+
+
+def module_parameters(run, path):
+    """Map every module instance of a unit to its module and parameters"""
+    found = {}
+    for json_path, modules in run["parameters"]:
+        if not json_path.is_file():
+            fail(f"{json_path} is missing")
+        design = json.loads(json_path.read_text())["modules"]
+
+        def walk(module, prefix):
+            for name, cell in design.get(module, {}).get("cells", {}).items():
+                instance = f"{prefix}{name}"
+                if cell["type"] in modules:
+                    found[instance] = (cell["type"], tuple(sorted(cell["parameters"].items())))
+                elif cell["type"] in design:
+                    walk(cell["type"], f"{instance}.")
+
+        walk(run["design"], "")
+    missing = [instance for instance in run["instances"] if instance not in found]
+    if missing:
+        fail(f"{path}: no parameters for {' '.join(missing[:5])}")
+    return found
+
+
+def slot_parameter(parameters):
+    for name, value in parameters:
+        if name in SLOT_PARAMETERS:
+            return str(int(value, 2))
+    return "-"
+
+
 def slot_of(cell):
     value = cell.get("parameters", {}).get("SLOT")
     return int(value, 2) if value is not None else None
@@ -69,15 +149,8 @@ def bus_key(instance, port):
     return (instance, port)
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--top", required=True, help="JSON netlist of pza_top, units as blackboxes")
-    parser.add_argument("--output", required=True, help="budget table to write")
-    parser.add_argument("--partial", action="store_true",
-                        help="leave the ports next to an untimed unit without a budget")
-    parser.add_argument("reports", nargs="+", help="sta_ports.rpt of each unit run")
-    args = parser.parse_args()
-
+def unit_table(args):
+    """Join the port timing of the units through the connections of pza_top"""
     # Read the unit runs, keyed by design and slot
     runs = {}
     period = None
@@ -255,14 +328,6 @@ def main():
             return (UNKNOWN, UNKNOWN)
         return need.get((sink[1], sink[2], corner), (None, None))
 
-    def combine(values, late):
-        if UNKNOWN in values:
-            return UNKNOWN
-        present = [value for value in values if value is not None]
-        if not present:
-            return None
-        return max(present) if late else min(present)
-
     def known(pair):
         return tuple(None if value == UNKNOWN else value for value in pair)
 
@@ -385,22 +450,10 @@ def main():
         merged[corner] = (combine([old[0], setup_need], True),
                           combine([old[1], hold_margin], False))
 
-    # Write the table
-    def text(value):
-        return "none" if value is None or value == UNKNOWN else f"{value:.1f}"
-
-    measured = sorted(f"{design}{'' if slot is None else f':{slot}'}" for design, slot in runs)
-    lines = [
-        "# Generated by syn/budget.py (make budget); do not edit by hand.",
-        f"# Period {period:.0f} ps. Unit runs: {' '.join(measured)}.",
-        *([f"# Not timed, so its neighbors keep the half-cycle split: {' '.join(missing)}."]
-          if missing else []),
-        "# Input rows give set_input_delay and output rows set_output_delay, in ps.",
-        "# The launch row gives the fastest register launch, for ports without a row.",
-        "launch " + " ".join(f"{top_launch[corner][0]:.1f} {top_launch[corner][1]:.1f}"
-                             for corner in CORNERS),
-        "# design slot port direction max_WC min_WC max_BC min_BC",
-    ]
+    # Write the unit rows
+    launch_line = "launch " + " ".join(f"{top_launch[corner][0]:.1f} {top_launch[corner][1]:.1f}"
+                                       for corner in CORNERS)
+    unit_lines = []
     for (unit, slot, port, direction), merged in sorted(rows.items(),
                                                          key=lambda item: (item[0][0],
                                                                            item[0][1] or 0,
@@ -410,10 +463,137 @@ def main():
         for corner in CORNERS:
             maximum, minimum = merged.get(corner, (None, None))
             values += [text(maximum), text(minimum)]
-        lines.append(f"{unit} {'-' if slot is None else slot} {port} {direction} "
-                     + " ".join(values))
-    Path(args.output).write_text("\n".join(lines) + "\n")
-    print(f"budget: wrote {len(rows)} port rows to {args.output}")
+        unit_lines.append(f"{unit} {'-' if slot is None else slot} {port} {direction} "
+                          + " ".join(values))
+    measured = sorted(f"{design}{'' if slot is None else f':{slot}'}" for design, slot in runs)
+    header = [f"# Period {period:.0f} ps. Unit runs: {' '.join(measured)}.",
+              *([f"# Not timed, so its neighbors keep the half-cycle split: {' '.join(missing)}."]
+                if missing else [])]
+    print(f"budget: {len(rows)} unit port rows")
+    return period, header, launch_line, unit_lines
+
+
+def module_table(args, period, launch_line, unit_lines):
+    """Rows of the modules laid out alone, from the boundary timing in their units"""
+    # Turn the boundary timing of every module instance into rows of its
+    # module and slot, the worst over all instances with the same parameters
+    module_rows = {}
+    parameter_sets = defaultdict(set)
+    module_runs = []
+    stale_runs = []
+    for name in args.modules:
+        path = Path(name)
+        if not path.is_file():
+            fail(f"{path} is missing")
+        run = read_modules(path)
+        unit, unit_slot = run["design"], run["slot"]
+        if run["period"] != period:
+            fail(f"{path} has period {run['period']}, the unit runs {period}")
+        expected = {tuple(line.split()) for line in [launch_line] + unit_lines
+                    if line.split()[:2] == [unit, unit_slot] or line.startswith("launch ")}
+        label = f"{unit}{'' if unit_slot == '-' else f':{unit_slot}'}"
+        if run["rows"] != expected:
+            print(f"budget: the modules of {unit} slot {unit_slot} were timed against other "
+                  f"rows of {unit}, so they keep the half-cycle split until "
+                  f"make budget-modules DESIGN={unit} runs again")
+            stale_runs.append(label)
+            continue
+        module_runs.append(label)
+        instances = module_parameters(run, path)
+        insertion = run["insertion"]
+        for direction in ("input", "output"):
+            for (instance, port, corner), (first, second) in run[direction].items():
+                module, parameters = instances[instance]
+                key = (module, slot_parameter(parameters))
+                parameter_sets[key].add(parameters)
+                if direction == "input":
+                    latest = None if first is None else first - insertion
+                    earliest = None if second is None else second - insertion
+                else:
+                    latest = None if first is None else period + insertion - first
+                    earliest = None if second is None else insertion - second
+                merged = module_rows.setdefault((*key, port, direction), {})
+                old = merged.get(corner, (None, None))
+                merged[corner] = (combine([old[0], latest], True),
+                                  combine([old[1], earliest], False))
+        count = len(run["instances"])
+        print(f"budget: read {count} module instances of {unit} slot {unit_slot} from {path}")
+    for (module, slot), sets in sorted(parameter_sets.items()):
+        if len(sets) > 1:
+            print(f"budget: {module} slot {slot} has {len(sets)} parameter sets in its units, "
+                  f"its rows take the worst of them")
+    module_lines = []
+    for (module, slot, port, direction), merged in sorted(module_rows.items()):
+        values = []
+        for corner in CORNERS:
+            maximum, minimum = merged.get(corner, (None, None))
+            values += [text(maximum), text(minimum)]
+        module_lines.append(f"{module} {slot} {port} {direction} " + " ".join(values))
+    return module_runs, stale_runs, module_lines
+
+
+def kept_table(path):
+    """Take the unit rows of the present table, for a refresh of the module rows"""
+    if not path.is_file():
+        fail(f"{path} is missing, run make budget first")
+    header, launch_line, unit_lines, period = [], None, [], None
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if line.startswith("# Period ") or line.startswith("# Not timed"):
+            header.append(line)
+            period = float(words[2]) if words[1] == "Period" else period
+        elif words and words[0] == "launch":
+            launch_line = line
+        elif len(words) == 8 and words[0] in UNITS:
+            unit_lines.append(line)
+    if period is None or launch_line is None:
+        fail(f"{path} has no period or launch row")
+    print(f"budget: kept {len(unit_lines)} unit port rows of {path}")
+    return period, header, launch_line, unit_lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--top", help="JSON netlist of pza_top, units as blackboxes")
+    parser.add_argument("--output", required=True, help="budget table to write")
+    parser.add_argument("--partial", action="store_true",
+                        help="leave the ports next to an untimed unit without a budget")
+    parser.add_argument("--modules", nargs="*", default=[],
+                        help="sta_modules.rpt of each unit run, for the modules laid out alone")
+    parser.add_argument("--keep-units", action="store_true",
+                        help="keep the unit rows of the present table and renew the module rows")
+    parser.add_argument("reports", nargs="*", help="sta_ports.rpt of each unit run")
+    args = parser.parse_args()
+
+    if args.keep_units:
+        period, header, launch_line, unit_lines = kept_table(Path(args.output))
+    else:
+        if not args.top or not args.reports:
+            fail("the unit rows need --top and the port timing of the units")
+        period, header, launch_line, unit_lines = unit_table(args)
+    module_runs, stale_runs, module_lines = module_table(args, period, launch_line, unit_lines)
+
+    # Write the table
+    lines = [
+        "# Generated by syn/budget.py (make budget); do not edit by hand.",
+        *header,
+        f"# Modules timed inside: {' '.join(module_runs) if module_runs else 'none'}.",
+        *([f"# Modules timed against older rows, so they keep the half-cycle split: "
+           f"{' '.join(stale_runs)}."] if stale_runs else []),
+        "# Input rows give set_input_delay and output rows set_output_delay, in ps.",
+        "# The launch row gives the fastest register launch, for ports without a row.",
+        launch_line,
+        "# design slot port direction max_WC min_WC max_BC min_BC",
+        *unit_lines,
+        *(["# Modules laid out alone, from the boundary timing of their unit"] + module_lines
+          if module_lines else []),
+    ]
+    # Replace the table in one step, because layout runs may be reading it
+    part = Path(f"{args.output}.part")
+    part.write_text("\n".join(lines) + "\n")
+    part.replace(args.output)
+    print(f"budget: wrote {len(unit_lines)} unit port rows and {len(module_lines)} module port "
+          f"rows to {args.output}")
 
 
 if __name__ == "__main__":

@@ -6,7 +6,8 @@ set pclk_period 1876
 
 # Give a port with no budget half the cycle for setup and the fastest register
 # launch of the budget table for hold. This holds for the APB ports, whose
-# master is outside the switch, and for modules taken out of a unit for layout.
+# master is outside the switch, and for a module laid out alone that has no
+# rows, because its unit was not timed with the module kept.
 set port_share 0.5
 set port_hold 0
 set port_driver BUFx2_ASAP7_75t_R
@@ -20,16 +21,17 @@ set port_load 3.9
 # registers 150 ps before their clock, which hold repair cannot buffer away.
 set clock_insertion 150
 
-# Read the budgets of this unit and slot. Setup is checked against the latest
-# arrival at WC and hold against the earliest at BC, because one constraint
-# set serves both corners.
+# Read the budgets of this unit or module and its slot. Setup is checked
+# against the latest arrival at WC and hold against the earliest at BC,
+# because one constraint set serves both corners. A module laid out alone
+# takes its slot from the parameter that selects its port.
 set budget_file [file join [file dirname [info script]] budget.txt]
 if {[info exists ::env(SDC_FILE)]} {
   set budget_file [file join [file dirname $::env(SDC_FILE)] budget.txt]
 }
 set budget_slot -
 if {[info exists ::env(VERILOG_TOP_PARAMS)]
-    && [regexp {SLOT\s+(\d+)} $::env(VERILOG_TOP_PARAMS) -> slot_value]} {
+    && [regexp {(?:SLOT|EGRESS|PORT)\s+(\d+)} $::env(VERILOG_TOP_PARAMS) -> slot_value]} {
   set budget_slot $slot_value
 }
 array set budget_max {}
@@ -55,6 +57,10 @@ if {[file exists $budget_file]} {
 set budget_ports [array size budget_max]
 puts "pza.sdc: $budget_ports port budgets for $::env(DESIGN_NAME) slot $budget_slot,\
   $port_hold ps register launch"
+if {$budget_ports == 0} {
+  puts "pza.sdc: $::env(DESIGN_NAME) slot $budget_slot has no budget rows, so every core\
+    port keeps the half-cycle split"
+}
 
 # Create the clocks present on this block
 create_clock -name clk -period $clk_period [get_ports clk]
