@@ -662,7 +662,7 @@ budget:
 	  -I rtl -I include $(addprefix --blackboxed-module ,$(BUDGET_UNITS)); \
 	  hierarchy -top pza_top; proc; opt_clean; write_json $(BUILD)/budget/pza_top.json"
 	@python3 syn/budget.py --top $(BUILD)/budget/pza_top.json --output syn/budget.txt \
-	  $(if $(BUDGET_PARTIAL),--partial) --modules $(BUDGET_MODULES) \
+	  $(if $(BUDGET_PARTIAL),--partial) $(addprefix --modules ,$(BUDGET_MODULES)) \
 	  $(or $(BUDGET_PORTS),$(error budget: no unit has been timed under $(BUILD)/syn))
 
 budget-modules:
@@ -690,8 +690,9 @@ else
 	cp syn/pza.sdc $(SYN_RESULTS)/1_2_yosys.sdc
 	$(SYN_FLOW) OPENROAD_HIERARCHICAL=1 run RUN_SCRIPT=$(abspath syn/modules.tcl) \
 	  RUN_LOG_NAME_STEM=modules
-	@python3 syn/budget.py --keep-units --output syn/budget.txt --modules $(SYN_REPORTS)/sta_modules.rpt \
-	  $(filter-out $(SYN_REPORTS)/sta_modules.rpt,$(BUDGET_MODULES))
+	@python3 syn/budget.py --keep-units --output syn/budget.txt \
+	  $(addprefix --modules ,$(SYN_REPORTS)/sta_modules.rpt \
+	    $(filter-out $(SYN_REPORTS)/sta_modules.rpt,$(BUDGET_MODULES)))
 endif
 
 # ============================================================================

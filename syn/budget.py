@@ -493,9 +493,10 @@ def module_table(args, period, launch_line, unit_lines):
                     if line.split()[:2] == [unit, unit_slot] or line.startswith("launch ")}
         label = f"{unit}{'' if unit_slot == '-' else f':{unit_slot}'}"
         if run["rows"] != expected:
+            slot_option = "" if unit_slot == "-" else f" SLOT={unit_slot}"
             print(f"budget: the modules of {unit} slot {unit_slot} were timed against other "
                   f"rows of {unit}, so they keep the half-cycle split until "
-                  f"make budget-modules DESIGN={unit} runs again")
+                  f"make budget-modules DESIGN={unit}{slot_option} runs again")
             stale_runs.append(label)
             continue
         module_runs.append(label)
@@ -558,8 +559,8 @@ def main():
     parser.add_argument("--output", required=True, help="budget table to write")
     parser.add_argument("--partial", action="store_true",
                         help="leave the ports next to an untimed unit without a budget")
-    parser.add_argument("--modules", nargs="*", default=[],
-                        help="sta_modules.rpt of each unit run, for the modules laid out alone")
+    parser.add_argument("--modules", action="append", default=[],
+                        help="sta_modules.rpt of a unit run, for the modules laid out alone")
     parser.add_argument("--keep-units", action="store_true",
                         help="keep the unit rows of the present table and renew the module rows")
     parser.add_argument("reports", nargs="*", help="sta_ports.rpt of each unit run")
