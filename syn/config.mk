@@ -44,7 +44,7 @@ ifneq ($(filter pza_ingress pza_queue pza_egress pza_link pza_xbar_output,$(DESI
   export VERILOG_TOP_PARAMS = SLOT $(SLOT)
 else ifeq ($(DESIGN),pza_sched_egress)
   export VERILOG_TOP_PARAMS = EGRESS $(SLOT) ROWS_CAPACITY pza_pkg::slot_staging_rows($(SLOT))
-else ifeq ($(DESIGN),pza_cfg_bridge)
+else ifneq ($(filter pza_cfg_bridge pza_cfg_aer,$(DESIGN)),)
   export VERILOG_TOP_PARAMS = PORT $(SLOT)
 endif
 
@@ -72,10 +72,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/time_resets.tcl
 
-# Skip the repair after global route. Its incremental reroute stops at GRT-0232
-# (congestion too high) on the egress at slot 5, although the first global
-# route has no overflow at 18% usage. Timing is repaired after the clock tree.
-export SKIP_INCREMENTAL_REPAIR ?= 1
+# Repair setup and hold again after global route, from the wires of the global
+# router. Repaired only after the clock tree, the outputs of the receive
+# alignment lost 30 ps of hold to the routed wires and failed by 10.5 ps at BC.
+# The egress skips this repair, because its incremental reroute stopped at
+# GRT-0232 (congestion too high) on slot 5, although the first global route of
+# that block has no overflow at 18% usage.
+ifeq ($(DESIGN),pza_egress)
+  export SKIP_INCREMENTAL_REPAIR ?= 1
+endif
+export SKIP_INCREMENTAL_REPAIR ?= 0
 
 # Repair hold after the clock tree to 20 ps rather than 0 ps. The extracted
 # wires of the routed layout took up to 6.6 ps back from outputs that the
