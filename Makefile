@@ -177,9 +177,11 @@ help:
 	@echo "make synth-all     synthesis and timing of every unit in turn (outside CI)"
 	@echo "make synth-sta     timing of the existing netlist of DESIGN=$(DESIGN) (outside CI)"
 	@echo "make budget        port budgets in syn/budget.txt from the unit runs under $(BUILD)/syn (outside CI)"
-	@echo "make pnr           layout of DESIGN=$(DESIGN) through detailed route, and its checks (outside CI)"
-	@echo "make gate-reset    the synthesized egress netlist in Icarus from unknown state through reset"
+	@echo "make pnr           layout of every unit, or of DESIGN=<block>, and its checks (outside CI)"
+	@echo "make budget-modules port budgets of the modules kept in each unit netlist (outside CI)"
+	@echo "make gate-reset    any block's synthesized or routed netlist (GATE_DESIGN, SLOT, GATE_STAGE) from unknown state through reset"
 	@echo "make gate-unit     the egress unit test on the synthesized netlist (SLOT=5 GATE_STAGE=route: routed)"
+	@echo "make gate-top      a switch test with synthesized units in place of their RTL (GATE_TOP_UNITS, GATE_TOP_TEST)"
 
 # The whole-switch models and the Yosys and Verilator reads of pza_top take the
 # longest, so their jobs are named first and start first

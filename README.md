@@ -81,11 +81,14 @@ issues.
 | `make model` | The Ack/Nak models with rumur (outside CI) |
 | `make vectors` | Regenerates the cocotbext-pcie reference vectors in `dv/tests/cases` |
 | `make synth DESIGN=pza_queue` | OpenROAD flow synthesis and OpenSTA timing of one unit, with cells and worst slack per submodule and the timing of its ports (outside CI) |
-| `make synth` | The whole switch: every unit at each slot width (`make synth-all`), the port budgets (`make budget`), then every unit timed again against them (outside CI) |
+| `make synth` | The whole switch: every unit at each slot width side by side (`make synth-all`, `SYN_JOBS`), the port budgets (`make budget`), then every unit timed again against them and one table of all units (outside CI) |
 | `make synth-sta DESIGN=pza_queue` | OpenSTA timing of a unit that is already synthesized, with the current constraints (outside CI) |
 | `make budget` | Rewrites the port budgets in `syn/budget.txt` from the port timing of the unit runs and the connections of `pza_top` (outside CI) |
-| `make pnr DESIGN=pza_egress SLOT=5` | OpenROAD flow layout of one unit or module through detailed route from the synthesis of `make synth`, then the wire, rule and timing checks of the routed block at WC and BC (outside CI) |
-| `make gate-reset` | The synthesized `pza_egress` netlist in Icarus with the ASAP7 cell models, from unknown state through reset, checking that every control output is known (`SLOT=5 GATE_STAGE=route` takes the routed netlist of `make pnr`) |
+| `make pnr` | Layout of every unit at every slot width (`PNR_BLOCKS`), one verdict per block, failing unless every block passes (outside CI) |
+| `make pnr DESIGN=pza_egress SLOT=5` | OpenROAD flow layout of one unit or module through detailed route from the synthesis of `make synth`, then the wire, rule and timing checks of the routed block at WC and BC and the reset check of its routed netlist (outside CI) |
+| `make budget-modules` | Port budgets of the modules that synthesis keeps, from the timing of each unit's own netlist, added to `syn/budget.txt` (outside CI) |
+| `make gate-reset GATE_DESIGN=pza_egress` | A block's synthesized netlist in Icarus with the ASAP7 cell models, from unknown state through reset, checking that every control output is known (`SLOT=5 GATE_STAGE=route` takes the routed netlist of `make pnr`) |
+| `make gate-top` | A whole-switch test with chosen units replaced by their synthesized netlists (`GATE_TOP_UNITS`, `GATE_TOP_TEST`) |
 | `make formal` | Every task of the SymbiYosys harnesses in `formal/`, and the check that each proved property is also a concurrent assertion in a simulated checker |
 | `make coverage` | Runs the unit tests and the switch tests of `COVERAGE_SWITCH_TESTS`, and merges their lines, branches and cover points of the RTL |
 | `make equiv` | Only the proofs of `formal/mutants.txt`, one after another, each showing a surviving mutant equivalent to the original from reset (`make mutants` runs them too) |
@@ -267,375 +270,186 @@ run only on the tree before takes (84.8% to 84.9%, and 81.2% to 96.6%).
 ### Timing
 
 Timing is measured before placement at 533 MHz on ASAP7, unit by unit, at the
-slow (WC) and fast (BC) corners. The whole switch is not timed in one run. It
-has about 7.4 million cells (the units at slot 0 scaled by slot width), and
-OpenSTA holds about 5.6 kB a cell while it times the ingress (5.45 GB at
-969,843 cells), so the linked switch would need some 40 GB against the 8 GB
-that one synthesis job is given on the 23 GB build machine. The paths between
-units are timed through the port budgets of `syn/budget.txt` instead, as the
-architecture description explains under Timing.
+slow (WC) and fast (BC) corners. The whole switch is not timed in one run. Its
+units add up to about 4.2 million cells in the 23 unit runs, and more with
+every copy of a slice, which OpenSTA cannot hold on the build machine. The
+paths between units are timed through the port budgets of `syn/budget.txt`
+instead, as the architecture description explains under Timing.
 
-`make synth DESIGN=<unit>` synthesizes a unit, times it against the table and
-writes its port timing. `make budget` joins the port timing of every unit run
-under `build/syn` into the table, and `make synth-sta DESIGN=<unit>` times an
-existing netlist again against it. The port timing is read from a single timing
-update in which every input bus is launched from a virtual clock of its own,
-so the arrival from each bus and from the registers stays apart at every
-output. It takes 6 s on the ordering queue and 100 s on the crossbar. The
-timing script prints each of its steps with the seconds since it started.
+Plain `make synth` synthesizes every unit at each slot width, side by side
+through make's job server (`SYN_JOBS`, 4 by default, with `SYN_CORES` cores
+each). Each run reserves an estimate of its memory within `SYN_MEMORY`, the
+free memory at the start less 2 GB, so that the largest runs do not start
+together. It then joins the port timing of every unit into `syn/budget.txt`
+(`make budget`), times every unit again against that table and prints one
+table of all units. A unit that fails to synthesize or to be timed fails
+`make synth`. `make synth` reports negative slack and does not fail on it,
+because a timing miss is judged by `make pnr`.
 
-The whole-switch figure is the lower of two figures. The first is the worst
-register-to-register slack inside any unit, from that unit's own run. The
-second is the worst slack of any path between units, which `make budget`
-finds by adding the arrival at the driving output, the straight paths through
-any unit on the way and the need of the receiving input. A minimum delay is
-never below the fastest register launch of any unit (the `launch` line of the
-table), every port delay carries the 150 ps insertion delay of a unit's clock
-tree, and the core reset of each unit is budgeted from its synchronizer
-register.
+The timing script launches the core inputs from copies of `clk` with 200
+input bits each (`SYN_PART_BITS`), because OpenSTA seeds the input delays of
+one clock in a time that grows with the square of their count. The slacks are
+the same as under `clk` alone. With this, the bank pool (95,474 input bits) is
+timed in 12 minutes at 2.2 GB.
 
-| Figure | Setup, WC | Hold, BC | Make target |
-|---|---|---|---|
-| Worst path between the timed units | -792.4 ps, into `queue_ingress_xfer_desc` of the ingress | +38.5 ps, into `phy_link_rate` of the link layer | `BUDGET_PARTIAL=1 make budget` |
-| Worst path inside a timed unit | -1,474.7 ps, register to register in `pza_ingress` | +7.3 ps, all paths of `pza_ingress` | `make synth-sta DESIGN=<unit>` |
-| Whole switch, timed units only | -1,474.7 ps | +7.3 ps | both of the above |
+The last plain `make synth` ran in 5,737 s on the eight-core build machine,
+with other jobs sharing it. Its table follows. The ingress, queue, crossbar and
+egress have changed since, and the figures after those changes are given
+below the table.
 
-The table was built from the runs of ten units: the ingress, ordering queue,
-egress and link layer at slot 0, the scheduler, crossbar, management unit,
-hot-plug unit, configuration unit and receive alignment. The bank pool has no
-port timing, so the ports that face it keep the half-cycle split, and the
-whole-switch figure covers only the paths inside the ten units and between
-them.
-
-The figures of the ingress, crossbar, egress, ordering queue and link layer
-were measured before the latest changes to the ingress reader, the crossbar,
-the egress, the queue and the link layer, and you must run them again on the
-changed RTL.
-
-Every unit below was synthesized with `make synth DESIGN=<unit>`, and the ten
-timed units were then timed again against the table with
-`make synth-sta DESIGN=<unit>`.
-
-| Unit | Cells | Register to register, WC | All paths, WC | Hold, BC | Run |
+| Unit | Slot | Cells | All paths, WC | Register to register, WC | Hold, BC |
 |---|---|---|---|---|---|
-| `pza_ingress` (slot 0) | 515,429 | -1,474.7 ps | -1,474.7 ps | +7.3 ps | against the table above |
-| `pza_queue` (slot 0) | 84,247 | +90.9 ps | -792.4 ps | +33.9 ps | against the table above |
-| `pza_sched` | 52,035 | +154.5 ps | +1.8 ps | +30.8 ps | against the table above |
-| `pza_egress` (slot 0) | 39,678 | +618.3 ps | +36.1 ps | +37.8 ps | against the table above |
-| `pza_xbar` | 149,090 | +408.3 ps | +97.4 ps | +23.9 ps | against the table above |
-| `pza_mgmt` | 50,011 | +1,068.2 ps | +698.5 ps | +30.8 ps | against the table above |
-| `pza_hotplug` | 443,934 | +355.2 ps | +36.1 ps | +30.8 ps | against the table above |
-| `pza_link` (slot 0) | 238,551 | +152.7 ps | -24.9 ps | +30.8 ps | against the table above |
-| `pza_cfg` | 37,726 | +1,009.9 ps | +564.5 ps | +35.9 ps | against the table above |
-| `pza_rx_align` | 4,297 | +1,381.0 ps | +798.4 ps | +41.2 ps | against the table above |
-| `pza_bank_pool` | 278,349 | | | | synthesized, timing stopped while OpenSTA seeded the input arrivals (see below) |
+| `pza_ingress` | 0 | 549,123 | -1,252.2 ps | -1,252.2 ps | +5.4 ps |
+| `pza_ingress` | 1 | 551,371 | -1,294.9 ps | -1,294.9 ps | +5.3 ps |
+| `pza_ingress` | 3 | 400,017 | -823.7 ps | -823.7 ps | +1.4 ps |
+| `pza_ingress` | 5 | 311,199 | -505.9 ps | -474.3 ps | +4.1 ps |
+| `pza_link` | 0 | 257,933 | -552.7 ps | +410.9 ps | +4.4 ps |
+| `pza_link` | 1 | 259,803 | -657.9 ps | +269.6 ps | +4.4 ps |
+| `pza_link` | 3 | 152,501 | -341.1 ps | +315.7 ps | +4.4 ps |
+| `pza_link` | 5 | 107,285 | -242.0 ps | +416.3 ps | +4.4 ps |
+| `pza_hotplug` | | 458,516 | -183.1 ps | +235.1 ps | +21.2 ps |
+| `pza_bank_pool` | | 231,981 | +484.1 ps | +1,605.6 ps | +4.3 ps |
+| `pza_xbar` | | 234,030 | -784.3 ps | -170.5 ps | +34.4 ps |
+| `pza_queue` | 0 | 83,885 | -243.9 ps | +40.7 ps | +32.6 ps |
+| `pza_queue` | 1 | 85,209 | -253.3 ps | +58.3 ps | +32.6 ps |
+| `pza_queue` | 3 | 82,748 | -217.8 ps | +388.6 ps | +30.5 ps |
+| `pza_queue` | 5 | 81,641 | -229.4 ps | +490.2 ps | +13.6 ps |
+| `pza_egress` | 0 | 69,359 | -784.3 ps | +160.2 ps | +35.7 ps |
+| `pza_egress` | 1 | 73,523 | -704.4 ps | +236.4 ps | +35.7 ps |
+| `pza_egress` | 3 | 38,047 | -613.9 ps | +361.9 ps | +35.7 ps |
+| `pza_egress` | 5 | 23,716 | -492.9 ps | +322.7 ps | +35.7 ps |
+| `pza_sched` | | 51,706 | +25.4 ps | +208.1 ps | +30.8 ps |
+| `pza_mgmt` | | 51,786 | +722.7 ps | +948.3 ps | +7.9 ps |
+| `pza_cfg` | | 37,720 | +564.5 ps | +1,009.9 ps | +35.9 ps |
+| `pza_rx_align` | | 4,297 | +833.6 ps | +1,381.0 ps | +41.2 ps |
 
-With the link layer, configuration unit and receive alignment in the table,
-the failing paths of the egress (from `link_egress_fc_limit` and
-`link_dl_state`), the configuration unit (from `hotplug_cfg_upstream_reset`
-straight to `cfg_ingress_ready`) and the receive alignment (from
-`link_align_valid` straight to `align_ingress_end_good`) all meet timing. Each
-of them failed under the half-cycle split, by 260.2 ps, 180.3 ps and 285.1 ps.
+Between units, the worst setup slack at WC is -784.3 ps, into `xbar_egress_side`
+of the egress at slot 0, and the worst hold slack at BC is +4.3 ps, into the
+bank pool (`make budget`, run by `make synth`).
 
-Three units still fail, and each failure must be fixed in the RTL:
+After that run, the crossbar and egress were changed to take their decisions
+from registered state, and the queue and the ingress check and store stages
+were shortened. Each changed unit was synthesized again alone
+(`make synth DESIGN=<unit>`), against the table that the run before it had
+left:
 
-- The ingress fails by 1,474.7 ps at WC inside its reader, from
-  `u_reader/walk_fetch_q[1]` to `u_reader/u_fetch/row_stage_index_q[3]`, and
-  the same start point fails by 1,299.3 ps into the read address of the link
-  table macros of `u_reader/u_fetch`. The worst register paths of `u_check`
-  and `u_store` fail by 123.3 ps and 62.4 ps.
-- The ordering queue and the ingress fail together by 792.4 ps at WC on a
-  round trip between the two units. The path starts at
-  `u_transfer_fifo/read_pointer_q[0]` of the queue, leaves on
-  `queue_ingress_xfer_desc`, runs straight through the ingress to
-  `ingress_queue_xfer_lead` (645.9 ps) and comes back into the queue.
-- The link layer fails by 24.9 ps at WC from the register `u_tx/back_result_q`
-  to the replay buffer request `link_replay_mem_req`, an output toward the bank
-  pool, which keeps the half-cycle split. Its worst register path runs inside
-  the flow control block, from `u_fc/dllp_body[25]` to `u_fc/dllp_body[53]`
-  (+152.7 ps).
+| Unit | Cells | Register to register, WC | All paths, WC |
+|---|---|---|---|
+| `pza_xbar` | 234,350 | +392.7 ps | -121.9 ps, from the input `egress_xbar_next_ready` to the staging RAM read enable |
+| `pza_egress` (slot 0) | 60,660 | +298.7 ps | -404.3 ps, from `xbar_egress_next_valid` straight to `egress_xbar_next_ready` |
+| `pza_queue` (slot 0) | not counted | +93.0 ps | the transfer and release descriptors now leave from registers, 109.6 ps after the clock |
 
-The scheduler meets timing on all paths, and its worst path is its accept
-output into the ordering queue, which the queue meets by 1.8 ps against the
-221 ps arrival of `sched_queue_accept`. The ingress is smaller than in the
-earlier tree (515,429 cells against 969,843), because its record queues and
-header free lists are now in register-file macros.
-
-The address of every descriptor and link RAM macro of the ordering queue is
-driven by one small gate across a module boundary, because synthesis does not
-see the macro pins as load. The net to 30 macros has 150 fF and a slew of
-2.1 ns, and its driver alone takes about 990 ps of the accept path. Buffering
-is left to the layout, which repairs such nets after placement. The worst
-register path of the queue, +90.9 ps, ends on the same kind of net at the link
-RAM. Before the shown source of each egress was kept one-hot as well, that
-path ran through a chain of nine buffers on the encoded source and failed by
-107 ps.
-
-The timing run of the bank pool does not finish. Its netlist has 95,472 input
-bits (85,896 of them in `slot_rx_req`), and OpenSTA gives every input pin an
-input delay of its own. The tag of each arrival names that input delay, but
-the hash of the tag leaves it out, so the tags of all input pins land in one
-bucket of the tag table and seeding the input arrivals takes time that grows
-with the square of the input bits. A stack sample of the run stopped after
-nine minutes was still in that seeding (`Search::inputDelayTag` and
-`Tag::cmp`), before the first slack was known. The crossbar, with about a
-tenth of the input bits, is timed in minutes. To time the bank pool, you must
-give input delays to a part of its input bits at a time and merge the
-results, which the timing script of `make synth` does not do yet.
+In the crossbar, 636 ps of the worst path is one net, a BUFx2 that drives the
+read enable of 35 staging macros, which synthesis does not buffer because it
+does not see the macro pins as load. The egress paths were timed against a
+table that had no rows for the `xbar_egress_next_*` ports, so they had the
+half-cycle split. The worst register path of the ingress is in its reader
+(-1,252.2 ps at slot 0, from the take of a crossing through the start of a
+read job), and it is not fixed. The changed ingress has not been synthesized
+as a whole unit.
 
 ### Layout
 
 Layout runs from the same configuration (`syn/config.mk`) and constraints
-(`syn/pza.sdc`) as synthesis. `make pnr` takes one unit, or one module of a
-unit, through floorplan, placement, clock tree, global and detailed route with
-the stock OpenROAD flow. Setup and hold are repaired at both corners after the
-clock tree, hold to a margin of 20 ps. The repair after global route is skipped
-(`SKIP_INCREMENTAL_REPAIR`), because its incremental reroute stopped at a
-congestion error (GRT-0232) on the egress at slot 5 although the first global
-route of that block has no overflow at 18% usage. Every cell is placed with
-one free site on each side (`CELL_PAD_IN_SITES_GLOBAL_PLACEMENT` and
-`CELL_PAD_IN_SITES_DETAIL_PLACEMENT`), so that the M2 stubs to the M1 pins of
-neighboring cells keep their end-of-line distance. Every port has its own
-minimum and maximum input or output delay. The asynchronous reset pins are
-timed from the clock tree on (recovery and removal), because their nets are
-buffered by then.
+(`syn/pza.sdc`) as synthesis, with the stock OpenROAD flow. Plain `make pnr`
+lays out the switch unit by unit. It takes every unit at every slot width
+(`PNR_BLOCKS`), runs `make pnr DESIGN=<unit> SLOT=<slot>` for each, continues
+after a failure, and prints one verdict per block at the end (`make pnr-report`
+prints it again). It fails unless every block passes. `PNR_JOBS` runs blocks
+side by side, and each needs up to about 8 GB.
 
-The routed block is extracted and timed at WC and BC, and `make pnr` fails
-when a net has no wire, when the router or the rule check of the routed layout
-reports a violation, when any slack is negative at either corner, or when a
-report that it reads is missing. `make pnr-report` prints the summary of the
-last run again.
+A block passes when every net is routed, the router ends with no violation, the
+rule check of the routed layout finds no marker, no setup, hold, recovery or
+removal slack is negative at WC or BC, and the routed netlist leaves reset with
+every control output known (`make gate-reset`). A report that is missing counts
+as a failure. A block over 40,000 cells after synthesis is refused before
+floorplan (`PNR_CELL_LIMIT`), and fails.
 
-The rule check is the router's own checker (`check_drc`), run once on the
-routed layout under the flow's gcell grid, and every marker it reports counts
-as a violation. The checker splits the block into tiles of 7 by 7 gcells, and
-most of the markers left on routed blocks so far are end-of-line keep-out and
-spacing markers on shapes close to a tile edge. On the configuration bridge of
-port 1, for example, an M2 wire joins two vias 36 nm apart, and the checker
-still reported the 8 nm between their M2 enclosures as a same-net spacing and
-keep-out violation, because the tile that held the marker did not see the wire.
-Such markers move with the tiles (see the bridge below), so they are likely
-false, but they still fail `make pnr` until the checker or the layout clears
-them.
+The flow repairs setup and hold after the clock tree, with a hold margin of
+20 ps, and again after global route. The egress skips the second repair,
+because its incremental reroute stopped at a congestion error (GRT-0232) on
+slot 5. Every cell is placed with one free site on each side, so that the M2
+stubs to the M1 pins of neighboring cells keep their end-of-line distance.
+Every port has its own minimum and maximum delay from the budget table, and
+each port delay carries the 150 ps insertion delay of a unit's clock tree. A
+block without rows keeps half the cycle for each port.
 
-A block of up to 40,000 cells after synthesis is laid out whole. A larger unit
-is laid out module by module, with `DESIGN` naming a module in the unit's
-folder and `SLOT` selecting the port for a per-port module (for example
-`make pnr DESIGN=pza_sched_egress SLOT=5`), or at a narrow slot. `make pnr`
-refuses a larger block before floorplan (`PNR_CELL_LIMIT`).
+The rule check is the router's own checker (`check_drc`), run on the routed
+layout with one gcell over the whole die, and every marker it reports counts
+as a violation. Under the flow's grid the checker works in tiles of 7 by 7
+gcells that load only the shapes reaching a few nanometres past their edge.
+Those tiles reported false spacing and end-of-line keep-out markers on their
+edges, which moved when the grid was shifted, and they kept every tile in
+memory at once, which took the egress at slot 5 past 12.6 GB. With one tile,
+wires planted at 120 places on the AER block, half of them on tile edges, gave
+every marker that the tiled check gave, with the same pair of nets, and no
+other. The one-tile check of the routed egress at slot 5 took 26 minutes at
+3.4 GB.
 
-Each unit is laid out as follows. The cell counts come from `make synth`, or
-from the synthesis step of `make pnr` for a module.
+### Layout of each unit
 
-| Block | Cells after synthesis | Laid out as |
-|---|---|---|
-| `pza_rx_align` | 4,297 | whole, at 20% core utilization for its 2,315 pins |
-| `pza_egress` (slot 5) | 19,286 | whole |
-| `pza_cfg` | 37,726 | whole (not run yet), or its modules, for example `pza_cfg_bridge` (3,435 cells at port 0) |
-| `pza_egress` (slot 0) | 39,452 | whole |
-| `pza_mgmt` | 49,382 | its modules, for example `pza_mgmt_counters` of one port, and `pza_mgmt_regs` (50,393 cells) is still too large |
-| `pza_queue` (slot 0) | 50,433 | its modules, and at slot 5 the whole unit (45,765 cells) is still too large |
-| `pza_sched` | 50,871 | `pza_sched_egress` per egress (4,992 cells at egress 0, and 5,624 at egress 5 in an earlier synthesis) |
-| `pza_xbar` | 146,790 | `pza_xbar_output` per egress (11,523 cells at slot 5) |
-| `pza_link` (slot 0) | 243,013 | its modules |
-| `pza_hotplug` | 443,934 | its modules, for example `pza_hotplug_port` (213 cells) and `pza_hotplug_pick` (3,231 cells) |
-| `pza_ingress` (slot 0) | 515,429 | its modules |
-| `pza_top` | | unit by unit |
+Only the receive alignment, the configuration unit and the egress at slots 3
+and 5 are at or under 40,000 cells. Every other unit is refused by `make pnr`,
+so plain `make pnr` fails on them until their cell counts come down. The
+table lists the last layout of each unit.
 
-The results of the layout runs made so far are listed below.
+| Block | Cells after synthesis | Last layout run | Result |
+|---|---|---|---|
+| `pza_rx_align` | 4,297 | `make pnr DESIGN=pza_rx_align`, with the repair after global route | passes: every net routed, 0 router violations, 0 markers, every slack positive at WC and BC, and `make gate-reset GATE_STAGE=route` passes |
+| `pza_egress` slot 5 | 23,716 | `make pnr DESIGN=pza_egress SLOT=5` | every net routed, 0 router violations after five passes, 0 markers, hold +9.0 ps at BC, setup fails by 253.7 ps at WC and 122.3 ps at BC from `xbar_egress_next_valid` to `egress_xbar_next_ready` under the half-cycle split; 165 min, 8.1 GB at peak; the routed netlist passes `make gate-reset` |
+| `pza_egress` slot 3 | 38,047 | not run | |
+| `pza_cfg` | 37,720 | not run | |
+| every other unit and slot | over 40,000 | refused | |
 
-| Block and command | Cells | Utilization | Routed | Router violations | Rule check | Setup slack WC / BC | Hold slack WC / BC | Run time |
-|---|---|---|---|---|---|---|---|---|
-| `pza_egress` slot 5, `make pnr DESIGN=pza_egress SLOT=5`, with padding and the insertion delay in the port delays | 19,271 | 42% placed, 44% after the clock tree | yes, every net | 0 after the fifth pass (5,024, 738, 625 and 13 after the first four), 6.2 GB at peak | not run, the checks were killed for memory above 12.6 GB in the rule check | not timed | not timed | 98 min to the end of detailed route |
-| `pza_egress` slot 5, the same command, earlier run with padding | 19,297 | 42% placed, 44% after the clock tree | no, stopped for time in the third detailed-route pass | 591 at 80% of the third pass (5,248 and 871 after the first two) | not run | not timed | not timed | 70 min to the stop |
-| `pza_egress` slot 5, `SYN_CORES=4 make pnr DESIGN=pza_egress SLOT=5`, without padding | 19,271 | 41% placed, 48% after the clock tree | no, killed for memory in the fourth detailed-route pass | 512 at 30% of the fourth pass (5,962, 967 and 682 after the first three) | not run | not timed | not timed | 105 min to the stop |
-| `pza_egress` slot 5, earlier run, without padding | 19,286 | 41% placed, 51% after the clock tree | no, stopped in the second detailed-route pass | 2,100 | not run | -706.9 ps after global route / not timed | +0.03 ps after the clock tree / not timed | 80 min to the stop |
-| `pza_sched_egress` egress 0, `make pnr DESIGN=pza_sched_egress SLOT=0 SYN_CORES=2` | 4,992 | 42% placed, 47% after the clock tree | yes, every net | 0 after the fourth pass (1,201 after the first) | 63 | -632.8 ps / -300.9 ps (register to register +393.0 / +1,201.6 ps) | +10.2 ps / -15.7 ps | 54 min |
-| `pza_sched_egress` egress 0, earlier run, without padding | 5,594 | 41% placed, 51% after the clock tree | yes, every net | 0 | 69 | -733.5 ps / -338.0 ps (register to register +216.1 / +1,111.5 ps) | +28.5 ps / +8.7 ps | 24 min |
-| `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2` | 3,706 | 45% placed, 47% after the clock tree | yes, every net | 0 after the fourth pass (951 after the first) | 34 (37 and 2 under gcell grids of 542 and 599 nm, none at the same place) | -437.0 ps / -213.4 ps (register to register +1,071.9 / +1,499.0 ps) | +51.2 ps / -14.8 ps | 31 min, and 7.5 min for the checks |
-| `pza_cfg_bridge` port 1, `make pnr DESIGN=pza_cfg_bridge SLOT=1 SYN_CORES=2`, with the insertion delay in the port delays | 3,706 | 43% placed, 47% after the clock tree | yes, every net | 0 | 33 | -434.9 ps / -211.7 ps (register to register +1,068.5 / +1,493.7 ps) | +9.8 ps / -14.9 ps | 34 min |
-| `pza_cfg_bridge` port 1, earlier run, 0 ps minimum delays | 3,435 | 43% placed | no, stopped in the clock tree step | not run | not run | not timed | -93.3 ps after 973 hold buffers, at the buffer limit | 4 min to the stop |
-| `pza_rx_align`, `make pnr DESIGN=pza_rx_align SYN_CORES=2`, at 20% core utilization, with the link layer's port timing in the table | 4,297 | 21% placed, 26% after the clock tree | yes, every net | 0 after the sixth pass (1,267 after the first) | 56 | +184.1 ps / +294.9 ps (register to register +1,227.1 / +1,563.8 ps) | +63.4 ps / -2.0 ps | 13 min, 8.4 GB at peak in the checks |
-| `pza_rx_align`, the same command, first run under the half-cycle split | 4,297 | 21% placed, 26% after the clock tree | yes, every net | 0 after the sixth pass (1,343 after the first) | 66 | -268.0 ps / -127.1 ps (register to register +1,207.5 / +1,562.8 ps) | +65.0 ps / -4.9 ps | 35 min, 8.4 GB at peak in the checks |
-| `pza_hotplug_port`, `make pnr DESIGN=pza_hotplug_port SYN_CORES=1 HOLD_SLACK_MARGIN=20` | 213 | 46% placed, 60% after the clock tree | yes, every net | 0 after the second pass (57 after the first) | 1 | -83.3 ps / -38.8 ps (register to register +1,473.3 / +1,694.5 ps) | +61.7 ps / +10.6 ps | 2 min |
-| `pza_hotplug_port`, `make pnr DESIGN=pza_hotplug_port SYN_CORES=2` | 213 | 46% placed, 57% after the clock tree | yes, every net | 0 after the second pass (76 after the first) | 0 | -83.1 ps / -38.8 ps (register to register +1,496.1 / +1,705.4 ps) | +61.5 ps / -6.6 ps | 4 min |
-| `pza_mgmt_counters`, `make pnr DESIGN=pza_mgmt_counters SYN_CORES=2` | 5,278 | 42% placed, 44% after the clock tree | yes, every net | 0 after the fourth pass (1,307 after the first) | 40 | -495.6 ps / -252.4 ps (register to register +1,093.9 / +1,524.7 ps) | +80.4 ps / -6.3 ps | 28 min, 5.9 GB at peak |
-| `pza_hotplug_pick`, `make pnr DESIGN=pza_hotplug_pick SYN_CORES=2`, hold repaired to 0 ps | 3,231 | 42% placed, 43% after the clock tree | yes, every net | 0 after the fifth pass (770 after the first) | 44 | -88.8 ps / -43.2 ps (register to register +984.3 / +1,472.5 ps) | +99.2 ps / -1.1 ps | 6 min |
-| `pza_cfg_aer` port 0, `make pnr DESIGN=pza_cfg_aer SYN_CORES=2`, hold repaired to 20 ps | 1,155 | 44% placed, 51% after the clock tree | yes, every net | 0 after the fourth pass (406 after the first) | 18 | -298.3 ps / -142.6 ps (register to register +1,167.4 / +1,555.9 ps) | +69.2 ps / +7.3 ps | 4 min |
+The receive alignment was laid out before the budget table was last written,
+and the egress before the changes to the egress and crossbar and before the
+table, so neither layout was run again after the last change. The cell count
+of a routed block is larger than after synthesis, because it includes the
+buffers, tap and filler cells of the layout.
 
-In its earlier run, the scheduler module of egress 0 (`pza_sched_egress`)
-routed every net, and the router ended its fifth pass with no violation after
-1,686 in the first. The rule check of the finished layout still found 69
-violations on M2 to M4 (44 end-of-line keep-out, 10 metal spacing, 6 corner
-spacing, 6 end-of-line spacing, 3 minimum width), so the block failed
-`make pnr`. The same 69 were found on the layout before the filler cells were
-placed, so they were not caused by the fill. Its failing setup
-paths all ran from `request` straight to `clear_to_send`, an input to output
-path with no time left under the half-cycle split that a module gets without a
-budget. Its register to register paths met timing at both corners.
+A module of a unit can be laid out alone with `make pnr DESIGN=<module>`, with
+`SLOT` selecting the port of a per-port module. `make budget-modules` times
+each unit's own netlist and writes rows for the boundary of every module that
+synthesis keeps, the worst over all instances with the same parameters, so
+that such a module does not get the half-cycle split. `make budget` drops those
+rows when the unit rows change, so you must run `make budget-modules` after
+`make synth` before you lay out a module. The table in the repository holds
+the unit rows of the last `make synth` only. With module rows, the scheduler
+module of egress 0 (`make pnr DESIGN=pza_sched_egress SLOT=0`) met setup by
++21.0 ps at WC and +201.0 ps at BC and hold by +6.3 ps at BC, where it had
+failed by 632.8 ps under the half-cycle split. The AER block met setup by
++715.4 ps at WC, and the tracker picker by +677.5 ps. Those three runs used
+the tiled rule check and reported 77, 14 and 32 markers. With the one-tile
+check, the AER block, the tracker picker and the hot-plug port had 0 markers
+(against 18, 22 and 4 tiled), and still failed setup under the half-cycle
+split, because their runs had no module rows.
 
-The configuration bridge of port 1 (`pza_cfg_bridge`) routes every net, and
-its router reaches no violation after the fourth pass. The 34 markers of its
-rule check (22 end-of-line keep-out on M2 to M4, 5 metal spacing, 4 corner
-spacing, 2 end-of-line spacing and 1 minimum width) all lie within 30 nm of
-an edge of its 3,990 nm tiles. Single checks of the same layout run outside
-`make pnr` under grid steps of 540, 600 and 630 nm reported 0, 6 and 4
-markers, each at a place that no other grid reports. The router's own report after its last pass
-(`5_route_drc.rpt`) is empty, and the metal rules of the ASAP7 KLayout deck
-(M1 to M4, V1 and V2), run on the merged layout outside `make pnr`, find no
-violation within 100 nm of any of the 34 markers. The block still fails `make
-pnr` on the 34 markers and on timing.
-Setup fails by 437.0 ps at WC on the input to output path from
-`request_bridge_read_index` to `bridge_request_read_data`, and hold fails by
-14.8 ps at BC from registers to the `bridge_msi_address` and `bridge_route`
-outputs. Both come from the half-cycle split of the port delays of a module
-without a budget.
+### Gate-level simulation
 
-The same bridge first stopped in the
-clock tree step, where the hold repair reached the flow's buffer limit
-(RSZ-0060) after 973 buffers with 747 endpoints failing hold by up to 152 ps.
-Nearly all of them were AER header log registers that capture an input port
-directly, against a minimum input delay of 0 ps and a clock tree latency of
-about 150 ps. With the clock insertion delay carried in the port delays, the
-same step needs 111 hold buffers and ends with hold met, and the block routes
-every net with no router violation. The rule check under the flow's grid alone
-found 33 markers on that layout, and its worst setup slack is -434.9 ps at WC, from
-`request_bridge_read_index` straight to `bridge_request_read_data`, an input to
-output path under the half-cycle split of a module without a budget. Hold
-fails by 14.9 ps at BC.
+`make gate-reset GATE_DESIGN=<block> [SLOT=n] [GATE_STAGE=synth|route]` checks
+that a netlist leaves reset with every control output known.
+`syn/gate/reset_bench.py` writes the testbench from the port list of the
+netlist's top module. The netlist starts from unknown state in Icarus with the
+ASAP7 cell and macro models. Every clock toggles, every active-low reset is
+held for 8 cycles and every other input is 0. Each output must be known in
+reset and in the 32 idle cycles after it, except the data outputs listed in
+`syn/gate/data_outputs.txt`, which must be known while their valid is set.
+`make pnr` runs it on the routed netlist. The receive alignment, egress,
+hot-plug port, tracker picker and port counters also run a bench of their own
+in `syn/`. The synthesized netlists of 46 blocks and slots passed, and the
+routed netlists of the receive alignment, the egress at slot 5 and the hot-plug
+port passed.
 
-The receive alignment has 2,315 pins and only 4,297 cells. At 40% core
-utilization its die has a perimeter of 174 um, and the pin placer needs 222 um
-to keep two tracks between pins, so `syn/config.mk` places this block at 20%.
-The buffers of the pins take most of the growth to 26% after the clock tree.
-The block routes every net with no router violation after the sixth pass. The
-rule check reports 66 markers (45 end-of-line keep-out, 13 metal spacing, 4
-corner spacing and 4 end-of-line spacing), and 57 of them lie within 30 nm of
-a tile edge of the checker, as on the configuration bridge. Setup fails by
-268.0 ps at WC from `link_align_valid` straight to `align_ingress_end_good`.
-The alignment looks one DW into the incoming beat to place the end of the held
-beat, so this path is combinational by design, and the half-cycle split of two
-neighbors without port timing leaves it no time. Hold fails by 4.9 ps at BC
-from the `align_ingress_data` registers to their outputs.
-
-The second run of the receive alignment was synthesized against the table with
-the link layer's port timing, which gives `link_align_valid` an arrival of
-137.3 ps at WC. It meets setup at both corners, by 184.1 ps at WC, and it
-routes every net with no router violation after the sixth pass. It still fails
-`make pnr` on 56 rule check markers (38 end-of-line keep-out, 46 of them within
-30 nm of a tile edge) and on hold by 2.0 ps at BC at the same outputs.
-
-The hot-plug port module (`pza_hotplug_port`) is the first block with no
-marker in the rule check, and it routes every net with no router violation
-after the second pass. It fails setup by 83.1 ps at WC from `tracker_empty`
-straight to the `quiet` bit of `status`, its one input to output path, and
-hold by 6.6 ps at BC from registers to its outputs.
-
-The counters of one port (`pza_mgmt_counters`) route every net with no router
-violation after the fourth pass, and the rule check reports 40 markers (29
-end-of-line keep-out), 33 of them within 30 nm of a tile edge. Setup fails by
-495.6 ps at WC from `read_word` straight to `read_low`, the read multiplexer of
-the counters. The whole management unit meets timing on all paths (+698.5 ps),
-so the path fits inside the unit, but the half-cycle split of a module without
-a budget leaves it no time. Hold fails by 6.3 ps at BC from registers to
-`read_low`.
-
-The tracker picker (`pza_hotplug_pick`) routes every net with no router
-violation after the fifth pass, and the rule check reports 44 markers (35
-end-of-line keep-out), 34 of them within 30 nm of a tile edge. Setup fails by
-88.8 ps at WC from `pick_enable` straight to `pick_valid`, an input to output
-path under the half-cycle split, and hold by 1.1 ps at BC at `pick_index`.
-
-The AER block of port 0 (`pza_cfg_aer`), laid out with the 20 ps hold margin,
-meets hold at both corners after 134 hold buffers. It routes every net with no
-router violation after the fourth pass, and the rule check reports 18 markers,
-15 of them within 30 nm of a tile edge. Setup fails by 298.3 ps at WC from
-`bridge_aer_read_index` straight to `aer_bridge_read_data`, the register read
-of the block, under the half-cycle split. It has no gate-level bench yet.
-
-The hold failures at BC of the first four blocks come from the constraints.
-Every port delay carries the 150 ps insertion delay of a unit's clock tree at both
-corners, but a block laid out alone builds a much shorter tree, 79 ps at BC on
-the receive alignment, 64 ps on the counters and 43 ps on the hot-plug port. A
-register that drives an output through the port buffer alone then reaches the
-output just before the 150 ps at which the neighbor is taken to capture it.
-The hold repair after the clock tree finds these outputs at or just above 0 ps under estimated wires (on the
-hot-plug port after 56 hold buffers), and the wires extracted from the routed
-layout then take a few picoseconds back. The output hold failures of the
-configuration bridge and the scheduler module are of the same size and likely
-have the same cause. With a hold margin of 20 ps for that repair
-(`HOLD_SLACK_MARGIN`), the second run of the hot-plug port needs 91 hold
-buffers instead of 56 and meets hold by 10.6 ps at BC, so `syn/config.mk` now
-sets that margin for every layout. Its setup still fails on the same input to
-output path, and its rule check found one corner spacing marker on a tile edge.
-Apart from the AER block, the other blocks have not been laid out again with
-the margin.
-
-The egress at slot 5 did not finish detailed route before the padding. In the
-last run without it the first pass left 5,962 violations, nearly all of them on M2 (2,778 end-of-line
-keep-out, 863 recheck, 481 end-of-line and 450 shorts), and the second and
-third passes brought them down to 967 and 682. The kernel killed the router for
-want of memory at 7.3 GB in the fourth pass, at 512 violations. Global route
-has no overflow (17% usage, 38% on M2), the pins take 1,265 of the 3,208 pin
-slots, and no 7 um square of the placement is filled above 77% after the clock
-tree. The violations sit on M2, where every M1 pin of a cell is reached, and
-they are taken as access conflicts between the pins of abutting cells, which
-the one-site padding addresses. That run was placed without the padding. With
-it, the first pass of the scheduler module of egress 0 leaves 1,201 violations,
-against 1,686 before (4,992 cells now against 5,594 then), so the padding
-removes about a fifth of them at equal size, and the router reaches none after
-the fourth pass instead of the fifth. The rule check of that layout finds 63
-markers (41 end-of-line keep-out). Its hold fails by up to 15.7 ps at BC on
-the `book_q` outputs, and it was synthesized before the port delays carried the
-insertion delay.
-
-The first three runs of the egress stopped because the kernel killed the router
-for want of memory (7.0 GB twice, then 7.3 GB) while other jobs held the rest
-of the shared 23 GB, and not because the violations failed to come down. The
-first run with the padding was stopped by the time available. The second one
-routes every net, and its router reaches no violation after the fifth pass
-(738 after the second, against 967 without the padding) with a peak of 6.2 GB.
-Its checks were then killed for memory, because the rule check alone grew past
-12.6 GB on the 78 um square block, so the layout has not been checked or timed.
-You should run the checks of the egress only when well over 12.6 GB are free. You
-should run this block only when about 8 GB are free, with `SYN_CORES` at no
-more than 4.
-
-The hold repair after the clock tree of the egress added 533 buffers in the
-first run without padding (16% of the area, 51% utilization after it) and 206 in
-the second (48% after it), because every input had a minimum delay of 0 ps
-against a clock tree latency of about 200 ps. With the clock insertion delay in
-every port delay, the latest run needs one hold buffer and is at 44% after the
-clock tree. The worst setup slack after global route was -706.9 ps at WC in the
-first run, on the recovery path from `rst_n`, which had half the cycle as its
-input delay although the reset synchronizer of `pza_top` drives it straight
-from a flop.
-
-The synthesized egress netlist is simulated as well. `make gate-unit` runs the
-egress unit test (`dv/unit/egress/pza_egress_tb.sv`) on the netlist in
-Verilator with the ASAP7 cell models. The netlist has no `SLOT` parameter, so
-the test's `NETLIST_SLOT` parameter selects the benches whose slot builds the
-same logic, which are the slot 0 benches for a slot 0 netlist and the x4 slots
-6 and 8 for a slot 5 netlist. `make gate-reset` starts the netlist from unknown
-state in Icarus, holds reset for 8 cycles and requires every control output to
-be known in reset and for the 32 idle cycles after it. Data buses and the
-fields that a valid qualifies are not checked. Both pass on the synthesized
-slot 5 netlist. On the routed slot 5 netlist of the layout above,
-`make gate-reset SLOT=5 GATE_STAGE=route` passes, and
-`make gate-unit SLOT=5 GATE_STAGE=route` passes with the benches of slots 6
-and 8 (504 and 472 bookings, no error). The checks that write that
-netlist were killed, so it was written from the routed database (`5_route.odb`)
-with the same `write_verilog` command.
-
-`make gate-reset GATE_DESIGN=<block>` runs the same check on another block
-with a bench of its own in `syn/`. The benches of the receive alignment
-(`pza_rx_align_gate_tb.sv`), the hot-plug port module
-(`pza_hotplug_port_gate_tb.sv`) and the port counters
-(`pza_mgmt_counters_gate_tb.sv`, which reads every counter word) pass on the
-synthesized netlists and on the routed netlists of the runs above
-(`GATE_STAGE=route`), and so does the bench of the tracker picker
-(`pza_hotplug_pick_gate_tb.sv`). The egress bench passes on the synthesized
-slot 0 netlist as well.
+`make gate-top` runs a whole-switch test with chosen units replaced by their
+synthesized netlists and the rest in RTL (`GATE_TOP_UNITS`, `GATE_TOP_TEST`).
+With the configuration unit as a netlist, `tb_config` passes, and a copy of
+the netlist with one OR3 replaced by an AND3 fails it with 44 scoreboard
+errors. The flip-flops of a netlist use the models in `dv/gate/asap7_flops.v`,
+because the library's flip-flop model changes its output before the other
+processes of the same edge under Verilator, so that a flop fed by it captures
+a cycle early. `dv/gate/README.rst` gives the details. `make gate-unit` runs
+the egress unit test on the egress netlist with the library models, and has
+not been checked for that hazard.
 
 ## Size
 
@@ -646,8 +460,9 @@ three levels down from the synthesis statistics alone, run
 Flops are the DFF and SDF cells, and a RAM macro counts as one cell. A row
 marked 8x sums eight copies of one generate loop.
 
-The ingress, egress, ordering queue, crossbar and link layer rows were
-measured before the latest changes to those units.
+The submodule rows below were measured before the latest changes to the
+ingress, egress, ordering queue, crossbar, link layer and hot-plug unit. The
+current totals of every unit are in the table of `make synth` under Timing.
 
 | Unit | Submodule | Cells | Flops |
 |---|---|---|---|
@@ -739,6 +554,14 @@ rate checks that they miss and the reason. They run in CI, and a run that
 misses only those checks is reported without failing it (see Using it).
 The same file lists, under names of their own, the weaknesses that no failing
 test shows yet. Beyond those:
+
+- Plain `make pnr` fails. Nineteen of its 23 blocks are over the 40,000
+  cells that a block laid out whole may have, and no unit has a reduced-size
+  configuration yet. Of the four under the limit, the receive alignment
+  passes, the egress at slot 5 fails on setup through the xbar-to-egress
+  ports, and the others were not run (see Layout). Plain `make synth` passes,
+  and its table shows negative setup slack in the ingress, link layer,
+  hot-plug unit, crossbar, egress and queue.
 
 - At x16, back-to-back writes whose crossbar rows take longer than their
   wire beats miss the wire figure, for example 1.875 beats per 132-byte
