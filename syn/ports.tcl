@@ -118,36 +118,7 @@ proc clock_pairs {kind pin corner} {
   }
   return $pairs
 }
-proc finite {value} {
-  if {[string is double -strict $value] && abs($value) < 1e20} {
-    return $value
-  }
-  return none
-}
-proc lowest {a b} {
-  if {$a == "none"} {
-    return $b
-  }
-  if {$b == "none"} {
-    return $a
-  }
-  return [expr {min($a, $b)}]
-}
-proc highest {a b} {
-  if {$a == "none"} {
-    return $b
-  }
-  if {$b == "none"} {
-    return $a
-  }
-  return [expr {max($a, $b)}]
-}
-proc ps {value} {
-  if {$value == "none"} {
-    return none
-  }
-  return [format %.1f $value]
-}
+source [file join [file dirname [file normalize [info script]]] bounds.tcl]
 
 # Write one line per bus, corner and fact, in ps. Every port is timed with no
 # delay outside the unit, so an input's slack and an output's latest arrival
