@@ -108,7 +108,7 @@ proc read_markers {path} {
 # block into tiles of 7 by 7 gcells, and a tile loads only the shapes that
 # reach a few nanometres past its edge, so it reports false spacing and
 # end-of-line markers there (a via enclosure without the wire that joins it to
-# the next via) and can miss real ones. One gcell over the die gives a single
+# the next via). One gcell over the die gives a single
 # tile that sees every shape, and it needs far less memory than the batch of
 # small tiles, which all stay loaded until the last one is checked.
 set die [$block getDieArea]
