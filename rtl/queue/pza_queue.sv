@@ -58,6 +58,7 @@ module pza_queue
 
   localparam int unsigned HdrEntries = HDR_PER_QUAD * slot_quads(SLOT);
   localparam int unsigned Entries = HdrEntries + SYNTH_ENTRIES;
+  localparam int unsigned EntryAddressW = $clog2(Entries);
   localparam bit BroadcastSlot = (SLOT == UPSTREAM_PORT);
   localparam int unsigned Handover = handover_bookings(SLOT);
   localparam int unsigned XferDepth = 2 ** $clog2(Handover);
@@ -96,7 +97,7 @@ module pza_queue
   logic read_valid;
   logic [NUM_LISTS-1:0] read_remove;
   logic read_fetch;
-  hdr_index_t read_head;
+  logic [EntryAddressW-1:0] read_head;
   logic read_done_q;
   desc_t read_desc;
   hdr_index_t [NUM_LISTS-1:0] list_head_q;
@@ -515,7 +516,7 @@ module pza_queue
   assign drain_start = !accept_any && idle_pick_q && !idle_retire_q && ur_room && free_room
       && drain_still;
   assign read_fetch = accept_any || idle_pick_q;
-  assign read_head = accept_any ? accept_head : idle_head;
+  assign read_head = EntryAddressW'(accept_any ? accept_head : idle_head);
 
   assign read_valid = accept_any || retire_start || drain_start;
 

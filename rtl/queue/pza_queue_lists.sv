@@ -23,7 +23,7 @@ module pza_queue_lists
     input logic read_valid,
     input logic [NUM_LISTS-1:0] read_remove,
     input logic read_fetch,
-    input hdr_index_t read_head,
+    input logic [AddressW-1:0] read_head,
     output logic read_done_q,
     output desc_t read_desc,
 
@@ -341,7 +341,7 @@ module pza_queue_lists
   ) u_desc_ram (
       .clk          (clk),
       .read_enable  (read_fetch),
-      .read_address (AddressW'(read_head)),
+      .read_address (read_head),
       .read_data    (read_desc),
       .write_enable (enqueue_valid),
       .write_address(AddressW'(enqueue_index)),

@@ -131,7 +131,7 @@ bind pza_queue_lists pza_queue_lists_checker #(
     .read_valid         (read_valid),
     .read_remove        (read_remove),
     .read_fetch         (read_fetch),
-    .read_head          (read_head),
+    .read_head          (hdr_index_t'(read_head)),
     .head_q             (head_q),
     .count_q            (count_q),
     .list_refill        (list_refill),
