@@ -414,15 +414,23 @@ synthesis keeps, the worst over all instances with the same parameters, so
 that such a module does not get the half-cycle split. `make budget` drops those
 rows when the unit rows change, so you must run `make budget-modules` after
 `make synth` before you lay out a module. The table in the repository holds
-the unit rows of the last `make synth` only. With module rows, the scheduler
-module of egress 0 (`make pnr DESIGN=pza_sched_egress SLOT=0`) met setup by
-+21.0 ps at WC and +201.0 ps at BC and hold by +6.3 ps at BC, where it had
-failed by 632.8 ps under the half-cycle split. The AER block met setup by
-+715.4 ps at WC, and the tracker picker by +677.5 ps. Those three runs used
-the tiled rule check and reported 77, 14 and 32 markers. With the one-tile
-check, the AER block, the tracker picker and the hot-plug port had 0 markers
-(against 18, 22 and 4 tiled), and still failed setup under the half-cycle
-split, because their runs had no module rows.
+the unit rows of the last `make synth` only.
+
+With module rows and the one-tile rule check, two modules pass `make pnr`
+whole, each laid out alone with the present flow after `make budget-modules
+DESIGN=pza_hotplug` and `make budget-modules DESIGN=pza_cfg`:
+
+| Block | Cells in the layout | Rule check | Setup WC / BC | Hold WC / BC | Reset check of the routed netlist | Run |
+|---|---|---|---|---|---|---|
+| `pza_hotplug_pick` (`make pnr DESIGN=pza_hotplug_pick`) | 9,788 | 0 markers, 0 router violations, every net routed | +677.5 / +1,232.3 ps | +106.1 / +19.4 ps | passes | 15.0 min, 1.8 GB |
+| `pza_cfg_aer` port 0 (`make pnr DESIGN=pza_cfg_aer`) | 4,971 | 0 markers, 0 router violations, every net routed | +720.1 / +871.6 ps | +81.1 / +7.1 ps | passes | 11.1 min, 1.6 GB |
+
+Under the half-cycle split, the same two modules had failed setup by 88.8 ps
+and 298.3 ps at WC, and with the tiled check they had 22 and 18 markers. The
+scheduler module of egress 0 (`make pnr DESIGN=pza_sched_egress SLOT=0`), laid
+out with module rows before the one-tile check, met setup by +21.0 ps at WC
+and +201.0 ps at BC and hold by +6.3 ps at BC, where it had failed by 632.8 ps
+under the half-cycle split, and its tiled check reported 77 markers.
 
 ### Gate-level simulation
 
@@ -437,8 +445,8 @@ reset and in the 32 idle cycles after it, except the data outputs listed in
 `make pnr` runs it on the routed netlist. The receive alignment, egress,
 hot-plug port, tracker picker and port counters also run a bench of their own
 in `syn/`. The synthesized netlists of 46 blocks and slots passed, and the
-routed netlists of the receive alignment, the egress at slot 5 and the hot-plug
-port passed.
+routed netlists of the receive alignment, the egress at slot 5, the hot-plug
+port, the tracker picker and the AER block passed.
 
 `make gate-top` runs a whole-switch test with chosen units replaced by their
 synthesized netlists and the rest in RTL (`GATE_TOP_UNITS`, `GATE_TOP_TEST`).
