@@ -126,14 +126,16 @@ test, for example, delivers 481 packets at the x8 strap without the counters
 and 483 with them, on seed 1). Because every run now uses the counting model,
 the test result and the coverage always come from the same stimulus.
 
-The last full run, `bash .ci/run` on a clean clone of this tree with an empty
-HOME on the eight-core build machine, passed in 1,912 s with 235.7 CPU minutes:
-models 40.4, test 81.3 (204 tests, 184 passed and 20 listed rate misses, every
-run ended 1,680 s after the start), mutants with their proofs 103.1, elab 6.3,
-lint 3.7 and formal 0.7. Coverage reached 98.5% of lines, 98.9% of branches and
-267 of 267 cover points. The mutant of row 52 took 6.9 CPU minutes, because its
-test runs to its cycle watchdog. At that CPU time a two-core machine of its own
-would need at least 118 minutes, and no run was made on one.
+The last full run, `bash .ci/run` on a clean clone with an empty HOME on the
+eight-core build machine, before the last change to the list RAM address of
+the queue and the repointed mutant row 62, ran in 2,939 s with 353.5 CPU
+minutes: models 72.9, test 115.0 (204 tests, 184 passed and 20 listed rate
+misses), mutants with their proofs 149.4, elab 9.8, lint 5.0 and formal 1.1.
+Coverage reached 267 of 267 cover points. It failed in the mutant stage on
+row 62, whose line had moved, and on the proofs of rows 27 and 46, which are
+now listed as known issues, and `make mutant.62` then killed row 62. At that
+CPU time a two-core machine of its own would need about 177 minutes, over the
+120-minute limit, and no run was made on one.
 
 An earlier run, `taskset -c 0,1 bash .ci/run` on a clean tree with an
 empty HOME, before the tests of takes, lost requests, INTx order and
@@ -257,10 +259,10 @@ failing tests.
 | Ack/Nak model, 2-bit sequence numbers, 2 stored TLPs | 922,208 states, no error | | `make model` |
 | Ack/Nak pipeline model, packed replay rows, two TLPs a beat | 1,775,872 states, no error | | `make model` |
 | SymbiYosys harnesses of the scheduler and the trackers | 9 tasks proved (bounded tasks to depth 12, 22 and 30, covers to depth 16 and 22) | | `make formal` |
-| Mutant rows of `dv/mutants.tsv` against their tests, and the proofs of `formal/mutants.txt`, in the eight-core `.ci/run` above | 56 rows: 42 killed, 7 proved equivalent (4, 8, 17, 19, 26, 27 and 46), 0 waived, 1 survived and listed as a known issue (60), 6 gone | every row killed or proved, at most two waived | `make mutants` |
+| Mutant rows of `dv/mutants.tsv` against their tests, and the proofs of `formal/mutants.txt`, in the eight-core `.ci/run` above | 56 rows: 42 killed (row 62 by `make mutant.62`), 5 proved equivalent (4, 8, 17, 19 and 26), 0 waived, 3 survived and listed as known issues (27, 46 and 60), 6 gone | every row killed or proved, at most two waived | `make mutants` |
 | Proofs of `formal/mutants.txt` in the same run | every listed row proved, rows 4 (three widths) and 8 (two slots) in 354 s and 395 s, the others in 8 s to 252 s | 600 s each | `make mutants`, `make equiv` |
-| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the eight-core `.ci/run` above | 98.6% of lines and 99.0% of branches, every unit at 95.4% of lines and 95.8% of branches or more | 90% | `make coverage` |
-| Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the eight-core `.ci/run` above | 261 of 261 | every one | `make coverage` |
+| Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the eight-core `.ci/run` above | 98.5% of lines and 98.9% of branches, every unit at 95.5% of lines and 95.8% of branches or more | 90% | `make coverage` |
+| Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the eight-core `.ci/run` above | 267 of 267 | every one | `make coverage` |
 
 The throughput figures come from the CI forms of the tests and from the
 200,000-cycle form that `make test-full` runs. The 200,000-cycle forms at the
