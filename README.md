@@ -262,7 +262,7 @@ failing tests.
 | Mutant rows of `dv/mutants.tsv` against their tests, and the proofs of `formal/mutants.txt`, in the eight-core `.ci/run` above | 56 rows: 42 killed (row 62 by `make mutant.62`), 5 proved equivalent (4, 8, 17, 19 and 26), 0 waived, 3 survived and listed as known issues (27, 46 and 60), 6 gone | every row killed or proved, at most two waived | `make mutants` |
 | Proofs of `formal/mutants.txt` in the same run | every listed row proved, rows 4 (three widths) and 8 (two slots) in 354 s and 395 s, the others in 8 s to 252 s | 600 s each | `make mutants`, `make equiv` |
 | Line and branch coverage of the RTL, unit tests and `COVERAGE_SWITCH_TESTS`, in the eight-core `.ci/run` above | 98.5% of lines and 98.9% of branches, every unit at 95.5% of lines and 95.8% of branches or more | 90% | `make coverage` |
-| Cover points of the test plan reached (11 cover properties of the checkers, 250 covergroup bins), in the eight-core `.ci/run` above | 267 of 267 | every one | `make coverage` |
+| Cover points of the test plan reached (cover properties of the checkers and covergroup bins), in the eight-core `.ci/run` above | 267 of 267 | every one | `make coverage` |
 
 The throughput figures come from the CI forms of the tests and from the
 200,000-cycle form that `make test-full` runs. The 200,000-cycle forms at the
