@@ -649,8 +649,8 @@ PNR_CELL_LIMIT ?= 40000
 # because the flow's run target does not
 PNR_TIME = /usr/bin/time -f 'Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB.'
 
-# Lay out the switch block by block. Each entry is a design and its slot, and
-# the list covers every unit, whole or by its modules, as the README says.
+# Lay out the switch unit by unit. Each entry is a unit and its slot, and the
+# list holds every unit at every slot width.
 PNR_BLOCKS ?= pza_rx_align pza_egress:5 pza_egress:3 pza_egress:1 pza_egress:0 pza_cfg \
               pza_mgmt pza_sched pza_queue:5 pza_queue:3 pza_queue:1 pza_queue:0 pza_xbar \
               pza_link:5 pza_link:3 pza_link:1 pza_link:0 pza_hotplug pza_bank_pool \
